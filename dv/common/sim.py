@@ -1,0 +1,92 @@
+"""Verilator builds and cocotb runs shared by the unit and top-level tests."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = ROOT / "build" / "dv"
+
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+    "--output-split",
+    "20000",
+]
+
+
+def file_list(name):
+    """Sources named by rtl/<name>.f, in order, as absolute paths."""
+    sources = []
+    for line in (RTL / f"{name}.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+") or line.startswith("-"):
+            continue
+        if line.startswith("-f "):
+            continue
+        sources.append(RTL / line)
+    return sources
+
+
+def rtl_files(*patterns):
+    """Sources under rtl/ matching the glob patterns, package and interfaces first."""
+    base = [RTL / "pkg" / "scn_pkg.sv", *sorted((RTL / "if").glob("*.sv"))]
+    found = []
+    for pattern in patterns:
+        found.extend(sorted(RTL.glob(pattern)))
+    return base + [path for path in found if path not in base]
+
+
+def run(
+    toplevel,
+    sources,
+    module,
+    test_dir,
+    build_name,
+    seed=1,
+    testcase=None,
+    defines=None,
+    plusargs=(),
+    extra_env=None,
+):
+    """Build once per build_name, run one cocotb module, return (tests, failures)."""
+    build_dir = BUILD / build_name
+    runner = get_runner("verilator")
+    runner.build(
+        verilog_sources=[str(path) for path in sources],
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        build_args=VERILATOR_ARGS + ["--build-jobs", str(os.cpu_count() or 2)],
+        defines=defines or {},
+        timescale=("1ns", "1ps"),
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT), str(test_dir)])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=module,
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        test_dir=str(build_dir),
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        extra_env=env,
+        results_xml=str(build_dir / f"results_{module}_{seed}.xml"),
+    )
+    return get_results(results)
+
+
+def check(toplevel, sources, module, test_dir, build_name, **kwargs):
+    """Fail the calling pytest test on any cocotb failure, or when no cocotb test ran."""
+    tests, failures = run(toplevel, sources, module, test_dir, build_name, **kwargs)
+    assert tests > 0, "no cocotb test ran"
+    assert failures == 0, f"{failures} of {tests} cocotb tests failed"

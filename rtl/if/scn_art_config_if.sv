@@ -1,0 +1,36 @@
+// Registers to region table: shadow writes, atomic commit and readback.
+interface scn_art_config_if;
+  import scn_pkg::*;
+
+  logic                     shadow_write;
+  logic    [RegionIdxW-1:0] shadow_index;
+  region_t                  shadow_entry;
+
+  logic                     commit;
+  logic    [RegionIdxW-1:0] commit_index;
+
+  logic    [RegionIdxW-1:0] read_index;
+  region_t                  read_shadow;
+  region_t                  read_active;
+
+  modport csr(
+      output shadow_write,
+      output shadow_index,
+      output shadow_entry,
+      output commit,
+      output commit_index,
+      output read_index,
+      input read_shadow,
+      input read_active
+  );
+  modport table_port(
+      input shadow_write,
+      input shadow_index,
+      input shadow_entry,
+      input commit,
+      input commit_index,
+      input read_index,
+      output read_shadow,
+      output read_active
+  );
+endinterface
