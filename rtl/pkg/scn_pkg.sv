@@ -100,7 +100,7 @@ package scn_pkg;
   } line_state_e;
 
   function automatic logic state_locked(line_state_e state);
-    return state[2];
+    return state inside {StScratchpad, StCommand, StCounter, StQueue};
   endfunction
 
   // Counter metadata inside the freed tag bits
@@ -208,6 +208,15 @@ package scn_pkg;
     logic [ReqTagW-1:0]  rtag;
   } bank_req_t;
 
+  // Maintenance code of a BopMaint op, in data[2:0]; the op names its line by set and way
+  typedef enum logic [2:0] {
+    MaintLock            = 3'd0,  // becomes SCRATCHPAD with zeroed rows
+    MaintUnlock          = 3'd1,  // locked line becomes INVALID, counter slot freed
+    MaintClean           = 3'd2,
+    MaintInvalidate      = 3'd3,
+    MaintCleanInvalidate = 3'd4
+  } maint_op_e;
+
   typedef enum logic [1:0] {
     BrspOkay  = 2'd0,
     BrspError = 2'd1,  // protection fault, wrong line state or refused state change
@@ -228,12 +237,12 @@ package scn_pkg;
   endfunction
 
   function automatic logic bop_writes_d3(bank_op_e op);
-    return op inside {BopWrite, BopAckAdd, BopCtrlWrite, BopFill};
+    return op inside {BopWrite, BopAckAdd, BopCtrlWrite, BopFill, BopMaint};
   endfunction
 
   // Control alias stores and evictions can touch both rows of a line.
   function automatic logic bop_both_rows(bank_op_e op);
-    return op inside {BopCtrlWrite};
+    return op inside {BopCtrlWrite, BopMaint};
   endfunction
 
   // DATA PIPE (tag pipe to data bank)

@@ -1,0 +1,389 @@
+============
+Architecture
+============
+
+Each tile of the accelerator has one Stralsund-CNI. Its SRAM array is the tile's L2 cache, its scratchpad
+and the storage of its network interface at once: a line can hold cached data, plain scratchpad data, a
+command buffer, a counter or a queue descriptor, and the state bits in its tag say which. Because every
+line lives in exactly one bank and every op on a line passes that bank's pipeline, the bank pipeline is the
+single place where ops on a line are ordered, whether they come from the core, the network or the miss
+unit. The rest of the design feeds that pipeline and carries its results away.
+
+We run one clock, shared with the network, and one synchronous active-low reset per tile. What is visible
+at the ports is specified in the interface specification; this note explains how the design produces it.
+
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - ``scn_art``
+     - region table of 64 entries with a shadow copy, per-entry atomic commit, and three same-cycle lookup
+       ports (core, network input, network output)
+   * - ``scn_core_port``
+     - AXI4 slave; splits bursts into beats, checks each beat against the table, sends local beats to the
+       crossbar, remote beats to the network output and cache-build DRAM beats to the miss unit, and puts
+       responses back in AXI order per ID
+   * - ``scn_bank_xbar``
+     - per-requester per-bank queues, the grant of each bank, output credits and the return arbiters
+   * - ``scn_tag_pipe``
+     - one per bank; tag read and correction, compare or state decode, event rules, nack decision, tag
+       write, and the data op handed to the data bank
+   * - ``scn_data_bank``
+     - one per bank; two RAM halves, SECDED per 64-bit word, read-modify-write, forwarding, scrubbing
+   * - ``scn_event``
+     - counter slot table with pending fires, transfer slot allocation for firing commands, command
+       hand-off and notification drain requests to the network output, queue follow-on FIFOs
+   * - ``scn_ni_out``
+     - transfer table of 64 slots, packetizer, notification sender and core remote ops; owns the request
+       class output
+   * - ``scn_ni_in``
+     - executes received requests and replies, writes cut-through into the banks, builds every reply; owns
+       the reply class output
+   * - ``scn_noc_if``
+     - the two virtual networks on one link each way: credit counters, input buffers, own-tile loopback
+   * - ``scn_miss``
+     - cache build only: 16 MSHRs with line buffers, an eight-line write-back buffer, pseudo-LRU victim
+       choice, the AXI4 master with a pool of 32 read IDs shared with DMA, and maintenance ops
+   * - ``scn_reconfig``
+     - cache build only: moves a way between cache and scratchpad under traffic
+   * - ``scn_csr``
+     - APB4 registers, region table access, error log, incarnation table, interrupt
+
+Units talk through SystemVerilog interfaces with modports. Only ``scn_cache_top`` and ``scn_spm_top`` have
+flat ports. The spm build leaves out tag compare, pseudo-LRU, ``scn_miss``, ``scn_reconfig`` and the AXI
+master, and its crossbar has three requesters.
+
+
+Geometry
+========
+
+A line is 64 bytes in two 32-byte rows. Lines are interleaved over eight banks by address bits 8:6, so
+consecutive lines walk the banks and a bank owns every eighth set. Each bank's data RAM is split into two
+halves, half 0 holding row 0 of every line and half 1 row 1, addressed by {bank set, way}. A half row is 288
+bits: 256 data bits and four 8-bit SECDED codes, word w at bits 64w+63:64w with its code at 256+8w+7:256+8w.
+
+The tag RAM of a bank has one row per bank set holding all 16 ways. Each way's entry is the payload {state,
+tag or metadata} plus a 7-bit SECDED code over it. A scratchpad region locks one way across the sets it
+covers, so a locked access goes straight to (set, way) without compare, and a cached access compares only
+the unlocked ways of its set.
+
+
+Bank pipeline
+=============
+
+Requesters and queues
+---------------------
+
+Four requesters feed the crossbar: core (0), network input (1), network output (2) and miss unit (3, cache
+build only). A requester has already looked up the region and checked permission, so the op it pushes
+carries everything the bank needs: whether to compare, the way of a locked access, the tag, the bank set and
+row, the region owner, strobes, data and a return tag. Each requester pushes at most one op per cycle into
+its queue for the op's bank; each queue holds four ops.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - X
+     - grant among the bank's queue heads; the tag RAM read address is driven from the granted op
+   * - T1
+     - tag set arrives; all 16 entries are corrected; bypass of the set written in D1 this cycle and of
+       metadata from ops ahead in T2 and D1 to the same set
+   * - T2
+     - state decode (locked) or compare (cached); event rule; nack decision; counter slot and transfer slot
+       claims; the data op for the data bank
+   * - D1
+     - tag write of the re-encoded entry; data RAM read and correction; the response enters the bank's
+       output FIFO
+   * - D2
+     - merge by strobes or counter add, zero-crossing test, command capture, re-encode
+   * - D3
+     - data RAM write
+
+Every data write, full or partial, happens in D3, so writes retire in grant order. A read uses the RAM in
+D1, a full row write in D3 and a read-modify-write in both. A D1 read of a half row that an op in D2 or D3
+is about to write takes that op's new row by forwarding. Ops back to back on one set see the tag and
+metadata of the ops ahead through the T1 bypass.
+
+Data ops
+--------
+
+The tag pipe turns each op into one data op for the data bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Data op
+     - Work
+   * - read
+     - read the row
+   * - merge
+     - read, merge the strobed bytes, write
+   * - write
+     - write a full row without reading
+   * - add
+     - read, add the 64-bit operand to the counter value (word 0), test for a crossing to zero, write
+   * - command
+     - merge as above and hand the merged row to the event unit as the command
+   * - zero
+     - write zeros to both halves of the line
+   * - meta
+     - no RAM access; answer the tag payload in every word
+   * - none
+     - no RAM access; answer the response code only
+
+Grant
+-----
+
+A bank grants at most one op per cycle, the oldest among its queue heads by arrival, with the fixed order
+core, network input, network output, miss unit breaking ties. A head is eligible only if:
+
+- the slot rule allows it: an op that reads half h in D1 is not granted in cycle g when the op granted in
+  g-2 writes half h in D3 (an op that touches both rows counts for both halves);
+- the bank's output FIFO has a free credit;
+- the bank is ready, that is, its initialisation walk is over.
+
+The slot rule keeps the one-port halves from being asked for a read and a write in one cycle. To bound
+waiting, when the oldest head is held only by the slot rule, the bank grants in that cycle no younger op
+that writes the held half in D3. The oldest head is then granted within three cycles of becoming oldest, and
+any head within four such turns, while the bank is ready and has credit.
+
+Nack and replay
+---------------
+
+Only core ops are ever nacked. The tag pipe nacks a core op in T2 when it cannot proceed now: a firing
+command finds no free transfer slot, a line leaving COUNTER finds its slot busy, a line is EVICTING, or (with
+the miss unit) no MSHR, no follow-on entry or allocation blocked by reconfiguration. In the same cycle the
+pipe drops every core op of that bank in T1 and X. This covers more than the ops to the nacked line, and it
+keeps the core's order with no bookkeeping: the crossbar keeps each core op in its per-bank queue until it
+leaves T2 without nack, and on a nack it rewinds the bank's core issue pointer to the nacked op. Ops of the
+other requesters are popped at grant and never nacked. They touch only scratchpad lines or lines reserved
+for them, and they reserve any reply space before they issue.
+
+Responses, credits and return
+-----------------------------
+
+Every op that survives T2 gives exactly one response (requester, return tag, response code, row) in D1,
+writes included, because later ops see a write through forwarding. The bank's output FIFO holds six entries
+and flows through when empty. The crossbar keeps a credit count per bank: a grant takes a credit, a pop gives
+it back, and a nacked or dropped core op gives its credit back. Each requester has a round-robin return
+arbiter that takes at most one row per cycle from the bank FIFOs whose head is for it. Rows for one requester
+from one bank return in grant order; rows from different banks return in any order, and the core port
+restores AXI order per ID.
+
+Response codes are okay, error (no region, wrong state, refused state change), uncorrectable and miss.
+
+Core hit timing
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - AR handshake
+   * - 1
+     - region lookup and permission check; the op enters its bank queue
+   * - 2
+     - X
+   * - 3
+     - T1
+   * - 4
+     - T2
+   * - 5
+     - D1; the corrected row flows through the empty output FIFO and the return arbiter into the R register
+   * - 6
+     - RVALID
+
+Event rules in the pipeline
+---------------------------
+
+State changes through the control alias are decided in T2 and written in D1. Entering SCRATCHPAD issues a
+zero op for both rows, entering COMMAND clears the flags, entering COUNTER claims a counter slot from the
+event unit in T2 (none free: error), and leaving COUNTER asks the event unit whether the slot is busy (busy:
+nack) and frees it in D1. A slot counts as busy while it has pending fires, a drain in progress, or a
+counter op in D1 or D2, so a state change can never free a slot whose zero test is still to come.
+
+A command argument word sets its flag when all eight of its bytes are written. The store that completes the
+four flags claims a transfer slot in T2, becomes a command op, and clears the flags in its own tag write. The
+merged row is captured in D2 and sent to the event unit. A counter's value word store becomes an add op and
+an acknowledgment an add of its byte count; the zero test in D2 bumps the slot's pending fires. Queue rules
+run in the same place once the queue follow-on path lands; until then the tag pipe answers error for queue
+ops.
+
+Errors in the pipeline
+----------------------
+
+A correctable tag entry is used corrected and written back by the op's own tag write. A correctable data
+word is used corrected and the row written back; an uncorrectable word in a read answers uncorrectable. In a
+read-modify-write (merge, add, command) an uncorrectable old word makes the op answer uncorrectable, and the
+word is written back with a fresh code of which two check bits are inverted, so it stays uncorrectable,
+unless the op overwrote all eight of its bytes. An add over such a word does not fire, and a command whose
+row still holds one is dropped. Every error is reported to the error log.
+
+A patrol scrubber reads rows in cycles where its bank grants nothing and writes back any it corrects.
+
+
+Event unit
+==========
+
+The event unit holds the 64 counter slots, each with the line address of its counter and a saturating
+pending-fire count, and the claim logic for counter and transfer slots. All eight tag pipes may claim in
+one cycle. The unit grants at most as many claims as slots are free, so two pipes never take the last slot.
+Captured commands go to the network output in reserved transfer slots and never wait. For each pending fire
+the unit asks the network output to drain the slot: it reads the notification word and addresses and sends
+the notifications, then reports the drain done.
+
+
+Network interface
+=================
+
+Link
+----
+
+``scn_noc_if`` keeps a credit count per class for the output and an eight-flit buffer per class for the
+input. Flits of the two classes may interleave on the link, and within a class a packet's flits stay
+together. Packets to the own tile never leave: they loop back into the own input with the same checks.
+
+Network input
+-------------
+
+``scn_ni_in`` takes the head of each class in turn, checks the header and the region, and executes:
+
+- a WRITE as cut-through bank writes, then an ACK;
+- a READ as bank reads, then an RDATA;
+- an ACK as a counter add, or the completion of a core remote store;
+- an RDATA as bank writes and a counter add, or the completion of a core remote load.
+
+Requests wait only for reply output space, which NI-in reserves before it issues the bank ops of a request,
+so a request never blocks a reply. Replies need nothing but the banks, which never nack NI-in, so they
+always sink. A reply lands only on SCRATCHPAD or COUNTER lines and is otherwise dropped. Replies whose
+incarnation is not the tile's own are dropped. A poisoned or malformed packet is drained to its tail.
+
+Network output
+--------------
+
+``scn_ni_out`` serves the transfer table, notifications and core remote ops, and sends only requests. A
+transfer's addresses are checked with the command owner's domain before it takes its slot. It packetizes at
+256-byte boundaries of the target, reads the source rows of up to three packets ahead and frees its source
+buffer row by row as flits leave, so back-to-back packets leave with no idle link cycle. It round-robins
+between active transfers at packet boundaries. Requests are stamped from the incarnation table with the
+incarnation of the tile that will receive the reply.
+
+Core remote ops are non-posted. The core port keeps one per line in flight, reserves the buffer for a load's
+data before the READ leaves, and completes an op that has no reply within the timeout with an error.
+
+
+Cache side
+==========
+
+A cached op compares the tags of the unlocked ways. A miss goes to ``scn_miss``, which either merges it into
+the MSHR already holding the line or allocates one of 16, choosing the victim by tree pseudo-LRU among ways
+that are unlocked, not reserved by another MSHR and not blocked by reconfiguration. Each MSHR has a 64-byte
+line buffer with a byte mask: a store that misses merges there and completes, and the refill writes memory
+data only under the bytes no store has written. A load that misses waits in the core port and replays after
+the refill. Until it has replayed, younger core stores to its line are held in their queue, including any
+in X or T1 (they are nacked), so the load cannot return their data.
+
+A dirty victim is copied out in two row reads before its tag is replaced. The first read also sets the line
+to EVICTING, and core ops that find an EVICTING line are nacked until it is replaced, invalidated or marked
+clean. The clean and invalidate walks and the reconfiguration walk use the same state. A read of a line still
+in the write-back buffer is held until that write's BRESP.
+
+Refills, write-back reads, DMA landings and maintenance ops use the miss unit's requester. Read IDs come
+from one pool of 32 shared by MSHRs and DMA bursts. The DMA path keeps at least 16 bursts of 512 bytes in
+flight, which covers the 150-cycle memory latency of the streaming target.
+
+The memory port is reset with the tile. An isolator on the memory side of the link, reset with the memory
+system and not with the tile, finishes any write burst that the tile's reset cut with zero-strobe beats,
+absorbs the responses of transactions issued before the reset, and holds new addresses until they are all
+in. The top-level testbench places it between the tile and its memory model.
+
+Reconfiguration
+---------------
+
+To lock a way for a region, ``scn_reconfig`` blocks allocation into that way for the region's sets, waits
+until no MSHR targets it there, walks the sets (write back dirty lines, invalidate, zero, set SCRATCHPAD),
+then commits the region's shadow entry. To unlock, it removes the entry first, so later accesses fault, then
+walks the sets (free counter slots once idle, invalidate) and unblocks allocation. Way 0 is never locked,
+and only one reconfiguration runs at a time.
+
+
+RAMs
+====
+
+RAMs sit behind two wrappers, ``scn_ram_1p`` (one port, no write mask, registered read) and ``scn_ram_1r1w``
+(one read and one write port, a read of the word written in the same cycle returns the old word, so users
+bypass). At or below 4,096 bits they are flops; above, they tile ASAP7 macros: fakeram7 256x256 and 256x32
+for the one-port RAMs and fakeregfile 64x64 for the 1R1W RAMs. We write our own simulation models of the
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - RAM
+     - Shape
+     - Full size
+     - Layout size
+   * - data half (two per bank)
+     - sets per bank x 16 rows by 288 bits
+     - 1,024 rows: four deep of 256x256 plus 256x32
+     - 256 rows: one 256x256 plus one 256x32
+   * - tag (one per bank)
+     - sets per bank rows by 16 entries
+     - 64 rows by 544 bits: nine 64x64 side by side
+     - 16 rows by 576 bits: nine 64x64 side by side
+
+Tables above 4,096 bits (transfer table, MSHR and write-back data, packet buffers) also use the wrappers.
+
+
+Reset
+=====
+
+Every control register is reset synchronously, and nothing relies on an initial value. After ``rst_ni``
+rises each tag pipe walks its sets, one per cycle, writing INVALID (cache build) or SCRATCHPAD with both data
+halves zeroed (spm build), and holds its ready low until done. No op is granted before ready. The core port,
+the register port and the link's credit return stay closed until every bank is ready.
+
+
+Budgets
+=======
+
+A 256-byte packet is nine flits, so the link carries at most 28.4 payload bytes per cycle and the RDMA target
+leaves about 36 idle flit slots in 64 KiB. The bank throughput figure holds at 0.375 grants per bank per cycle
+with output FIFOs of at least four entries.
+
+Planned split of the 48-cycle remote write (cycles): last argument store through lookup, crossbar and
+read-modify-write to the captured command 7; transfer start, header, two source reads and data flits onto the
+link 12; network 4; input buffer, decode, region check, two bank writes and the ACK built 7; ACK onto the link
+2; network 4; decode and counter add landed 8. That is 44, and only the sum is the budget.
+
+Layout runs unit by unit at 128 KiB from one config and SDC, because a whole tile at that size is still far
+past what one run takes: a bank slice (tag pipe and data bank), the crossbar, the region table, the network
+output, the network input with ``scn_noc_if``, the event unit, the miss unit, the core port, and the
+registers with the reconfiguration unit. The full-size design is synthesized and timed whole.
+
+
+Protocol models
+===============
+
+Two Murphi models, run with rumur outside CI, check what the RTL depends on most. The message model covers
+the two classes between three tiles with a queue on one of them, parked reads, bounded request buffers, a
+tile reset and the incarnation table, and checks notifications against zero crossings, queue deliveries and
+freedom from deadlock. The pipeline model, cycle by cycle with the tag bypass, data forwarding,
+slot rule and nack rule, is still to be written. Each counterexample they find becomes a test.

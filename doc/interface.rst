@@ -1,0 +1,1602 @@
+==============================
+Stralsund-CNI interface
+==============================
+
+Stralsund-CNI is the L2 memory of one tile. One banked SRAM array serves at the same time as write-back cache, as scratchpad, and as the state of a network interface:
+command buffers that start RDMA transfers, counters that notify at zero, and multi-reader queues. The
+local core reaches it through an AXI4 slave, the network through one credit-based link each way, DRAM
+through an AXI4 master (cache build only), and software configures it through APB4 registers.
+
+This note specifies what is seen at those ports: the address map, the region table, the line states and
+their event rules, the packets, the ordering of requests that meet, the errors, the reset, and the
+registers. A reference model and tests are written from it without the RTL. Where the text says the order
+is free, a model must accept every order listed.
+
+
+Builds and sizes
+================
+
+Two builds share the RTL. The cache build (``scn_cache_top``) has cache, scratchpad, event lines, both
+network directions and the memory port. The spm build (``scn_spm_top``) has no tag compare, no miss unit,
+no reconfiguration and no memory port. Every line of the spm build is scratchpad or event line, and it
+reaches DRAM through a memory tile on the network.
+
+The number of sets is a build parameter (``SCN_SETS``). Everything below is written for the full size and
+gives the layout size where it differs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Full size
+     - Layout size
+   * - sets
+     - 512
+     - 128
+   * - capacity
+     - 512 KiB
+     - 128 KiB
+   * - sets per bank
+     - 64
+     - 16
+   * - span of one way (WayBytes)
+     - 32 KiB
+     - 8 KiB
+   * - set index
+     - addr[14:6]
+     - addr[12:6]
+   * - tag
+     - addr[38:15], 24 bits
+     - addr[38:13], 26 bits
+
+Fixed for both sizes: 16 ways, eight banks, 64 region table entries,
+16 protection domains, 128 tiles, 64 counter slots, 64 transfer slots, 16 MSHRs and eight write-back
+lines.
+
+
+Ports
+=====
+
+Clock, reset and tile
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - the one clock, shared with the network
+   * - ``rst_ni``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``tile_id_i``
+     - in
+     - 7
+     - this tile's number; held constant while ``rst_ni`` is high
+
+Core port, AXI4 slave
+---------------------
+
+The core port has 256-bit data, 3-bit IDs and a 5-bit user field on both address channels. AxUSER[4] is
+the privilege bit (1 = privileged) and AxUSER[3:0] the protection domain. AxCACHE and AxPROT play no part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``s_axi_awid``
+     - in
+     - 3
+     - write ID
+   * - ``s_axi_awaddr``
+     - in
+     - 40
+     - write address
+   * - ``s_axi_awlen``
+     - in
+     - 8
+     - beats minus one
+   * - ``s_axi_awsize``
+     - in
+     - 3
+     - bytes per beat, log2 (0 to 5)
+   * - ``s_axi_awburst``
+     - in
+     - 2
+     - FIXED 0, INCR 1, WRAP 2
+   * - ``s_axi_awlock``
+     - in
+     - 1
+     - exclusive access
+   * - ``s_axi_awcache``
+     - in
+     - 4
+     - ignored
+   * - ``s_axi_awprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axi_awuser``
+     - in
+     - 5
+     - {privilege, domain[3:0]}
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axi_wdata``
+     - in
+     - 256
+     - write data
+   * - ``s_axi_wstrb``
+     - in
+     - 32
+     - byte strobes
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - last beat
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axi_bid``
+     - out
+     - 3
+     - response ID
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - OKAY 0 or SLVERR 2
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axi_arid`` ... ``s_axi_aruser``
+     - in
+     - as AW
+     - read address, same fields as the write address
+   * - ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axi_rid``
+     - out
+     - 3
+     - read ID
+   * - ``s_axi_rdata``
+     - out
+     - 256
+     - read data
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - OKAY 0 or SLVERR 2 per beat
+   * - ``s_axi_rlast``
+     - out
+     - 1
+     - last beat
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - out, in
+     - 1
+     - read data handshake
+
+The slave never answers EXOKAY or DECERR.
+
+Memory port, AXI4 master (cache build)
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - 5
+     - transaction ID, unique among the outstanding transactions of its channel
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40
+     - DRAM-space address (bit 39 is 0)
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - 1 for a line, up to 15 for a DMA burst of 512 bytes, 0 for a single non-cacheable beat
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - 5 for lines and DMA bursts, the core beat's size for non-cacheable beats
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - out
+     - 1
+     - always 0
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+     - 4'b0011 for cacheable and DMA traffic, 4'b0000 for non-cacheable beats
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+     - always 3'b000
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - 256, 32, 1
+     - write data
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 5, 2
+     - write response
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 5, 256, 2, 1
+     - read data
+   * - valid and ready of each channel
+     - 
+     - 1
+     - standard handshakes
+
+The master never has two reads in flight with one ID, nor two writes. Responses may return in any order
+across IDs. It never issues a read of a line while a write of that line is outstanding, and it never
+crosses a 4 KiB boundary. A response other than OKAY is treated as an error of the access that caused it
+(see the error table).
+
+Network link
+------------
+
+One link each way carries one 256-bit flit per cycle in either of two classes, request (0) and reply (1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``noc_out_valid``
+     - out
+     - 1
+     - a flit is sent this cycle
+   * - ``noc_out_class``
+     - out
+     - 1
+     - its class
+   * - ``noc_out_head``, ``noc_out_tail``
+     - out
+     - 1
+     - first and last flit of a packet (both set on a one-flit packet)
+   * - ``noc_out_poison``
+     - out
+     - 1
+     - the flit's data is bad
+   * - ``noc_out_data``
+     - out
+     - 256
+     - header or payload
+   * - ``noc_out_credit``
+     - in
+     - 2
+     - one credit of class c returned by the network when bit c is high for a cycle
+   * - ``noc_in_valid`` ... ``noc_in_data``
+     - in
+     - as out
+     - flit into the tile
+   * - ``noc_in_credit``
+     - out
+     - 2
+     - one credit of class c returned to the network when bit c is high for a cycle
+
+There is no ready signal: a flit is sent only against a credit of its class, and the receiver must take it.
+
+Registers and interrupt
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Use
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address of a register
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - access complete
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - access refused
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+The spm build
+-------------
+
+``scn_spm_top`` has exactly the ports of ``scn_cache_top`` without the ``m_axi_*`` group.
+
+
+Reset and initialisation
+========================
+
+``rst_ni`` is sampled on the rising clock edge. While it is low and during the initialisation walk that
+follows, no port accepts a transfer:
+
+- ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, ``s_axi_bvalid`` and ``s_axi_rvalid``
+  are low;
+- ``apb_pready`` is low, so an APB access started in that time completes only after the walk;
+- ``noc_in_credit`` returns no credit and ``noc_out_valid`` is low;
+- every ``m_axi_*`` valid and ready is low;
+- ``irq_o`` is low.
+
+In the walk every bank writes all its tag sets, one set per cycle: INVALID in the cache build, SCRATCHPAD
+with both data rows zeroed in the spm build. The cache build walk takes one cycle per set of a bank and the
+spm walk one cycle per data row of a bank half (1,024 at full size), plus a few cycles of pipeline.
+Tests wait for ``STATUS.INIT_DONE`` or for the ports to open and do not count cycles. An access presented
+in the first cycle the port opens is served normally.
+
+After the walk the tile returns on ``noc_in_credit`` one credit for every slot of its input buffer in each
+class, and its output counts no credit until the network returns some on ``noc_out_credit``. The network may return at most 31 credits per class.
+
+Every register takes its reset value, every region table entry is invalid, every counter slot, transfer
+slot, MSHR and write-back line is free, and the error log is empty. Contents of the data RAM are kept in
+the cache build, but no line is valid, so none is visible.
+
+Reset of one tile alone
+-----------------------
+
+A tile may be reset while the rest of the system runs. Its reset is also a reset of both of its links:
+
+- The network discards every flit addressed to the tile from the cycle ``rst_ni`` falls to the end of the
+  walk, including the rest of a packet whose head had already been delivered. A packet that the tile was
+  sending when the reset began is closed by the network with one extra flit (tail set, poison set, head
+  clear) so that its receiver sees a whole packet. When the walk ends, the network sets the tile's credits
+  to zero and the credit exchange restarts as after power-on.
+- The memory port passes through an isolator that belongs to the memory side of the link and is reset only
+  with the memory system. From the cycle ``rst_ni`` falls it completes any write burst cut by the reset with
+  beats of zero strobes up to its WLAST, and it accepts and discards every B and R response of transactions
+  issued before the reset. Until the last of them has been discarded it holds AWREADY and ARREADY low
+  toward the tile, so a transaction issued after the reset never receives an older transaction's data or
+  response. The tile sees a memory port with nothing outstanding.
+- Other tiles see no difference except a poisoned tail, missing replies (their remote ops time out) and
+  replies that arrive later. Replies to requests sent before the reset are dropped by the incarnation rule
+  below once software has advanced the tile's incarnation.
+
+Software brings a reset tile back by writing its region table and registers, giving it a new incarnation
+(``INCARNATION``), and writing that value into the incarnation table of every tile that will send it
+requests. Until the other tiles' tables are updated, replies to the reset tile that carry the old value are
+dropped.
+
+
+Address map and geometry
+========================
+
+Addresses are 40 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Meaning
+   * - addr[39] = 0
+     - DRAM space, cacheable or non-cacheable as the region table says
+   * - addr[39] = 1
+     - window of tile addr[38:32], 4 GiB per tile
+   * - own window, addr[31] = 0
+     - scratchpad and event lines, where regions of kind scratchpad are placed
+   * - own window, addr[31] = 1
+     - control alias of the line at the same address with bit 31 cleared, local core only
+   * - another tile's window
+     - that tile's memory, reached by packets
+
+A line is 64 bytes and a row 32 bytes (addr[5] selects the row). The set is addr[14:6], the bank addr[8:6],
+so consecutive lines fall in consecutive banks and one bank holds every eighth set. Within its bank a set
+is addr[14:9]. A cached line's tag is addr[38:15].
+
+A scratchpad region locks one way, named in its table entry, for the sets its addresses map to. Its byte at
+address A is held in set A[14:6], row A[5] of that way, and no tag is compared. Because a region is aligned
+to its size and no larger than one way's span, its sets are contiguous and never wrap. Two scratchpad
+regions of one way whose set ranges overlap share those lines' storage; the table does not check this.
+
+In the cache build each set keeps its unlocked ways as cache, and way 0 is never locked. In the spm build
+every way is scratchpad from reset and regions name which way holds which part of the window.
+
+
+Region table
+============
+
+Every access is checked against the region table. An entry holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - entry in use
+   * - kind
+     - 2
+     - 0 cacheable, 1 scratchpad, 2 non-cacheable, 3 reserved
+   * - size_log2
+     - 6
+     - region size is 2^size_log2 bytes
+   * - base
+     - 30
+     - address bits 39:10 of the first byte
+   * - way
+     - 4
+     - locked way (scratchpad only)
+   * - owner
+     - 4
+     - owner protection domain
+   * - local_perm
+     - 2
+     - {read, write} for the local core
+   * - remote_perm
+     - 2
+     - {read, write} for packets
+
+Lookup
+------
+
+An address A matches entry i when the entry is valid and A[39:size_log2] equals base[39:size_log2]. The
+lowest matching index wins, so a small region can carve an exception out of a larger one. Control alias
+addresses are looked up with bit 31 cleared. The address of an access to the own window is served only by a
+scratchpad entry: if the winning entry is of another kind, the access faults. An address with no match
+faults.
+
+Size and placement rules
+------------------------
+
+Software keeps these rules when it writes an entry:
+
+- kind is not reserved;
+- size_log2 is between 10 (1 KiB) and 39, and the base has no bit set below size_log2;
+- a scratchpad entry lies inside the own window below the alias (addr[39] = 1, addr[38:32] = the tile,
+  addr[31] = 0) and its size_log2 is at most 15 (one way's span; 13 at the layout size);
+- a scratchpad entry of the cache build does not name way 0;
+- a cacheable entry lies in DRAM space, a non-cacheable entry in DRAM space or other tiles' windows.
+
+The table does not check them at commit. An entry that breaks them behaves as follows, and no other outcome
+is possible:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Entry
+     - Outcome
+   * - size_log2 below 10
+     - matches as if it were 10
+   * - base bits below size_log2 set
+     - those bits are ignored
+   * - kind reserved
+     - every access it wins faults
+   * - scratchpad entry winning an address outside the own window, or cacheable entry winning a tile-window
+       address
+     - the access faults
+   * - scratchpad entry larger than one way's span
+     - its addresses wrap onto the way's sets, so parts of it share storage
+   * - scratchpad entry over lines that are not locked (for example way 0 of the cache build)
+     - every access to those lines faults
+
+The table does not check overlap between entries either. In the cache build a scratchpad entry is normally
+made by a reconfiguration command, which locks the lines before the entry becomes active. In the spm build a
+cacheable entry is served as non-cacheable.
+
+A commit takes effect for lookups in the cycle after the APB access. An access uses the entry it matched at
+its own lookup, so an access already past its lookup completes under the old entry.
+
+Permissions and domains
+-----------------------
+
+Domains are system-wide numbers 0 to 15. Permission is granted as follows:
+
+- a privileged core access (AxUSER[4] = 1) needs a matching entry of the right kind and the read bit of
+  local_perm for a load or the write bit for a store, whatever the owner;
+- an unprivileged core access needs owner = AxUSER[3:0] and the read bit of local_perm for a load or the
+  write bit for a store;
+- a packet that reads or writes a tile's memory needs, on that tile, a scratchpad entry (or, on a memory
+  tile, a DRAM-space entry) with owner = the header's domain and the read or write bit of remote_perm. This
+  holds for every opcode that lands, replies included, and for packets a tile sends to itself.
+- the addresses of a command, of a counter's notifications and of a core remote op are checked on the
+  sending tile against the local table as an unprivileged access of the command line's owner domain (or of
+  the core access's domain and privilege). Another tile's window and DRAM space are reachable only through a
+  non-cacheable (or, for DRAM, cacheable) entry that grants it.
+- control alias loads need the read bit, control alias stores the write bit of the line's region.
+
+
+Core port
+=========
+
+Kinds of access
+---------------
+
+Each beat of a burst is looked up on its own. Its matched entry decides the path:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Matched entry
+     - Path
+   * - scratchpad, own window
+     - the line's bank, locked way, event rules of its line state
+   * - control alias
+     - the line's tag: state and metadata
+   * - cacheable, DRAM space (cache build)
+     - the line's bank with tag compare; a miss allocates and refills
+   * - non-cacheable, DRAM space
+     - cache build: a single-beat transaction on the memory port; spm build: a remote op to the memory tile
+       named in ``MEMORY_TILE``
+   * - non-cacheable, another tile's window
+     - a remote op, one packet per beat
+   * - none, or a rule broken
+     - SLVERR, no side effect, logged
+
+Bursts and sizes
+----------------
+
+INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are served with AxSIZE from 0 to 5. A
+narrow beat carries the bytes of its address range in their byte lanes, as AXI defines, and a write beat
+writes the bytes whose strobe is set within that range. Strobes outside the beat's lanes are ignored. A
+write beat with no strobe set changes nothing and answers OKAY if its access would be allowed. Only the
+beat's own bytes of a read beat are defined.
+
+These answer SLVERR for every beat, change nothing and are logged as a local access error:
+
+- a FIXED burst;
+- a burst that crosses a 4 KiB boundary, a WRAP burst with an illegal length or an unaligned address, and
+  AxSIZE above 5.
+
+An exclusive access (AxLOCK = 1) never succeeds. An exclusive read is served as a normal read with OKAY; an
+exclusive write answers OKAY and writes nothing, which AXI defines as a failed exclusive. Software must use
+counters and queues for synchronisation.
+
+A read burst returns one R beat per beat with its own RRESP. A write burst returns one B response, SLVERR if
+any beat failed and OKAY otherwise. Beats of a burst that passed take effect even if another beat failed.
+
+SLVERR means one of: the beat had no matching region or permission, it met a line state that refuses it, a
+state change was refused, its read data or the word it modified was uncorrectable, its remote op failed or
+timed out, or its memory port transaction failed. Apart from the uncorrectable and timeout cases, a beat
+with SLVERR had no effect. A store that meets an uncorrectable word answers SLVERR although its bytes were
+merged (see Errors). A remote store that timed out may still land later.
+
+Ordering
+--------
+
+- Per ID and channel, responses return in the order the addresses were accepted, as AXI requires. Beats of
+  one burst execute in order.
+- Two core beats to the same line execute in the order the core port took them: a read beat at its AR
+  handshake (beats of a burst in burst order) and a write beat at the later of its AW handshake and its own
+  W handshake. A read and a write beat to one line taken in the same cycle execute in a free order.
+- Beats to different lines, with different IDs or on different channels, execute in a free order.
+- A store answers B only after it took effect in its bank, at the memory port (BRESP received) or, for a
+  remote store, at its destination (ACK received). A later read therefore sees it.
+
+The core port keeps one remote op per line in flight. A remote op that has had no reply for
+``REMOTE_TIMEOUT`` cycles (never, if the register is 0) completes with SLVERR and is logged. Its reply, if it
+comes, is dropped and logged as a stale reply. From then on, the order of that line's remote ops is no longer
+guaranteed: a later remote op to the line may take effect before the timed-out one.
+
+Remote ops
+----------
+
+A read beat becomes a READ of the beat's bytes with the core flag set; its RDATA completes the beat. A write
+beat becomes a WRITE of the bytes from its first to its last strobe with the core flag set; its ACK
+completes the beat. A write beat whose strobes are not one contiguous run answers SLVERR and sends nothing.
+A failure reply completes the beat with SLVERR.
+
+Memory beats (cache build)
+--------------------------
+
+A cacheable beat that hits is served in its bank. A miss allocates an MSHR, choosing a victim by tree
+pseudo-LRU among ways that are unlocked and not reserved, and refills the whole line. A store that misses
+merges its bytes into the MSHR's line buffer and completes; the refill writes memory data only under the
+bytes no store has written, so the line becomes valid with every earlier store in it. A load that misses
+waits for the refill and is replayed.
+
+Until a missing load has replayed, younger core stores to its line are held back, including those already
+on their way to the bank, so the load returns the data from before them. Stores to the line with no older
+waiting load merge as above.
+
+A dirty victim is copied out in two row reads before its tag is replaced. The first row read also marks the
+line EVICTING, and a core beat that finds an EVICTING line waits (it is retried) until the line is replaced,
+invalidated or cleaned. A clean by address or set/way and the reconfiguration walk use the same marking.
+The copy goes to an eight-line write-back buffer and then to the memory port.
+
+A non-cacheable DRAM beat becomes one single-beat transaction on the memory port. A failed refill answers
+SLVERR to every beat waiting for that line and installs nothing.
+
+
+Line states
+===========
+
+Every line has a 3-bit state in its tag entry. States with bit 2 set are locked: compare and replacement
+skip them, and the 24 tag bits (26 at the layout size) hold metadata.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - State
+     - Code
+     - Meaning
+   * - INVALID
+     - 0
+     - cache line holding nothing
+   * - CLEAN
+     - 1
+     - cache line equal to memory
+   * - DIRTY
+     - 2
+     - cache line newer than memory
+   * - EVICTING
+     - 3
+     - dirty cache line being copied out; core beats to it wait
+   * - SCRATCHPAD
+     - 4
+     - plain data, metadata zero
+   * - COMMAND
+     - 5
+     - command buffer
+   * - COUNTER
+     - 6
+     - counter with notifications
+   * - QUEUE
+     - 7
+     - queue descriptor
+
+Metadata of locked lines, as read at the control alias:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - State
+     - Bits
+     - Field
+   * - COMMAND
+     - [3:0]
+     - flag i set when argument word i has been written since the last fire
+   * - COUNTER
+     - [5:0]
+     - counter slot
+   * - COUNTER
+     - [6]
+     - sticky error: a failure acknowledgment, or an RDATA that credited nothing, was aimed at this counter
+   * - QUEUE
+     - [8:0]
+     - head entry
+   * - QUEUE
+     - [19:9]
+     - count, signed: items waiting when positive, parked reads when negative
+   * - QUEUE
+     - [22:20]
+     - size code, entries = 2^(code+3)
+
+All other metadata bits read zero.
+
+Control alias
+-------------
+
+Only the local core reaches the control alias of its own window. Every alias beat must be an 8-byte beat
+(AxSIZE 3) at an 8-byte aligned address, at any of the line's eight words. A load answers the word
+{zero[63:27], state[26:24], metadata[23:0]} at full size ({zero[63:29], state[28:26], metadata[25:0]} at the
+layout size). A store must write all eight bytes of its word; the control word written is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [2:0]
+     - new state
+   * - [5:3]
+     - queue size code, used when the new state is QUEUE
+   * - [63:6]
+     - ignored
+
+Any alias access to a line that is not locked, an alias beat of another size or alignment, a store that
+does not write all eight bytes of its word, and a store naming a state below 4 answer SLVERR and change nothing. Otherwise the store changes the line's state from
+any locked state to any locked state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - New state
+     - Effect
+   * - SCRATCHPAD
+     - both rows are zeroed, metadata zero; also when the line already was SCRATCHPAD
+   * - COMMAND
+     - the four flags clear; data kept; also when the line already was COMMAND
+   * - COUNTER
+     - a free counter slot is taken and the sticky error cleared; data kept. With no free slot the store
+       answers SLVERR, nothing changes, and the exhaustion is logged. A line that already is COUNTER keeps
+       its slot and nothing changes.
+   * - QUEUE
+     - head and count are set to 0 and the size code recorded; data kept. Refused with SLVERR unless the
+       size code is at most 6 and the descriptor line and its whole body lie inside the descriptor's region.
+       A line that already is QUEUE is set up again the same way, and its waiting items and parked reads
+       are forgotten.
+
+A line that leaves COUNTER frees its slot. While the slot has pending fires, a notification drain in
+progress, or an add that has not finished its zero test, the store waits (it is retried until the slot is
+idle) and then takes effect.
+
+
+Event lines
+===========
+
+Scratchpad
+----------
+
+A SCRATCHPAD line is plain memory. Core and network reads and writes see the bytes as stored.
+
+Command buffer
+--------------
+
+Row 0 of a COMMAND line holds four 64-bit arguments. Row 1 is plain data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Word
+     - Argument
+     - Contents
+   * - 0
+     - size
+     - bytes to move in [31:0]; [63:32] zero
+   * - 1
+     - source
+     - 40-bit address in [39:0]; [63:40] zero
+   * - 2
+     - destination
+     - 40-bit address in [39:0]; [63:40] zero
+   * - 3
+     - ack
+     - address of the counter line that receives the acknowledgments in [39:0], or 0 for none; [63:40] zero
+
+A core store writes its bytes. An argument word whose eight bytes are all written by one beat sets its flag;
+a partial write changes the bytes and not the flag. The beat that sets the last of the four flags fires the
+command. The four words as they are after that beat are captured with the line's owner domain, handed to a
+transfer slot, and the flags clear in the same step. Arguments may be stored in any order, and one 32-byte
+beat may store all four. A store to an argument after the fire starts the next command and does not fire.
+The captured command is not affected by later stores.
+
+A firing beat needs a free transfer slot. When none is free it waits and is retried until one frees, and the
+line's later beats wait behind it.
+
+Reads of a command line return the stored words. Packets that write a command line fail.
+
+Counter
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Row, word
+     - Name
+     - Store rule
+   * - 0, 0
+     - value
+     - the 64-bit signed value; a store adds the stored word to it, two's complement
+   * - 0, 1
+     - set
+     - a store writes its bytes into both the set word and the value word, and never fires
+   * - 0, 2
+     - notification word
+     - plain data, sent by every notification
+   * - 0, 3
+     - status
+     - plain data kept for software; the live state is at the control alias
+   * - 1, 0..3
+     - notification addresses
+     - plain data; a nonzero word is a 40-bit address that receives the notification word
+
+A store to the value word must write all its eight bytes, else it answers SLVERR and changes nothing. A beat
+that writes both the value word and the set word answers SLVERR and changes nothing. A beat may write the
+value word together with words 2 and 3 (the add and the plain writes both happen).
+
+An acknowledgment adds its byte count to the value. A failure acknowledgment adds nothing and sets the sticky
+error bit.
+
+A counter fires when an update takes its value from nonzero to zero. Each such update fires exactly once,
+and no other update fires. A fire increments the pending count of the counter's slot and never waits. The
+pending count saturates at 255; a fire that would overflow it is lost and logged.
+
+While a slot has pending fires the tile drains them one at a time: for each fire it reads the counter's
+notification word and four notification addresses as they are at that time, and sends the notification word
+as an 8-byte WRITE, with no acknowledgment and the line owner's domain, to each nonzero address. An address
+that fails the local check is skipped and logged as a refused command.
+
+Queue
+-----
+
+A QUEUE line is a descriptor. Its body is a ring of 2^(code+3) 8-byte entries (8 to 512, 64 bytes to 4 KiB)
+held in the lines that follow the descriptor in the address space, starting at the descriptor address plus
+64. Entry e is at descriptor address + 64 + 8e. The body lines must be SCRATCHPAD lines; the queue writes
+them as data without applying any event rule, and software must not access them while the queue exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Row, word
+     - Name
+     - Rule
+   * - 0, 0
+     - enqueue
+     - an 8-byte write of an item
+   * - 0, 1
+     - dequeue
+     - an 8-byte write of a response address
+   * - 0, 2
+     - failure value
+     - plain data, delivered to a dequeue that finds the body full of parked reads
+   * - 0, 3
+     - status
+     - plain data kept for software
+   * - 1
+     - 
+     - plain data
+
+A write that touches the enqueue or dequeue word must write exactly the eight bytes of one of them and no
+other byte of row 0, else it answers SLVERR (core) or fails (packet) and changes nothing. They do not store their data in the descriptor.
+Reads return the stored words. With N entries, head h and count c:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Op
+     - Count
+     - Outcome
+   * - enqueue item x
+     - 0 <= c < N
+     - x is stored at entry (h + c) mod N, c becomes c + 1
+   * - enqueue item x
+     - c < 0
+     - the parked read at entry h receives x; h becomes (h + 1) mod N, c becomes c + 1
+   * - enqueue item x
+     - c = N
+     - full: the core store answers SLVERR, a packet gets a failure ACK; nothing changes
+   * - dequeue to address r
+     - c > 0
+     - the item at entry h is delivered to r; h becomes (h + 1) mod N, c becomes c - 1
+   * - dequeue to address r
+     - -N < c <= 0
+     - the read parks at entry (h - c) mod N, c becomes c - 1
+   * - dequeue to address r
+     - c = -N
+     - full of parked reads: the failure value is delivered to r; nothing changes
+
+A parked entry holds the response address in [39:0], the incarnation to reply with in [47:40] and the domain
+in [51:48]. A delivery is an 8-byte RDATA reply to the response address, with no acknowledgment, carrying
+the dequeue's domain and incarnation (for a parked read, the ones stored with it). The delivery of the
+failure value is a failure reply: it has the failure flag set and the error flag clear, and its data lands
+like any delivery, so software finds the failure value it chose at the response address. Queues therefore match
+items and reads in FIFO order on both sides. The response address of a dequeue sent as a packet must lie on
+the tile its incarnation stands for (the packet's ack tile, or its source tile when it asks for no
+acknowledgment), or its delivery is dropped as stale whenever the two tiles' incarnations differ.
+
+A dequeue stored by the local core is stamped with the incarnation for the response address's tile from the
+incarnation table (the own ``INCARNATION`` if the tile is its own).
+
+
+Network
+=======
+
+Link and credits
+----------------
+
+Each class has its own credit count on each side. The sender may send a flit of class c only while it holds a
+credit of class c, and the flit uses that credit. The receiver returns one credit on its credit output for
+each input buffer slot it frees. The tile's input buffer holds eight flits per class. Classes are
+independent: a full request buffer never blocks replies.
+
+Flits of one packet are sent in order and, within their class, are not interleaved with flits of another
+packet. Flits of the two classes may alternate, and a packet's flits may have idle cycles between them.
+
+A packet is a head flit with the header, followed for WRITE and RDATA by one to eight data flits. READ, ACK
+and a failure RDATA are one flit with head and tail both set.
+
+Data flits carry the payload aligned to the packet's target address: flit k holds the 32-byte aligned row
+at floor(target / 32) + k, byte lane i for address bit [4:0] = i. The payload covers the bytes from target to
+target + length; other lanes are ignored. The number of data flits follows from the target's lane and the
+length. No packet crosses a 256-byte boundary of its target address (for a READ, neither of its target nor
+of its return address).
+
+A tile never sends a packet to itself on the link: packets for the own tile loop back inside the tile and are
+received with the same rules as any other.
+
+Header
+------
+
+The head flit's data holds the header (``noc_header_t``). Fields an opcode does not use are sent as zero and
+ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - dest_tile
+     - [6:0]
+     - receiving tile
+   * - source_tile
+     - [13:7]
+     - sending tile
+   * - opcode
+     - [16:14]
+     - 0 WRITE, 1 READ, 2 ACK, 3 RDATA; others malformed
+   * - length
+     - [25:17]
+     - payload bytes minus one (1 to 256 bytes); for an ACK, the bytes credited minus one
+   * - domain
+     - [29:26]
+     - protection domain of the access
+   * - target
+     - [69:30]
+     - address written or read (ACK: the ack address)
+   * - ack_addr
+     - [109:70]
+     - counter to acknowledge (WRITE: on any tile; READ and RDATA: on the tile of the return address), 0 for
+       none
+   * - return_addr
+     - [149:110]
+     - READ: where the RDATA goes
+   * - core_tag
+     - [157:150]
+     - core remote op tag, echoed by its reply
+   * - incarnation
+     - [165:158]
+     - incarnation of the tile that receives the reply, echoed by the reply
+   * - flags.core
+     - [166]
+     - request from or reply to a core remote op
+   * - flags.error
+     - [167]
+     - reply: the request failed through an error (access, ECC, poison, malformed target)
+   * - flags.failure
+     - [168]
+     - reply: the request was not carried out (an error, or a full queue)
+   * - pad
+     - [255:169]
+     - zero
+
+A target in a tile window must lie in dest_tile's window. A nonzero ack address must lie in a tile window.
+
+Opcodes and classes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Opcode
+     - Class
+     - Receiver's action
+   * - WRITE
+     - request
+     - write the payload to target under the line rules; then, if flags.core is set, send an ACK to
+       source_tile with the core tag; else if ack_addr is nonzero, send an ACK of length bytes to ack_addr
+   * - READ
+     - request
+     - read length bytes at target; send them as RDATA to source_tile with the core tag if flags.core is
+       set, else to return_addr with this READ's ack_addr
+   * - ACK
+     - reply
+     - core flag: complete the core remote store; else add length + 1 to the counter at target (its offset
+       bits [5:0] are ignored); a failure ACK adds nothing and sets the counter's sticky error
+   * - RDATA
+     - reply
+     - core flag: complete the core remote load; else write the payload to target, then add length + 1 to
+       the counter at ack_addr if nonzero; a failure or poisoned RDATA credits nothing and sets that
+       counter's sticky error. A failure RDATA writes only the data flits it carries (a queue's failure
+       delivery carries one, an error reply none).
+
+Replies echo the request's domain, core tag and incarnation. A request's reply goes to exactly one tile: the
+source tile for a core op, else the ack tile of a WRITE (none if the ack address is 0) or the return tile of
+a READ.
+
+The classes make the network free of deadlock with bounded buffers:
+
+- Replies always sink. Handling a reply never waits on a network output.
+- A reply lands only on a SCRATCHPAD or COUNTER line (an ACK only on a COUNTER line) in a region whose
+  remote write permission the reply's domain holds. Anything else is dropped, logged, and credits nothing,
+  so a reply never causes another packet.
+- A request may wait only for reply-class output, which is reserved before its bank ops start.
+- The tile's request-class output carries WRITEs and READs of transfers, notifications and core remote ops.
+  Its reply-class output carries ACKs, RDATAs and queue deliveries.
+- A parked queue read is a finished request. The later match sends a reply.
+
+Incarnation
+-----------
+
+Each tile has an incarnation (``INCARNATION``) that software advances after resetting the tile, and a table
+of 128 entries (``INC_TABLE_*``) with the incarnation software believes every tile has. A request is stamped
+with the incarnation of the tile that will receive its reply: the own ``INCARNATION`` when that tile is the
+sender itself, else the sender's table entry for it. A request that expects no reply carries its source
+tile's stamp, as does a WRITE without an ack address. Replies, queue deliveries included, carry the stamp
+of the request they answer, and a parked read keeps it in its entry.
+
+A tile that receives a reply compares its incarnation with its ``INCARNATION`` and drops and logs the reply
+as stale when they differ. A core remote op's reply also carries a generation in its core tag, so a reply
+that arrives after its op timed out is dropped and logged as stale.
+
+Receiving errors
+----------------
+
+A packet is checked once, at its head flit. Network-side errors never stop the input: the packet is always
+consumed to its tail.
+
+- Malformed: an unknown opcode, an opcode in the wrong class, dest_tile not this tile, a length over 256
+  bytes, a payload that crosses a 256-byte boundary, a data flit count that does not match the length, a
+  target outside dest_tile's window, a nonzero ack address outside a tile window, or a non-core READ whose
+  ack address is on another tile than its return address. The packet is drained, dropped, logged, and
+  answered by nothing.
+- Poison: a poisoned head flit makes the packet malformed. A poisoned data flit is not written; the other
+  flits of the packet may land. The destination bytes of a poisoned packet are therefore unspecified. A
+  poisoned WRITE gets a failure ACK and a poisoned RDATA credits nothing. Logged as poison.
+- A request that is denied, meets no region, writes a command line, or breaks a line rule writes nothing in
+  that row and gets a failure reply (failure and error flags set); a READ gets a failure RDATA with no data.
+  A WRITE that spans several rows may have landed in the rows that passed. Logged as a remote access error.
+- A READ whose source data holds an uncorrectable word sends the affected flits with poison set.
+
+A memory tile (a cache-build tile that receives packets for DRAM space) serves them on its memory port
+without its cache, under its DRAM-space regions' remote permissions, and acknowledges a WRITE after BRESP.
+An spm tile answers a DRAM-space request as a denied access.
+
+
+Transfers
+=========
+
+A fired command becomes a transfer. Its source, destination and ack addresses are checked first. The
+transfer is refused, nothing is sent and a refused command is logged when:
+
+- size is 0, or a word has bits set above its field;
+- the source fails the read check or the destination the write check (see Permissions and domains);
+- the ack address is nonzero and not in a tile window;
+- source and destination are both DRAM, or the source is another tile and the destination is DRAM;
+- the source is another tile or (spm build) DRAM, and the destination and a nonzero ack address lie on
+  different tiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Source
+     - Destination
+     - Packets
+   * - own window
+     - own or another tile
+     - WRITEs to the destination tile, each acknowledged to the ack address
+   * - own window
+     - DRAM
+     - cache build: memory port writes, then the tile credits the ack counter itself (local add or ACK
+       packet); spm build: WRITEs to the memory tile, acknowledged after BRESP
+   * - another tile
+     - own or a third tile
+     - READs to the source tile; RDATAs land at the destination and credit the ack counter there
+   * - DRAM
+     - own or another tile
+     - cache build: memory port reads of up to 512 bytes, then WRITEs as for a local source; spm build: READs
+       to the memory tile
+   * - DRAM or another tile
+     - DRAM
+     - refused (DRAM to DRAM and remote to DRAM)
+
+Transfers are byte granular. Packets carry up to 256 bytes and never cross a 256-byte boundary of their
+target (or return) address. Packets of one transfer and of different transfers may arrive in any order, and
+every byte is acknowledged exactly once, so the ack counter of a transfer of size s gains exactly s when all
+its packets land without failure. The tile round-robins between active transfers at packet boundaries. A
+source row with an uncorrectable word is sent with its flits poisoned.
+
+
+Where requests meet
+===================
+
+Every op on a line, from any source, is executed in its bank in one order, and each op is atomic on the row
+it touches. A packet of several rows is not atomic against other ops: each of its rows is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - same-line ops from different sources (core, packets, transfers, refills)
+     - executed in bank grant order, which no port controls: the order is free. Each op sees the effects of
+       every op executed before it.
+   * - core beats on one line
+     - executed in the order the core port took them (see Ordering); a retried beat keeps its place
+   * - an ACK and a core store on one counter in the same cycle
+     - the order is free. Both add, and the value ends as the sum either way. Each step that takes the value
+       from nonzero to zero fires once. When the value was minus the sum of both adds and both are of one
+       sign, exactly one fire happens in either order.
+   * - enqueue and dequeue on one queue
+     - the order is free; each order gives the table's outcome for that order. At c = 0 either order delivers
+       the item to the response address and leaves c = 0. At c = N or c = -N the op that comes second may
+       succeed where it would have failed alone.
+   * - a command argument stored again after its command fired
+     - the store sets that argument's flag and starts the next command; the fired command keeps the value
+       captured at its fire
+   * - a store that would fire a command and no free transfer slot
+     - the store waits and is retried; later beats of the core to that line wait behind it
+   * - control alias store and ops on the same line
+     - grant order; ops before it see the old state, ops after it the new state
+   * - leaving COUNTER while the counter has pending fires, a drain, or an add in its zero test
+     - the store waits until the slot is idle, so every crossing fires and notifies with the line's addresses
+   * - counter slot claims from several banks in one cycle
+     - never more claims succeed than slots are free; which one fails is free
+   * - a remote op after an earlier one to its line timed out
+     - the order of the two is no longer guaranteed; the timeout is logged
+   * - reconfiguration or a commit against in-flight ops
+     - an op uses the entry it matched. Ops matched before a removal that find their line no longer locked
+       fail (SLVERR or failure reply); ops that still find it locked complete normally
+   * - a core beat and an EVICTING line
+     - the beat waits until the line is replaced, invalidated or cleaned
+   * - a load waiting for its refill and a younger core store to its line
+     - the store waits until the load has replayed, so the load returns the older data
+
+
+Reconfiguration and maintenance
+===============================
+
+These are cache-build commands started from registers. In the spm build they are refused.
+
+Cache to scratchpad: software writes the shadow entry (kind scratchpad, its way, owner and permissions) and
+starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets stops, the walk waits
+until no MSHR targets it, then writes back each dirty line, invalidates, zeroes the line and sets it
+SCRATCHPAD, and finally commits the shadow entry. Accesses to the region fault until the commit.
+
+Scratchpad to cache: the active entry at the index is removed first (shadow and active become invalid), so
+later accesses fault. The walk then waits for each COUNTER line's slot to be idle, frees it, invalidates the
+lines, and lets allocation into the way resume.
+
+A request to lock way 0, to start while another reconfiguration runs, or to convert an invalid or
+non-scratchpad shadow entry is refused. Maintenance cleans, invalidates, or cleans and invalidates one line
+by address or by set and way. Locked lines are never touched by maintenance, and an invalidate without clean
+drops dirty data.
+
+
+Errors
+======
+
+Outcomes
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 38 22
+
+   * - Case
+     - Outcome
+     - Class logged
+   * - data word with one flipped bit (read, modify, scrub)
+     - corrected data used and written back
+     - ECC_CORRECTED
+   * - tag entry with one flipped bit
+     - op uses the corrected entry, which its tag write stores back
+     - ECC_CORRECTED
+   * - uncorrectable data word on a read
+     - SLVERR for that beat; poison on a sent flit
+     - ECC_UNCORRECTED
+   * - uncorrectable data word in a read-modify-write (partial store, counter add, command argument)
+     - SLVERR (a packet: failure ACK); the word keeps its bad check bits unless the op wrote all its eight
+       bytes, in which case it is written good; a counter add does not fire; a firing command whose
+       captured row still holds a bad word is dropped (flags cleared, nothing sent)
+     - ECC_UNCORRECTED
+   * - uncorrectable tag entry met by an op
+     - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
+       reconfiguration walk, maintenance by set and way, or a reset rewrites the entry
+     - ECC_UNCORRECTED
+   * - core access with no region, wrong kind, no permission, refused line state, FIXED or illegal burst
+     - SLVERR, no side effect
+     - LOCAL_ACCESS
+   * - memory port response other than OKAY
+     - SLVERR to the waiting beats, nothing installed
+     - LOCAL_ACCESS
+   * - request denied, unmapped, to a command line, or breaking a line rule
+     - row not written; failure reply
+     - REMOTE_ACCESS
+   * - reply to a line other than SCRATCHPAD or COUNTER, no region, or denied
+     - dropped, no bytes credited
+     - REPLY_DROPPED
+   * - reply with a stale incarnation or a late core reply
+     - dropped, no bytes credited
+     - STALE_REPLY
+   * - poisoned flit received
+     - see Receiving errors
+     - POISON
+   * - malformed packet
+     - drained to its tail, dropped, no reply
+     - MALFORMED
+   * - remote op without reply for ``REMOTE_TIMEOUT`` cycles
+     - SLVERR; the line's remote order no longer guaranteed
+     - TIMEOUT
+   * - no free counter slot for a line entering COUNTER
+     - control alias store answers SLVERR
+     - SLOTS_EXHAUSTED
+   * - fire that would overflow a pending count
+     - fire lost
+     - FIRE_OVERFLOW
+   * - command or notification refused by the transfer checks
+     - nothing sent
+     - COMMAND_REFUSED
+
+A full queue is not an error and is not logged.
+
+Error log
+---------
+
+The log keeps, per class, a sticky status bit, a count of errors (saturating at 65,535) and the address and
+source of the first error since the status bit was last cleared. The source is {requester[1:0], tile[6:0],
+domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the packet's source
+tile or the own tile; domain is the access's domain. The address is that of the 8-byte word for data errors,
+of the line for tag errors, and of the access otherwise. ``ERR_FIRST_CLASS`` keeps the class of the first
+error logged while no status bit was set.
+
+Errors reported in the same cycle are all counted. Which of them is captured as the first, per class and in
+``ERR_FIRST_CLASS``, is free.
+
+
+Registers
+=========
+
+The registers are 32 bits at word-aligned offsets. Once the tile has initialised, accesses complete with no
+wait state, except a read of ``INC_TABLE_DATA``, which may wait a few cycles while the network output reads
+the table. Writes honour ``apb_pstrb``: bytes whose strobe is clear keep their value. An access to an offset
+not listed, or not word aligned, and a write to a read-only register answer PSLVERR and change nothing.
+Writes to read-only fields of a read-write register are ignored, and reserved bits read 0. ``apb_pprot`` is
+ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x5c4e0100
+     - block identification
+   * - 0x004
+     - TILE
+     - RO
+     - tile_id_i
+     - [6:0] tile number
+   * - 0x008
+     - STATUS
+     - RO
+     - see fields
+     - [0] INIT_DONE, [1] RECONF_BUSY, [2] SPM_BUILD, [3] RECONF_PRESENT, [4] MAINT_PRESENT
+   * - 0x010
+     - ART_INDEX
+     - RW
+     - 0
+     - [5:0] entry selected for shadow access and active readback
+   * - 0x014
+     - ART_BASE_LO
+     - RW
+     - 0
+     - [31:10] shadow base, address bits 31:10
+   * - 0x018
+     - ART_BASE_HI
+     - RW
+     - 0
+     - [7:0] shadow base, address bits 39:32
+   * - 0x01c
+     - ART_CONTROL
+     - RW
+     - 0
+     - shadow fields, layout below
+   * - 0x020
+     - ART_COMMIT
+     - RW
+     - 0
+     - [0] COMMIT (write 1, reads 0)
+   * - 0x024
+     - ART_ACTIVE_LO
+     - RO
+     - 0
+     - active entry at ART_INDEX, layout of ART_BASE_LO
+   * - 0x028
+     - ART_ACTIVE_HI
+     - RO
+     - 0
+     - active entry at ART_INDEX, layout of ART_BASE_HI
+   * - 0x02c
+     - ART_ACTIVE_CTL
+     - RO
+     - 0
+     - active entry at ART_INDEX, layout of ART_CONTROL
+   * - 0x040
+     - RECONF_CONTROL
+     - RW
+     - 0
+     - [0] START (write 1, reads 0), [1] UNLOCK, [13:8] INDEX
+   * - 0x044
+     - RECONF_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [2] REFUSED
+   * - 0x050
+     - MAINT_CONTROL
+     - RW
+     - 0
+     - [0] START (write 1, reads 0), [1] CLEAN, [2] INVALIDATE, [3] SET_WAY, [11:8] WAY
+   * - 0x054
+     - MAINT_ADDR_LO
+     - RW
+     - 0
+     - [31:0] address bits 31:0; bits 5:0 are ignored, and in the set and way form only the set bits
+       (14:6) count
+   * - 0x058
+     - MAINT_ADDR_HI
+     - RW
+     - 0
+     - [7:0] address bits 39:32
+   * - 0x05c
+     - MAINT_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [1] DONE, [2] REFUSED
+   * - 0x080
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [11:0] sticky bit per error class
+   * - 0x084
+     - ERR_IRQ_ENABLE
+     - RW
+     - 0
+     - [11:0] class enables for the error interrupt
+   * - 0x088
+     - ERR_FIRST_CLASS
+     - RO
+     - 0
+     - [3:0] CLASS, [31] VALID
+   * - 0x0c0
+     - INCARNATION
+     - RW
+     - 0
+     - [7:0] this tile's incarnation
+   * - 0x0c4
+     - INC_TABLE_INDEX
+     - RW
+     - 0
+     - [6:0] tile selected in the incarnation table
+   * - 0x0c8
+     - INC_TABLE_DATA
+     - RW
+     - 0
+     - [7:0] incarnation table entry at INC_TABLE_INDEX
+   * - 0x0cc
+     - REMOTE_TIMEOUT
+     - RW
+     - 0
+     - [31:0] cycles without reply before a remote op fails, 0 = never
+   * - 0x0d0
+     - MEMORY_TILE
+     - RW
+     - 0
+     - [6:0] tile that serves DRAM-space packets for this tile
+   * - 0x0e0
+     - IRQ_STATUS
+     - RO
+     - 0
+     - [0] ERROR: some bit of ERR_STATUS & ERR_IRQ_ENABLE is set
+   * - 0x0e4
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [0] ERROR enable
+   * - 0x100 + 16c
+     - ERR_COUNT(c)
+     - RW
+     - 0
+     - [15:0] errors of class c, saturating; any write clears it
+   * - 0x104 + 16c
+     - ERR_ADDR_LO(c)
+     - RO
+     - 0
+     - [31:0] address bits 31:0 of the first error of class c
+   * - 0x108 + 16c
+     - ERR_ADDR_HI(c)
+     - RO
+     - 0
+     - [7:0] address bits 39:32
+   * - 0x10c + 16c
+     - ERR_SOURCE(c)
+     - RO
+     - 0
+     - [12:11] requester, [10:4] tile, [3:0] domain
+
+Per-class registers exist for classes 0 to 11 (offsets 0x100 to 0x1bc). STATUS reads INIT_DONE = 1 whenever
+an access can complete, RECONF_BUSY while a reconfiguration runs, SPM_BUILD = 1 in the spm build, and
+RECONF_PRESENT and MAINT_PRESENT = 1 where the reconfiguration unit and the miss unit are built.
+
+Region table fields
+-------------------
+
+``ART_CONTROL`` and ``ART_ACTIVE_CTL``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - VALID
+   * - [2:1]
+     - KIND (0 cacheable, 1 scratchpad, 2 non-cacheable, 3 reserved)
+   * - [8:3]
+     - SIZE_LOG2
+   * - [12:9]
+     - WAY
+   * - [16:13]
+     - OWNER
+   * - [17]
+     - LOCAL_READ
+   * - [18]
+     - LOCAL_WRITE
+   * - [19]
+     - REMOTE_READ
+   * - [20]
+     - REMOTE_WRITE
+
+Writes to ``ART_BASE_LO``, ``ART_BASE_HI`` and ``ART_CONTROL`` change only the shadow entry at ``ART_INDEX``;
+reads return it. ``ART_COMMIT.COMMIT`` copies the whole shadow entry at ``ART_INDEX`` into the active table
+in one step. A lookup sees the old entry or the new one, never a mix.
+
+Reconfiguration and maintenance fields
+--------------------------------------
+
+``RECONF_CONTROL.UNLOCK`` selects scratchpad to cache (1) or cache to scratchpad (0), and ``INDEX`` the
+region entry. ``MAINT_CONTROL.CLEAN`` and ``INVALIDATE`` select clean, invalidate, or both; a start with
+neither is refused. ``SET_WAY`` selects the set and way form, with the set from ``MAINT_ADDR_LO`` and the way
+from ``MAINT_CONTROL.WAY``.
+
+In the status registers, ``BUSY`` is set while the command runs, ``DONE`` when it finished, and ``REFUSED``
+when it was refused. A start clears DONE and REFUSED. A start while BUSY is refused. A command is refused
+when its unit is not built in this build or release, when another command runs, for way 0 or for an entry
+that is invalid or of the wrong kind, and for a maintenance start with neither operation.
+
+Error log fields
+----------------
+
+A class bit of ``ERR_STATUS`` is set by each error of the class and cleared by writing 1 to it. While it is
+set, the class's address and source keep the first error; the next error after the clear is captured.
+``ERR_FIRST_CLASS.VALID`` is set, and ``CLASS`` taken, by the first error logged while every bit of
+``ERR_STATUS`` is clear. VALID clears when the last set bit of ``ERR_STATUS`` is cleared, and the next error
+is captured again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Name
+   * - 0
+     - ECC_CORRECTED
+   * - 1
+     - ECC_UNCORRECTED
+   * - 2
+     - LOCAL_ACCESS
+   * - 3
+     - REMOTE_ACCESS
+   * - 4
+     - REPLY_DROPPED
+   * - 5
+     - STALE_REPLY
+   * - 6
+     - POISON
+   * - 7
+     - MALFORMED
+   * - 8
+     - TIMEOUT
+   * - 9
+     - SLOTS_EXHAUSTED
+   * - 10
+     - FIRE_OVERFLOW
+   * - 11
+     - COMMAND_REFUSED
+
+
+Parts not yet built
+===================
+
+Until the units below land, the built RTL gives these outcomes, and a reference model configured for the
+current release expects them:
+
+- miss unit: a cacheable beat that misses and a non-cacheable DRAM beat answer SLVERR, the latter without a
+  log entry; maintenance commands
+  are refused and ``STATUS.MAINT_PRESENT`` reads 0;
+- reconfiguration unit: commands are refused and ``STATUS.RECONF_PRESENT`` reads 0;
+- queues: a control alias store naming QUEUE sets the line up, but every other op on a QUEUE line except
+  control alias loads and stores answers SLVERR or fails.
+
+
+Figures
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Figure
+     - Value
+   * - core-port hit
+     - 6 cycles from the AR handshake to RVALID, for a single-beat read of a hitting or scratchpad line in an
+       idle tile
+   * - bank throughput
+     - core, network input and network output each offer one 32-byte scratchpad access per cycle to random
+       banks for 50,000 cycles; together they complete at least 85% of what they offer
+   * - tile-to-tile RDMA
+     - a 64 KiB transfer between two tiles over a 20-cycle network sustains at least 28 bytes per cycle, and
+       the source counter reaches zero
+   * - DRAM to scratchpad
+     - a transfer sustains at least 28 bytes per cycle against a 150-cycle AXI memory
+   * - remote write latency
+     - a 64-byte remote write takes at most 48 cycles over a 4-cycle network, from its last command-buffer
+       store to its acknowledgment landing in the source counter
+   * - clock
+     - 360 MHz in ASAP7, shared with the network

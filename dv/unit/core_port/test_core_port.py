@@ -1,0 +1,14 @@
+"""Core port unit test."""
+
+from pathlib import Path
+
+from dv.common.sim import check, rtl_files
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_core_port():
+    sources = rtl_files(
+        "core_port/*.sv", "check/scn_core_port_checker.sv", "check/scn_core_rob_checker.sv"
+    ) + [HERE / "core_port_tb.sv"]
+    check("core_port_tb", sources, "tb_core_port", HERE, "core_port", seed=1)

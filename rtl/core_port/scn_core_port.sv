@@ -1,0 +1,475 @@
+// AXI4 slave of the tile's core: splits bursts into row ops for the banks and NI-out.
+module scn_core_port
+  import scn_pkg::*;
+#(
+    parameter int unsigned RobSlots = 16,
+    parameter int unsigned WriteBursts = 8
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+    input logic             init_done_i,
+
+    // AXI4 SLAVE
+    input  logic [ CoreIdW-1:0] s_axi_awid,
+    input  logic [  PaddrW-1:0] s_axi_awaddr,
+    input  logic [         7:0] s_axi_awlen,
+    input  logic [         2:0] s_axi_awsize,
+    input  logic [         1:0] s_axi_awburst,
+    input  logic                s_axi_awlock,
+    input  logic [         3:0] s_axi_awcache,
+    input  logic [         2:0] s_axi_awprot,
+    input  logic [AxiUserW-1:0] s_axi_awuser,
+    input  logic                s_axi_awvalid,
+    output logic                s_axi_awready,
+    input  logic [AxiDataW-1:0] s_axi_wdata,
+    input  logic [AxiStrbW-1:0] s_axi_wstrb,
+    input  logic                s_axi_wlast,
+    input  logic                s_axi_wvalid,
+    output logic                s_axi_wready,
+    output logic [ CoreIdW-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+    input  logic [ CoreIdW-1:0] s_axi_arid,
+    input  logic [  PaddrW-1:0] s_axi_araddr,
+    input  logic [         7:0] s_axi_arlen,
+    input  logic [         2:0] s_axi_arsize,
+    input  logic [         1:0] s_axi_arburst,
+    input  logic                s_axi_arlock,
+    input  logic [         3:0] s_axi_arcache,
+    input  logic [         2:0] s_axi_arprot,
+    input  logic [AxiUserW-1:0] s_axi_aruser,
+    input  logic                s_axi_arvalid,
+    output logic                s_axi_arready,
+    output logic [ CoreIdW-1:0] s_axi_rid,
+    output logic [AxiDataW-1:0] s_axi_rdata,
+    output logic [         1:0] s_axi_rresp,
+    output logic                s_axi_rlast,
+    output logic                s_axi_rvalid,
+    input  logic                s_axi_rready,
+
+    // REGION LOOKUP, BANKS, NI-OUT, ERROR LOG
+    scn_art_lookup_if.client  lookup,
+    scn_bank_req_if.requester bank_req,
+    scn_bank_rsp_if.requester bank_rsp,
+    scn_remote_if.core        remote,
+    scn_err_if.reporter       err
+);
+
+  localparam int unsigned SlotW = $clog2(RobSlots);
+  localparam int unsigned EntryW = $clog2(WriteBursts);
+  localparam int unsigned IndexW = 4;  // rtag bits naming a slot or a write entry
+  localparam int unsigned Guards = 4;
+  localparam int unsigned GuardW = $clog2(Guards);
+  localparam int unsigned LineW = PaddrW - LineOffsetW;
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned OrderPtrW = $clog2(OrderDepth);
+  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
+  localparam int unsigned WriteBit = ReqTagW - 1;
+  localparam int unsigned GuardLsb = WriteBit - GuardW;
+
+  // AxLOCK runs as a normal access answered OKAY; cache and protection attributes are not used.
+  // WLAST is checked by the bound checker only, the burst length counts the beats.
+  logic unused_attributes;
+  assign unused_attributes = ^{
+    s_axi_awlock,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_arlock,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_wlast,
+    bank_rsp.rsp.requester,
+    remote.rsp.tag[GuardLsb-1:IndexW],
+    bank_rsp.rsp.rtag[WriteBit-1:IndexW]
+  };
+
+  // BURST QUEUES
+  logic                rd_valid;
+  logic [ CoreIdW-1:0] rd_id;
+  logic [  PaddrW-1:0] rd_addr;
+  logic [         2:0] rd_size;
+  logic [AxiUserW-1:0] rd_user;
+  logic [RowBytes-1:0] rd_lanes;
+  logic                rd_first;
+  logic                rd_last;
+  logic                rd_bad;
+  logic                rd_issue;
+
+  logic                wr_valid;
+  logic [ CoreIdW-1:0] wr_id;
+  logic [  PaddrW-1:0] wr_addr;
+  logic [         2:0] wr_size;
+  logic [AxiUserW-1:0] wr_user;
+  logic [RowBytes-1:0] wr_lanes;
+  logic                wr_first;
+  logic                wr_last;
+  logic                wr_bad;
+  logic                wr_issue;
+
+  scn_core_burst u_read_burst (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (init_done_i),
+      .ax_id_i     (s_axi_arid),
+      .ax_addr_i   (s_axi_araddr),
+      .ax_len_i    (s_axi_arlen),
+      .ax_size_i   (s_axi_arsize),
+      .ax_burst_i  (s_axi_arburst),
+      .ax_user_i   (s_axi_aruser),
+      .ax_valid_i  (s_axi_arvalid),
+      .ax_ready_o  (s_axi_arready),
+      .beat_valid_o(rd_valid),
+      .beat_id_o   (rd_id),
+      .beat_addr_o (rd_addr),
+      .beat_size_o (rd_size),
+      .beat_user_o (rd_user),
+      .beat_lanes_o(rd_lanes),
+      .beat_first_o(rd_first),
+      .beat_last_o (rd_last),
+      .beat_bad_o  (rd_bad),
+      .beat_issue_i(rd_issue)
+  );
+
+  scn_core_burst u_write_burst (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (init_done_i),
+      .ax_id_i     (s_axi_awid),
+      .ax_addr_i   (s_axi_awaddr),
+      .ax_len_i    (s_axi_awlen),
+      .ax_size_i   (s_axi_awsize),
+      .ax_burst_i  (s_axi_awburst),
+      .ax_user_i   (s_axi_awuser),
+      .ax_valid_i  (s_axi_awvalid),
+      .ax_ready_o  (s_axi_awready),
+      .beat_valid_o(wr_valid),
+      .beat_id_o   (wr_id),
+      .beat_addr_o (wr_addr),
+      .beat_size_o (wr_size),
+      .beat_user_o (wr_user),
+      .beat_lanes_o(wr_lanes),
+      .beat_first_o(wr_first),
+      .beat_last_o (wr_last),
+      .beat_bad_o  (wr_bad),
+      .beat_issue_i(wr_issue)
+  );
+
+  // WRITE DATA
+  logic [AxiDataW-1:0] wbuf_data_q  [2];
+  logic [AxiStrbW-1:0] wbuf_strb_q  [2];
+  logic                wbuf_head_q;
+  logic                wbuf_tail_q;
+  logic [         1:0] wbuf_count_q;
+  logic                wbuf_push;
+  logic                wbuf_pop;
+
+  assign s_axi_wready = init_done_i && rst_ni && (wbuf_count_q != 2'd2);
+  assign wbuf_push = s_axi_wvalid && s_axi_wready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wbuf_head_q  <= 1'b0;
+      wbuf_tail_q  <= 1'b0;
+      wbuf_count_q <= '0;
+    end else begin
+      wbuf_head_q  <= wbuf_head_q ^ wbuf_pop;
+      wbuf_tail_q  <= wbuf_tail_q ^ wbuf_push;
+      wbuf_count_q <= wbuf_count_q + 2'(wbuf_push) - 2'(wbuf_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wbuf_push) begin
+      wbuf_data_q[wbuf_tail_q] <= s_axi_wdata;
+      wbuf_strb_q[wbuf_tail_q] <= s_axi_wstrb;
+    end
+  end
+
+  // CHANNEL ORDER
+  // Bursts issue in the order of their address handshakes, AR and AW together, and a write goes
+  // first when both handshake in one cycle. This keeps read-after-write and write-after-read
+  // order on every line across the two channels.
+  logic [ OrderDepth-1:0] order_write_q;
+  logic [  OrderPtrW-1:0] order_head_q;
+  logic [  OrderPtrW-1:0] order_tail_q;
+  logic [OrderCountW-1:0] order_count_q;
+  logic                   order_push_write;
+  logic                   order_push_read;
+  logic                   order_pop;
+  logic                   order_valid;
+  logic                   sel_write;
+
+  assign order_push_write = s_axi_awvalid && s_axi_awready;
+  assign order_push_read = s_axi_arvalid && s_axi_arready;
+  assign order_valid = (order_count_q != '0);
+  assign sel_write = order_write_q[order_head_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      order_write_q <= '0;
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (order_push_write) begin
+        order_write_q[order_tail_q] <= 1'b1;
+      end
+      if (order_push_read) begin
+        order_write_q[order_tail_q+OrderPtrW'(order_push_write)] <= 1'b0;
+      end
+      order_tail_q <= order_tail_q + OrderPtrW'(order_push_write) + OrderPtrW'(order_push_read);
+      order_head_q <= order_head_q + OrderPtrW'(order_pop);
+      order_count_q <= order_count_q + OrderCountW'(order_push_write)
+          + OrderCountW'(order_push_read) - OrderCountW'(order_pop);
+    end
+  end
+
+  // BEAT AT ISSUE
+  logic                beat_valid;
+  logic [ CoreIdW-1:0] beat_id;
+  logic [  PaddrW-1:0] beat_addr;
+  logic [         2:0] beat_size;
+  logic [AxiUserW-1:0] beat_user;
+  logic [RowBytes-1:0] beat_lanes;
+  logic                beat_first;
+  logic                beat_last;
+  logic                beat_bad;
+  logic [    RowW-1:0] beat_wdata;
+  logic [RowBytes-1:0] beat_wstrb;
+
+  always_comb begin
+    if (sel_write) begin
+      beat_valid = order_valid && wr_valid;
+      beat_id    = wr_id;
+      beat_addr  = wr_addr;
+      beat_size  = wr_size;
+      beat_user  = wr_user;
+      beat_lanes = wr_lanes;
+      beat_first = wr_first;
+      beat_last  = wr_last;
+      beat_bad   = wr_bad;
+    end else begin
+      beat_valid = order_valid && rd_valid;
+      beat_id    = rd_id;
+      beat_addr  = rd_addr;
+      beat_size  = rd_size;
+      beat_user  = rd_user;
+      beat_lanes = rd_lanes;
+      beat_first = rd_first;
+      beat_last  = rd_last;
+      beat_bad   = rd_bad;
+    end
+  end
+
+  assign beat_wdata = wbuf_data_q[wbuf_head_q];
+  assign beat_wstrb = wbuf_strb_q[wbuf_head_q];
+
+  // DECODE
+  logic                     local_op;
+  logic                     remote_op;
+  logic                     fault;
+  logic                     fault_logged;
+  logic      [   BankW-1:0] op_bank;
+  bank_req_t                op_req;
+  logic      [RowBytes-1:0] op_strb;
+  logic      [ DomainW-1:0] op_domain;
+
+  scn_core_decode u_decode (
+      .tile_id_i      (tile_id_i),
+      .write_i        (sel_write),
+      .addr_i         (beat_addr),
+      .size_i         (beat_size),
+      .user_i         (beat_user),
+      .lanes_i        (beat_lanes),
+      .bad_i          (beat_bad),
+      .wdata_i        (beat_wdata),
+      .wstrb_i        (beat_wstrb),
+      .lookup_addr_o  (lookup.addr),
+      .lookup_result_i(lookup.result),
+      .local_o        (local_op),
+      .remote_o       (remote_op),
+      .fault_o        (fault),
+      .log_o          (fault_logged),
+      .bank_o         (op_bank),
+      .req_o          (op_req),
+      .strb_o         (op_strb),
+      .domain_o       (op_domain)
+  );
+
+  // REMOTE LINE GUARD
+  // One remote op per line is in flight, so NI-out needs no same-line order of its own.
+  logic [Guards-1:0] guard_valid_q;
+  logic [ LineW-1:0] guard_line_q  [Guards];
+  logic              guard_free;
+  logic [GuardW-1:0] guard_index;
+  logic              guard_match;
+  logic [GuardW-1:0] release_index;
+
+  always_comb begin
+    guard_free  = 1'b0;
+    guard_index = '0;
+    guard_match = 1'b0;
+    for (int guard = Guards - 1; guard >= 0; guard--) begin
+      if (!guard_valid_q[guard]) begin
+        guard_free  = 1'b1;
+        guard_index = GuardW'(guard);
+      end
+      if (guard_valid_q[guard] && (guard_line_q[guard] == beat_addr[PaddrW-1:LineOffsetW])) begin
+        guard_match = 1'b1;
+      end
+    end
+  end
+
+  assign release_index = remote.rsp.tag[GuardLsb+:GuardW];
+
+  // ISSUE
+  logic              rob_ready;
+  logic [ SlotW-1:0] rob_slot;
+  logic              write_ready;
+  logic [EntryW-1:0] write_entry;
+  logic              resources;
+  logic              go;
+  logic              issue;
+  logic [IndexW-1:0] op_index;
+
+  assign resources = sel_write ? ((wbuf_count_q != '0) && (!beat_first || write_ready)) : rob_ready;
+  assign go = beat_valid && resources;
+  assign op_index = sel_write ? IndexW'(write_entry) : IndexW'(rob_slot);
+
+  assign bank_req.valid = go && local_op;
+  assign bank_req.bank = op_bank;
+
+  always_comb begin
+    bank_req.req = op_req;
+    bank_req.req.rtag = '0;
+    bank_req.req.rtag[WriteBit] = sel_write;
+    bank_req.req.rtag[IndexW-1:0] = op_index;
+  end
+
+  assign remote.req_valid = go && remote_op && guard_free && !guard_match;
+
+  always_comb begin
+    remote.req = '0;
+    remote.req.write = sel_write;
+    remote.req.addr = beat_addr;
+    remote.req.domain = op_domain;
+    remote.req.strb = op_strb;
+    remote.req.data = beat_wdata;
+    remote.req.tag[WriteBit] = sel_write;
+    remote.req.tag[GuardLsb+:GuardW] = guard_index;
+    remote.req.tag[IndexW-1:0] = op_index;
+  end
+
+  assign issue = go && (fault || (local_op && bank_req.ready)
+      || (remote.req_valid && remote.req_ready));
+  assign rd_issue = issue && !sel_write;
+  assign wr_issue = issue && sel_write;
+  assign wbuf_pop = wr_issue;
+  assign order_pop = issue && beat_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      guard_valid_q <= '0;
+    end else begin
+      if (remote.rsp_valid) begin
+        guard_valid_q[release_index] <= 1'b0;
+      end
+      if (issue && remote_op) begin
+        guard_valid_q[guard_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && remote_op) begin
+      guard_line_q[guard_index] <= beat_addr[PaddrW-1:LineOffsetW];
+    end
+  end
+
+  // RETURNS
+  logic bank_read_return;
+  logic bank_write_return;
+  logic bank_error;
+  logic remote_read_return;
+  logic remote_write_return;
+
+  assign bank_rsp.ready = 1'b1;
+  assign bank_read_return = bank_rsp.valid && !bank_rsp.rsp.rtag[WriteBit];
+  assign bank_write_return = bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit];
+  assign bank_error = (bank_rsp.rsp.resp != BrspOkay);
+  assign remote_read_return = remote.rsp_valid && !remote.rsp.tag[WriteBit];
+  assign remote_write_return = remote.rsp_valid && remote.rsp.tag[WriteBit];
+
+  // READ REORDER BUFFER
+  scn_core_rob #(
+      .Slots(RobSlots)
+  ) u_rob (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_ready_o (rob_ready),
+      .alloc_slot_o  (rob_slot),
+      .alloc_i       (rd_issue),
+      .alloc_id_i    (beat_id),
+      .alloc_last_i  (beat_last),
+      .alloc_fault_i (fault),
+      .bank_valid_i  (bank_read_return),
+      .bank_slot_i   (bank_rsp.rsp.rtag[SlotW-1:0]),
+      .bank_error_i  (bank_error),
+      .bank_data_i   (bank_rsp.rsp.data),
+      .remote_valid_i(remote_read_return),
+      .remote_slot_i (remote.rsp.tag[SlotW-1:0]),
+      .remote_error_i(remote.rsp.error),
+      .remote_data_i (remote.rsp.data),
+      .r_id_o        (s_axi_rid),
+      .r_data_o      (s_axi_rdata),
+      .r_resp_o      (s_axi_rresp),
+      .r_last_o      (s_axi_rlast),
+      .r_valid_o     (s_axi_rvalid),
+      .r_ready_i     (s_axi_rready)
+  );
+
+  // WRITE TRACKER
+  scn_core_write #(
+      .Entries(WriteBursts)
+  ) u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_ready_o (write_ready),
+      .entry_o       (write_entry),
+      .issue_i       (wr_issue),
+      .issue_first_i (beat_first),
+      .issue_last_i  (beat_last),
+      .issue_id_i    (beat_id),
+      .issue_fault_i (fault),
+      .bank_valid_i  (bank_write_return),
+      .bank_entry_i  (bank_rsp.rsp.rtag[EntryW-1:0]),
+      .bank_error_i  (bank_error),
+      .remote_valid_i(remote_write_return),
+      .remote_entry_i(remote.rsp.tag[EntryW-1:0]),
+      .remote_error_i(remote.rsp.error),
+      .b_id_o        (s_axi_bid),
+      .b_resp_o      (s_axi_bresp),
+      .b_valid_o     (s_axi_bvalid),
+      .b_ready_i     (s_axi_bready)
+  );
+
+  // ERROR REPORT
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err.valid <= 1'b0;
+    end else begin
+      err.valid <= issue && fault_logged;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && fault_logged) begin
+      err.report.cls    <= ErrLocalAccess;
+      err.report.addr   <= beat_addr;
+      err.report.source <= {ReqCore, tile_id_i, op_domain};
+    end
+  end
+
+endmodule

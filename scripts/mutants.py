@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+"""Draw and run planted faults: one-line RTL mutants applied to copies of the tree."""
+
+import argparse
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+HEADER = (
+    "# Deliberate test bugs: each row is a one-line fault applied to a copy of the tree, never to the product.\n"
+)
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!-])>(?!=)", ">="),
+    (r" \+ 1", " - 1"),
+    (r" - 1", " + 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?=[a-z(])", ""),
+    (r"(?<![&|])&(?![&|])", "|"),
+    (r"(?<![&|])\|(?![&|])", "&"),
+]
+CONTROL = re.compile(r"\b(if|case|valid|ready|grant|nack|state|credit|full|empty|enable|busy|pending|retire|hit)\b")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|localparam|parameter|input|output|logic|typedef)|assert|cover")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    lines = [HEADER.rstrip("\n"), "\t".join(COLUMNS)]
+    lines += ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def shuffled(lines, seed):
+    """Order candidate lines with shuf, fed a fixed random source."""
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+        source.flush()
+        result = subprocess.run(
+            ["shuf", f"--random-source={source.name}"],
+            input="\n".join(lines) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        )
+    return result.stdout.splitlines()
+
+
+def draw(unit, files, count, test, seed):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = []
+    for name in files:
+        path = ROOT / name
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.search(text) or (name, str(number)) in taken:
+                continue
+            if any(re.search(pattern, text) for pattern, _ in OPERATORS):
+                candidates.append(f"{name}:{number}")
+    picked = {"control": [], "data": []}
+    for entry in shuffled(candidates, seed):
+        name, number = entry.rsplit(":", 1)
+        text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+        kind = "control" if CONTROL.search(text) else "data"
+        if len(picked[kind]) < (count + 1) // 2 if kind == "control" else len(picked[kind]) < count // 2:
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, text):
+                    new = re.sub(pattern, replacement, text, count=1)
+                    picked[kind].append((name, number, kind, text.strip(), new.strip()))
+                    break
+        if len(picked["control"]) + len(picked["data"]) == count:
+            break
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for name, number, kind, old, new in picked["control"] + picked["data"]:
+        rows.append(
+            dict(id=f"M{next_id:02d}", unit=unit, file=name, line=number, kind=kind, old=old, new=new, test=test)
+        )
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ["rtl", "dv", "pytest.ini"]:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, copy / item)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    result = subprocess.run(
+        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+        cwd=copy,
+        capture_output=True,
+        text=True,
+    )
+    output = result.stdout + result.stderr
+    if result.returncode == 0:
+        verdict = "survived"
+    elif "Command failed" in output and "verilator" in output.lower() and "passed" not in output:
+        verdict = "build error"
+    else:
+        verdict = "killed"
+    (WORK / f"{row['id']}.log").write_text(output)
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, verdict
+
+
+def run(ci, jobs):
+    rows = read_table()
+    if ci:
+        enabled = set((ROOT / "dv" / "mutants_ci.txt").read_text().split())
+        rows = [row for row in rows if row["unit"] in enabled]
+    if not rows:
+        print("no mutants to run")
+        return 1
+    WORK.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    failed = 0
+    for row, verdict in results:
+        print(f"{row['id']}\t{row['unit']}\t{verdict}\t{row['file']}:{row['line']}")
+        failed += verdict != "killed"
+    killed = sum(verdict == "killed" for _, verdict in results)
+    print(f"mutants: {killed} killed of {len(results)}")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("test")
+    draw_parser.add_argument("files", nargs="+")
+    draw_parser.add_argument("--seed", type=int, default=2026)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--ci", action="store_true")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.unit, args.files, args.count, args.test, args.seed)
+        return 0
+    return run(args.ci, args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
