@@ -12,16 +12,12 @@ module scn_secded_decode #(
 
   localparam int unsigned HammingW = CheckW - 1;
 
+  // Codeword position of a data bit, counting past the power-of-two check positions
   function automatic int unsigned data_position(int unsigned index);
-    int unsigned position = 0;
-    int unsigned placed = 0;
-    for (int unsigned candidate = 1; candidate < 2 * (DataW + CheckW); candidate++) begin
-      if ((candidate & (candidate - 1)) != 0) begin
-        if (placed == index) begin
-          position = candidate;
-          break;
-        end
-        placed++;
+    int unsigned position = index + 1;
+    for (int unsigned check = 0; check < CheckW; check++) begin
+      if ((1 << check) <= position) begin
+        position++;
       end
     end
     return position;
@@ -43,13 +39,9 @@ module scn_secded_decode #(
   assign parity_error = expected[CheckW-1] ^ check_i[CheckW-1] ^ (^syndrome);
 
   // CORRECTION
-  always_comb begin
-    data_o = data_i;
-    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
-      if (parity_error && (syndrome == HammingW'(data_position(bit_index)))) begin
-        data_o[bit_index] = ~data_i[bit_index];
-      end
-    end
+  for (genvar bit_index = 0; bit_index < DataW; bit_index++) begin : g_correct
+    localparam logic [HammingW-1:0] Position = HammingW'(data_position(bit_index));
+    assign data_o[bit_index] = data_i[bit_index] ^ (parity_error && (syndrome == Position));
   end
 
   assign corrected_o = parity_error;

@@ -9,33 +9,31 @@ module scn_secded_encode #(
 
   localparam int unsigned HammingW = CheckW - 1;
 
-  // Codeword position of data bit index, skipping the powers of two
+  // Codeword position of a data bit, counting past the power-of-two check positions
   function automatic int unsigned data_position(int unsigned index);
-    int unsigned position = 0;
-    int unsigned placed = 0;
-    for (int unsigned candidate = 1; candidate < 2 * (DataW + CheckW); candidate++) begin
-      if ((candidate & (candidate - 1)) != 0) begin
-        if (placed == index) begin
-          position = candidate;
-          break;
-        end
-        placed++;
+    int unsigned position = index + 1;
+    for (int unsigned check = 0; check < CheckW; check++) begin
+      if ((1 << check) <= position) begin
+        position++;
       end
     end
     return position;
   endfunction
 
+  // Data bits covered by each Hamming bit
+  function automatic logic [DataW-1:0] coverage(int unsigned check);
+    logic [DataW-1:0] mask = '0;
+    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
+      mask[bit_index] = ((data_position(bit_index) >> check) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
   logic [HammingW-1:0] hamming;
 
-  always_comb begin
-    hamming = '0;
-    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
-      for (int unsigned check = 0; check < HammingW; check++) begin
-        if (((data_position(bit_index) >> check) & 1) != 0) begin
-          hamming[check] ^= data_i[bit_index];
-        end
-      end
-    end
+  for (genvar check = 0; check < HammingW; check++) begin : g_check
+    localparam logic [DataW-1:0] Coverage = coverage(check);
+    assign hamming[check] = ^(data_i & Coverage);
   end
 
   assign check_o = {(^data_i) ^ (^hamming), hamming};

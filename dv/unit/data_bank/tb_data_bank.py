@@ -1,0 +1,530 @@
+"""Data bank tests against the half-row model."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from dv.model.data_bank_model import (
+    BRSP_ERROR,
+    BRSP_OKAY,
+    DOP_ADD,
+    DOP_COMMAND,
+    DOP_MERGE,
+    DOP_META,
+    DOP_NONE,
+    DOP_READ,
+    DOP_WRITE,
+    DOP_ZERO,
+    MASK64,
+    DataBankModel,
+    Op,
+)
+
+BANK = 5
+FIFO_DEPTH = 6
+HALF_ROWS = 1024
+MACRO_DEPTH = 256
+FULL_STRB = (1 << 32) - 1
+
+
+class Harness:
+    """Issues ops under the slot rule and FIFO credit, checks every output cycle by cycle."""
+
+    def __init__(self, dut, rng, spm=False, pop_chance=1.0):
+        self.dut = dut
+        self.rng = rng
+        self.spm = spm
+        self.model = DataBankModel(BANK, zeroed=spm)
+        self.pop_chance = pop_chance
+        self.queue = deque()
+        self.history = deque([None, None, None], maxlen=3)
+        self.expected = deque()
+        self.events = {}
+        self.outstanding = 0
+        self.cycle = 0
+        self.in_reset = False
+        self.checked = 0
+        self.fires = 0
+        self.commands = []
+        dut.rst_ni.value = 0
+        self.idle_inputs()
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.op_valid.value = 0
+        dut.op_op.value = 0
+        dut.op_requester.value = 0
+        dut.op_rtag.value = 0
+        dut.op_resp.value = 0
+        dut.op_half_addr.value = 0
+        dut.op_row.value = 0
+        dut.op_strb.value = 0
+        dut.op_data.value = 0
+        dut.op_slot.value = 0
+        dut.op_owner.value = 0
+        dut.op_meta.value = 0
+        dut.rsp_pop.value = 0
+
+    async def reset(self, cycles=3):
+        self.in_reset = True
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        self.model.reset(list(self.history))
+        self.history = deque([None, None, None], maxlen=3)
+        self.expected.clear()
+        self.events.clear()
+        self.outstanding = 0
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+
+    def start(self):
+        cocotb.start_soon(self.run())
+
+    def allowed(self, op):
+        if int(self.dut.ready.value) != 1:
+            return False
+        if self.outstanding >= FIFO_DEPTH:
+            return False
+        older = self.history[2]
+        if older is not None and op.reads() and op.row in older.written_rows():
+            return False
+        return True
+
+    def drive(self, op):
+        dut = self.dut
+        dut.op_valid.value = 1
+        dut.op_op.value = op.op
+        dut.op_requester.value = op.requester
+        dut.op_rtag.value = op.rtag
+        dut.op_resp.value = op.resp
+        dut.op_half_addr.value = op.half_addr
+        dut.op_row.value = op.row
+        dut.op_strb.value = op.strb
+        dut.op_data.value = op.data
+        dut.op_slot.value = op.slot
+        dut.op_owner.value = op.owner
+        dut.op_meta.value = op.meta
+
+    def expect_at(self, cycle, kind, value):
+        self.events.setdefault(cycle, {})[kind] = value
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            op = None
+            if not self.in_reset and self.queue and self.allowed(self.queue[0]):
+                op = self.queue.popleft()
+            if op is None:
+                dut.op_valid.value = 0
+            else:
+                self.drive(op)
+                expect = self.model.cycle(op)
+                self.outstanding += 1
+                self.expected.append(expect)
+                if op.op == DOP_ADD:
+                    self.expect_at(self.cycle + 1, "add_d1", op.slot)
+                    self.expect_at(self.cycle + 2, "add_d2", op.slot)
+                self.expect_at(self.cycle + 2, "error", expect.error)
+                self.expect_at(self.cycle + 2, "error_op", op)
+                self.expect_at(self.cycle + 3, "fire", (expect.fire, op.slot))
+                self.expect_at(self.cycle + 3, "command", expect.command)
+            if op is None and not self.in_reset:
+                self.model.cycle(None)
+            self.history.appendleft(op)
+
+            await FallingEdge(dut.clk_i)
+            if self.in_reset:
+                dut.rsp_pop.value = 0
+                continue
+            self.check_side(self.events.pop(self.cycle, {}))
+            if int(dut.rsp_valid.value) and self.rng.random() < self.pop_chance:
+                dut.rsp_pop.value = 1
+                self.check_response()
+            else:
+                dut.rsp_pop.value = 0
+
+    def check_response(self):
+        dut = self.dut
+        assert self.expected, f"cycle {self.cycle}: response with none expected"
+        expect = self.expected.popleft()
+        self.outstanding -= 1
+        op = expect.op
+        assert int(dut.rsp_requester.value) == op.requester, f"cycle {self.cycle}: requester"
+        assert int(dut.rsp_rtag.value) == op.rtag, (
+            f"cycle {self.cycle}: rtag {int(dut.rsp_rtag.value)} expected {op.rtag}"
+        )
+        if expect.resp is not None:
+            assert int(dut.rsp_resp.value) == expect.resp, (
+                f"cycle {self.cycle}: op {op.op} rtag {op.rtag} resp {int(dut.rsp_resp.value)} "
+                f"expected {expect.resp}"
+            )
+        data = int(dut.rsp_data.value)
+        for word, value in enumerate(expect.data):
+            if value is not None:
+                got = (data >> (64 * word)) & MASK64
+                assert got == value, (
+                    f"cycle {self.cycle}: op {op.op} rtag {op.rtag} half {op.half_addr} row {op.row} "
+                    f"word {word} is {got:#x}, expected {value:#x}"
+                )
+        self.checked += 1
+
+    def check_side(self, events):
+        dut = self.dut
+        for kind in ("add_d1", "add_d2"):
+            valid = int(getattr(dut, kind).value)
+            if kind in events:
+                assert valid == 1, f"cycle {self.cycle}: {kind} missing"
+                assert int(getattr(dut, kind + "_slot").value) == events[kind], f"cycle {self.cycle}: {kind} slot"
+            else:
+                assert valid == 0, f"cycle {self.cycle}: unexpected {kind}"
+
+        error = events.get("error")
+        if error != "unknown":
+            if error is None:
+                assert int(dut.err_valid.value) == 0, f"cycle {self.cycle}: unexpected error report"
+            else:
+                cls, word = error
+                assert int(dut.err_valid.value) == 1, f"cycle {self.cycle}: error report missing"
+                assert int(dut.err_cls.value) == cls, f"cycle {self.cycle}: error class {int(dut.err_cls.value)}"
+                op = self.last_error_op(events)
+                if op is not None:
+                    address = self.model.error_addr(op.half_addr, op.row, word)
+                    assert int(dut.err_addr.value) == address, (
+                        f"cycle {self.cycle}: error address {int(dut.err_addr.value):#x} expected {address:#x}"
+                    )
+
+        fire = events.get("fire", (False, 0))
+        if fire[0] != "unknown":
+            assert int(dut.fire.value) == int(bool(fire[0])), f"cycle {self.cycle}: fire {int(dut.fire.value)}"
+            if fire[0]:
+                assert int(dut.fire_slot.value) == fire[1], f"cycle {self.cycle}: fire slot"
+                self.fires += 1
+
+        command = events.get("command")
+        if command != "unknown":
+            if command is None:
+                assert int(dut.command_valid.value) == 0, f"cycle {self.cycle}: unexpected command"
+            else:
+                owner, size, source, dest, ack, poison = command
+                assert int(dut.command_valid.value) == 1, f"cycle {self.cycle}: command missing"
+                assert int(dut.command_poison.value) == int(poison), f"cycle {self.cycle}: command poison"
+                assert int(dut.command_owner.value) == owner
+                if not poison:
+                    got = tuple(int(getattr(dut, "command_" + name).value) for name in ("size", "source", "dest", "ack"))
+                    assert got == (size, source, dest, ack), f"cycle {self.cycle}: command {got}"
+                self.commands.append(command)
+
+    def last_error_op(self, events):
+        return events.get("error_op")
+
+    def issue(self, op):
+        self.queue.append(op)
+
+    async def drain(self, limit=2000):
+        for _ in range(limit):
+            if not self.queue and not self.expected and not self.events_pending():
+                return
+            await RisingEdge(self.dut.clk_i)
+        raise AssertionError(f"watchdog: {len(self.queue)} queued, {len(self.expected)} responses outstanding")
+
+    def events_pending(self):
+        return any(cycle > self.cycle - 1 for cycle in self.events)
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+
+    async def wait_ready(self, limit=HALF_ROWS + 20):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.ready.value) == 1:
+                return
+        raise AssertionError("watchdog: ready never rose")
+
+
+def ram_word(dut, half, half_addr):
+    """Data and check-bit macro cells of one half row."""
+    row_block = dut.u_bank.g_half[half].u_ram.g_macros.g_row[half_addr // MACRO_DEPTH]
+    index = half_addr % MACRO_DEPTH
+    return row_block.g_wide[0].u_macro.mem[index], row_block.g_narrow[0].u_macro.mem[index]
+
+
+def flip(dut, half, half_addr, bits):
+    """Flip codeword bits (0..255 data, 256..287 check) in the RAM model."""
+    wide, narrow = ram_word(dut, half, half_addr)
+    data = int(wide.value)
+    check = int(narrow.value)
+    for bit in bits:
+        if bit < 256:
+            data ^= 1 << bit
+        else:
+            check ^= 1 << (bit - 256)
+    wide.value = data
+    narrow.value = check
+
+
+async def start(dut, seed, spm=False, pop_chance=1.0):
+    rng = random.Random(seed)
+    harness = Harness(dut, rng, spm=spm, pop_chance=pop_chance)
+    harness.start()
+    await harness.reset()
+    await harness.wait_ready()
+    return harness
+
+
+def random_data(rng):
+    return rng.getrandbits(256)
+
+
+def init_rows(harness, keys, rng):
+    for tag, (row, half_addr) in enumerate(keys):
+        harness.issue(Op(DOP_WRITE, half_addr, row, FULL_STRB, random_data(rng), rtag=tag & 0xFF, requester=1))
+
+
+def random_op(rng, keys, tag):
+    row, half_addr = rng.choice(keys)
+    kind = rng.choice([DOP_READ] * 4 + [DOP_MERGE] * 4 + [DOP_WRITE] * 2 + [DOP_ADD] * 2
+                      + [DOP_COMMAND, DOP_ZERO, DOP_META, DOP_NONE])
+    strb = rng.choice([rng.getrandbits(32), 0xFF << (8 * rng.randrange(4)), FULL_STRB, 1 << rng.randrange(32)])
+    data = random_data(rng)
+    if kind == DOP_ADD:
+        # Small addends around zero make crossings frequent
+        data = rng.choice([1, MASK64, 2, MASK64 - 1, rng.getrandbits(64)])
+    if kind == DOP_COMMAND:
+        row = 0
+    resp = BRSP_OKAY if kind != DOP_NONE else rng.choice([BRSP_OKAY, BRSP_ERROR])
+    return Op(kind, half_addr, row, strb, data, slot=rng.randrange(64), owner=rng.randrange(16),
+              requester=rng.randrange(4), rtag=tag & 0xFF, resp=resp, meta=rng.getrandbits(27))
+
+
+def pool(rng, count):
+    addrs = rng.sample(range(HALF_ROWS), count)
+    return [(row, addr) for addr in addrs for row in (0, 1)]
+
+
+async def run_random(dut, seed, spm):
+    harness = await start(dut, seed, spm=spm, pop_chance=0.7)
+    rng = harness.rng
+    keys = pool(rng, 4)
+    init_rows(harness, keys, rng)
+    for phase in range(4):
+        harness.pop_chance = [0.7, 0.2, 1.0, 0.5][phase]
+        for tag in range(400):
+            harness.issue(random_op(rng, keys, tag))
+        if phase == 1:
+            # Reset with ops in flight, then an op in the first cycle after reset ends
+            await harness.idle(150)
+            harness.queue.clear()
+            await harness.reset()
+            if spm:
+                await harness.wait_ready()
+            init_rows(harness, keys, rng)
+        await harness.drain(limit=20000)
+    assert harness.checked > 1000, f"only {harness.checked} responses checked"
+    dut._log.info(f"{harness.checked} responses, {harness.fires} fires, {len(harness.commands)} commands")
+
+
+@cocotb.test()
+async def test_random_ops(dut):
+    """Random ops on a few rows: forwarding, backpressure, reset mid-traffic."""
+    await run_random(dut, 11, spm=bool(int(dut.spm.value)))
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    """An op issued in the first cycle that ready is high is answered."""
+    spm = bool(int(dut.spm.value))
+    harness = await start(dut, 12, spm=spm)
+    harness.issue(Op(DOP_WRITE, 7, 1, FULL_STRB, 0x1234, rtag=1))
+    harness.issue(Op(DOP_READ, 7, 1, rtag=2))
+    await harness.drain()
+    await harness.reset()
+    harness.queue.append(Op(DOP_READ, 7, 1, rtag=3))
+    await harness.wait_ready()
+    await harness.drain()
+    assert harness.checked == 3
+
+
+@cocotb.test()
+async def test_partial_then_full_write(dut):
+    """A partial store then a full-row write to the same row on the next cycle: the full write wins."""
+    harness = await start(dut, 13, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    for tag in range(8):
+        addr = 100 + tag
+        harness.issue(Op(DOP_WRITE, addr, 0, FULL_STRB, random_data(rng), rtag=tag))
+        harness.issue(Op(DOP_MERGE, addr, 0, 0xFF, random_data(rng), requester=0, rtag=tag))
+        harness.issue(Op(DOP_WRITE, addr, 0, FULL_STRB, random_data(rng), requester=1, rtag=tag))
+        harness.issue(Op(DOP_READ, addr, 0, requester=0, rtag=tag))
+        harness.issue(Op(DOP_MERGE, addr, 0, 0xF0F0, random_data(rng), requester=0, rtag=tag))
+        harness.issue(Op(DOP_MERGE, addr, 0, 0x0F0F0000, random_data(rng), requester=1, rtag=tag))
+        harness.issue(Op(DOP_READ, addr, 0, requester=2, rtag=tag))
+    await harness.drain()
+    assert harness.checked == 56
+
+
+@cocotb.test()
+async def test_counter_zero_crossing(dut):
+    """Adds fire exactly once per crossing from nonzero to zero."""
+    harness = await start(dut, 14, spm=bool(int(dut.spm.value)))
+    addr = 33
+    minus = lambda value: (-value) & MASK64  # noqa: E731
+    harness.issue(Op(DOP_WRITE, addr, 0, FULL_STRB, minus(64), rtag=0))
+    harness.issue(Op(DOP_ADD, addr, 0, data=64, slot=9, requester=1, rtag=1))        # fires
+    harness.issue(Op(DOP_ADD, addr, 0, data=0, slot=9, requester=0, rtag=2))         # zero stays zero
+    harness.issue(Op(DOP_ADD, addr, 0, data=minus(2), slot=9, requester=1, rtag=3))
+    harness.issue(Op(DOP_ADD, addr, 0, data=1, slot=9, requester=0, rtag=4))
+    harness.issue(Op(DOP_ADD, addr, 0, data=1, slot=9, requester=1, rtag=5))         # fires
+    harness.issue(Op(DOP_ADD, addr, 0, data=5, slot=9, requester=1, rtag=6))
+    harness.issue(Op(DOP_MERGE, addr, 0, 0xFF, 0, rtag=7))                           # set word overwrite
+    harness.issue(Op(DOP_ADD, addr, 0, data=1, slot=9, requester=1, rtag=8))
+    harness.issue(Op(DOP_ADD, addr, 0, data=MASK64, slot=9, requester=1, rtag=9))    # fires
+    harness.issue(Op(DOP_READ, addr, 0, rtag=10))
+    await harness.drain()
+    assert harness.fires == 3, f"{harness.fires} fires"
+
+
+@cocotb.test()
+async def test_command_capture(dut):
+    """Arguments stored in any order; the completing merge captures the merged row."""
+    harness = await start(dut, 15, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    addr = 200
+    harness.issue(Op(DOP_ZERO, addr, 0, rtag=0))
+    order = [3, 1, 0]
+    for tag, word in enumerate(order):
+        harness.issue(Op(DOP_MERGE, addr, 0, 0xFF << (8 * word), random_data(rng), rtag=tag + 1))
+    harness.issue(Op(DOP_COMMAND, addr, 0, 0xFF << 16, random_data(rng), owner=6, rtag=9))
+    harness.issue(Op(DOP_COMMAND, addr, 0, FULL_STRB, random_data(rng), owner=3, rtag=10))
+    await harness.drain()
+    assert len(harness.commands) == 2
+
+
+@cocotb.test()
+async def test_zero_and_meta(dut):
+    """Zero clears both rows; meta answers the tag payload in every word; none answers resp only."""
+    harness = await start(dut, 16, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    addr = 300
+    harness.issue(Op(DOP_WRITE, addr, 0, FULL_STRB, random_data(rng), rtag=0))
+    harness.issue(Op(DOP_WRITE, addr, 1, FULL_STRB, random_data(rng), rtag=1))
+    harness.issue(Op(DOP_ZERO, addr, 0, rtag=2))
+    harness.issue(Op(DOP_READ, addr, 1, rtag=3))
+    harness.issue(Op(DOP_READ, addr, 0, rtag=4))
+    harness.issue(Op(DOP_META, addr, 0, rtag=5, meta=0x5ABCDEF))
+    harness.issue(Op(DOP_NONE, addr, 0, rtag=6, resp=BRSP_ERROR))
+    await harness.idle(10)
+    harness.issue(Op(DOP_READ, addr, 1, rtag=7))
+    await harness.drain()
+    assert harness.checked == 8
+
+
+async def settle(harness):
+    await harness.drain()
+    await harness.idle(4)
+
+
+@cocotb.test()
+async def test_ecc_single(dut):
+    """Single-bit errors: corrected data, logged; plain reads leave them, read-modify-writes write back."""
+    harness = await start(dut, 17, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    addr = 400
+    harness.issue(Op(DOP_WRITE, addr, 1, FULL_STRB, random_data(rng), rtag=0))
+    await settle(harness)
+    for bit in (5, 64 + 63, 256 + 8 * 2 + 3, 256 + 8 * 3 + 7):
+        flip(dut, 1, addr, [bit])
+        harness.model.inject((1, addr), bit // 64 if bit < 256 else (bit - 256) // 8, double=False)
+        await RisingEdge(dut.clk_i)
+    harness.issue(Op(DOP_READ, addr, 1, rtag=1))
+    await settle(harness)
+    harness.issue(Op(DOP_READ, addr, 1, rtag=2))
+    harness.issue(Op(DOP_MERGE, addr, 1, 0x1, 0xAA, rtag=3))
+    await settle(harness)
+    harness.issue(Op(DOP_READ, addr, 1, rtag=4))
+    await settle(harness)
+    assert harness.checked == 5
+
+
+@cocotb.test()
+async def test_ecc_double(dut):
+    """Double-bit errors: reads answer ECC; a partial store keeps the word poisoned; a full overwrite clears it."""
+    harness = await start(dut, 18, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    addr = 500
+    harness.issue(Op(DOP_WRITE, addr, 0, FULL_STRB, random_data(rng), rtag=0))
+    await settle(harness)
+
+    # Two flipped bits in byte 5 of word 1
+    flip(dut, 0, addr, [64 + 40, 64 + 43])
+    harness.model.inject((0, addr), 1, double=True)
+    harness.issue(Op(DOP_READ, addr, 0, rtag=1))
+    await settle(harness)
+
+    # Store byte 0 of that word: answered ECC, the word stays poisoned
+    harness.issue(Op(DOP_MERGE, addr, 0, 0x1 << 8, random_data(rng), requester=0, rtag=2))
+    harness.issue(Op(DOP_READ, addr, 0, rtag=3))
+    await settle(harness)
+    harness.issue(Op(DOP_READ, addr, 0, rtag=4))
+    await settle(harness)
+
+    # Full overwrite of the word clears it
+    harness.issue(Op(DOP_MERGE, addr, 0, 0xFF << 8, random_data(rng), rtag=5))
+    harness.issue(Op(DOP_READ, addr, 0, rtag=6))
+    await settle(harness)
+    harness.issue(Op(DOP_READ, addr, 0, rtag=7))
+    await settle(harness)
+
+    # An add on a poisoned value word neither adds nor fires
+    harness.issue(Op(DOP_WRITE, addr, 1, FULL_STRB, MASK64, rtag=8))
+    await settle(harness)
+    flip(dut, 1, addr, [3, 256 + 2])
+    harness.model.inject((1, addr), 0, double=True)
+    harness.issue(Op(DOP_ADD, addr, 1, data=1, slot=4, rtag=9))
+    harness.issue(Op(DOP_READ, addr, 1, rtag=10))
+    await settle(harness)
+
+    # A command capture over a poisoned argument is flagged
+    flip(dut, 0, addr, [130, 131])
+    harness.model.inject((0, addr), 2, double=True)
+    harness.issue(Op(DOP_COMMAND, addr, 0, 0xFF, random_data(rng), owner=2, rtag=11))
+    await settle(harness)
+    assert harness.fires == 0
+    assert harness.checked == 12
+    assert harness.commands and harness.commands[-1][5] is True
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """No pops for a while: the FIFO fills to its credit, then drains in order."""
+    harness = await start(dut, 19, spm=bool(int(dut.spm.value)), pop_chance=0.0)
+    rng = harness.rng
+    keys = pool(rng, 2)
+    init_rows(harness, keys, rng)
+    for tag in range(40):
+        harness.issue(random_op(rng, keys, tag))
+    await harness.idle(40)
+    assert harness.outstanding == FIFO_DEPTH
+    harness.pop_chance = 0.3
+    await harness.drain(limit=5000)
+
+
+@cocotb.test()
+async def test_zero_walk(dut):
+    """The spm build zeroes every row before ready; the cache build is ready at once."""
+    spm = bool(int(dut.spm.value))
+    harness = await start(dut, 20, spm=spm)
+    if not spm:
+        return
+    rng = harness.rng
+    for tag, addr in enumerate(rng.sample(range(HALF_ROWS), 40) + [0, HALF_ROWS - 1]):
+        harness.issue(Op(DOP_READ, addr, tag & 1, rtag=tag))
+    await harness.drain()
+    assert harness.checked == 42

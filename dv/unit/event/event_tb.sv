@@ -1,0 +1,117 @@
+// Event unit with its eight bank ports and NI-out side flattened for the testbench.
+module event_tb
+  import scn_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic [                 NumBanks-1:0] slot_claim,
+    input  logic [          NumBanks*PaddrW-1:0] slot_line,
+    output logic [                 NumBanks-1:0] slot_grant,
+    output logic [             CounterSlotW-1:0] slot_granted,
+    output logic                                 slot_none_free,
+    input  logic [                 NumBanks-1:0] slot_free,
+    input  logic [    NumBanks*CounterSlotW-1:0] slot_freed,
+    input  logic [    NumBanks*CounterSlotW-1:0] busy_slot,
+    output logic [                 NumBanks-1:0] busy,
+    input  logic [                 NumBanks-1:0] xfer_claim,
+    output logic [                 NumBanks-1:0] xfer_grant,
+    input  logic [                 NumBanks-1:0] add_d1,
+    input  logic [    NumBanks*CounterSlotW-1:0] add_d1_slot,
+    input  logic [                 NumBanks-1:0] add_d2,
+    input  logic [    NumBanks*CounterSlotW-1:0] add_d2_slot,
+    input  logic [                 NumBanks-1:0] fire,
+    input  logic [    NumBanks*CounterSlotW-1:0] fire_slot,
+    input  logic [                 NumBanks-1:0] command_valid,
+    input  logic [                 NumBanks-1:0] command_poison,
+    input  logic [NumBanks*$bits(command_t)-1:0] command,
+    output logic                                 ni_command_valid,
+    output logic [         $bits(command_t)-1:0] ni_command,
+    input  logic                                 xfer_available,
+    output logic                                 xfer_claimed,
+    input  logic                                 xfer_released,
+    output logic                                 notify_valid,
+    input  logic                                 notify_ready,
+    output logic [             CounterSlotW-1:0] notify_slot,
+    output logic [                   PaddrW-1:0] notify_line,
+    input  logic                                 notify_done,
+    input  logic [             CounterSlotW-1:0] notify_done_slot,
+    output logic                                 err_valid,
+    output logic [                          3:0] err_cls,
+    output logic [                   PaddrW-1:0] err_addr
+);
+
+  localparam int unsigned CommandW = $bits(command_t);
+
+  // Simulation starts from random inputs, so the checkers stay off until the first clock edge has passed.
+  logic started = 1'b0;
+  logic rst_n;
+
+  // verilator lint_off PROCASSINIT
+  // The flag needs a known value before the first edge, which only a testbench may give it.
+  always_ff @(posedge clk_i) begin
+    started <= 1'b1;
+  end
+  // verilator lint_on PROCASSINIT
+
+  assign rst_n = rst_ni && started;
+
+  scn_event_if pipes[NumBanks] ();
+  scn_bank_event_if banks[NumBanks] ();
+  scn_ni_command_if ni ();
+  scn_err_if err ();
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    assign pipes[bank].slot_claim = slot_claim[bank];
+    assign pipes[bank].slot_line = slot_line[bank*PaddrW+:PaddrW];
+    assign pipes[bank].slot_free = slot_free[bank];
+    assign pipes[bank].slot_freed = slot_freed[bank*CounterSlotW+:CounterSlotW];
+    assign pipes[bank].busy_slot = busy_slot[bank*CounterSlotW+:CounterSlotW];
+    assign pipes[bank].xfer_claim = xfer_claim[bank];
+    assign pipes[bank].fire = 1'b0;
+    assign pipes[bank].fire_slot = '0;
+    assign pipes[bank].command_valid = 1'b0;
+    assign pipes[bank].command = '0;
+    assign slot_grant[bank] = pipes[bank].slot_grant;
+    assign busy[bank] = pipes[bank].busy;
+    assign xfer_grant[bank] = pipes[bank].xfer_grant;
+
+    assign banks[bank].add_d1 = add_d1[bank];
+    assign banks[bank].add_d1_slot = add_d1_slot[bank*CounterSlotW+:CounterSlotW];
+    assign banks[bank].add_d2 = add_d2[bank];
+    assign banks[bank].add_d2_slot = add_d2_slot[bank*CounterSlotW+:CounterSlotW];
+    assign banks[bank].fire = fire[bank];
+    assign banks[bank].fire_slot = fire_slot[bank*CounterSlotW+:CounterSlotW];
+    assign banks[bank].command_valid = command_valid[bank];
+    assign banks[bank].command_poison = command_poison[bank];
+    assign banks[bank].command = command_t'(command[bank*CommandW+:CommandW]);
+  end
+
+  assign slot_granted = pipes[0].slot_granted;
+
+  assign ni.xfer_available = xfer_available;
+  assign ni.xfer_released = xfer_released;
+  assign ni.notify_ready = notify_ready;
+  assign ni.notify_done = notify_done;
+  assign ni.notify_done_slot = notify_done_slot;
+
+  scn_event u_event (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .pipes           (pipes),
+      .banks           (banks),
+      .slot_none_free_o(slot_none_free),
+      .ni              (ni),
+      .err             (err)
+  );
+
+  assign ni_command_valid = ni.command_valid;
+  assign ni_command = ni.command;
+  assign xfer_claimed = ni.xfer_claimed;
+  assign notify_valid = ni.notify_valid;
+  assign notify_slot = ni.notify.slot;
+  assign notify_line = ni.notify.line_addr;
+  assign err_valid = err.valid;
+  assign err_cls = err.report.cls;
+  assign err_addr = err.report.addr;
+
+endmodule

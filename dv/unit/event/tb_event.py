@@ -1,0 +1,391 @@
+"""Event unit tests against the cycle model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from dv.model.event_model import NUM_BANKS, NUM_SLOTS, NUM_XFER, PENDING_MAX, EventInputs, EventModel
+
+SLOT_W = 6
+PADDR_W = 40
+COMMAND_W = 4 + 4 * 64
+ERR_FIRE_OVERFLOW = 10
+
+
+def pack(values, width):
+    result = 0
+    for index, value in enumerate(values):
+        result |= (value & ((1 << width) - 1)) << (index * width)
+    return result
+
+
+def line_address(number):
+    return (1 << 39) | (number << 6)
+
+
+class Bench:
+    """Drives one EventInputs a cycle and compares every output with the model."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = EventModel()
+        self.cycle = 0
+        self.notified = []
+        self.commands = []
+        self.errors = []
+        self.grants = []
+        dut.rst_ni.value = 0
+        self.drive(EventInputs())
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+
+    def drive(self, inputs):
+        dut = self.dut
+        dut.slot_claim.value = pack(inputs.claim, 1)
+        dut.slot_line.value = pack(inputs.line, PADDR_W)
+        dut.slot_free.value = pack(inputs.free, 1)
+        dut.slot_freed.value = pack(inputs.freed, SLOT_W)
+        dut.busy_slot.value = pack(inputs.busy_slot, SLOT_W)
+        dut.xfer_claim.value = pack(inputs.xfer_claim, 1)
+        dut.add_d1.value = pack(inputs.add_d1, 1)
+        dut.add_d1_slot.value = pack(inputs.add_d1_slot, SLOT_W)
+        dut.add_d2.value = pack(inputs.add_d2, 1)
+        dut.add_d2_slot.value = pack(inputs.add_d2_slot, SLOT_W)
+        dut.fire.value = pack(inputs.fire, 1)
+        dut.fire_slot.value = pack(inputs.fire_slot, SLOT_W)
+        dut.command_valid.value = pack(inputs.command_valid, 1)
+        dut.command_poison.value = pack(inputs.command_poison, 1)
+        dut.command.value = pack(inputs.command, COMMAND_W)
+        dut.xfer_available.value = inputs.xfer_available
+        dut.xfer_released.value = inputs.xfer_released
+        dut.notify_ready.value = inputs.notify_ready
+        dut.notify_done.value = inputs.notify_done
+        dut.notify_done_slot.value = inputs.notify_done_slot
+
+    async def reset(self, cycles=3):
+        self.dut.rst_ni.value = 0
+        self.drive(EventInputs())
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        self.model.reset()
+        self.dut.rst_ni.value = 1
+
+    async def step(self, inputs):
+        """Apply inputs for one cycle and check the outputs of that cycle."""
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        self.cycle += 1
+        self.drive(inputs)
+        await FallingEdge(dut.clk_i)
+        expect = self.model.step(inputs)
+        where = f"cycle {self.cycle}"
+
+        assert int(dut.slot_none_free.value) == expect["none_free"], f"{where}: none_free"
+        assert int(dut.slot_grant.value) == expect["slot_grant"], (
+            f"{where}: slot grant {int(dut.slot_grant.value):#x} expected {expect['slot_grant']:#x}"
+        )
+        if expect["slot_grant"]:
+            assert int(dut.slot_granted.value) == expect["slot_granted"], f"{where}: granted slot"
+            self.grants.append(expect["slot_granted"])
+        assert int(dut.busy.value) == expect["busy"], (
+            f"{where}: busy {int(dut.busy.value):#x} expected {expect['busy']:#x}"
+        )
+        assert int(dut.xfer_grant.value) == expect["xfer_grant"], f"{where}: transfer grant"
+        assert int(dut.ni_command_valid.value) == expect["command_valid"], f"{where}: command valid"
+        assert int(dut.xfer_claimed.value) == expect["command_valid"], f"{where}: transfer claimed"
+        if expect["command_valid"]:
+            assert int(dut.ni_command.value) == expect["command"], f"{where}: command contents"
+            self.commands.append(expect["command"])
+        if expect["notify"] is None:
+            assert int(dut.notify_valid.value) == 0, f"{where}: unexpected notification"
+        else:
+            assert int(dut.notify_valid.value) == 1, f"{where}: notification missing"
+            assert (int(dut.notify_slot.value), int(dut.notify_line.value)) == expect["notify"], (
+                f"{where}: notification {int(dut.notify_slot.value)} expected {expect['notify']}"
+            )
+            if inputs.notify_ready:
+                self.notified.append(expect["notify"][0])
+        if expect["error"] is None:
+            assert int(dut.err_valid.value) == 0, f"{where}: unexpected error report"
+        else:
+            assert int(dut.err_valid.value) == 1, f"{where}: overflow report missing"
+            assert int(dut.err_cls.value) == ERR_FIRE_OVERFLOW
+            assert int(dut.err_addr.value) == expect["error"], f"{where}: overflow address"
+            self.errors.append(expect["error"])
+        return expect
+
+
+async def start(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.reset()
+    return bench
+
+
+async def claim_slots(bench, count, first_line=0):
+    """Claims from all banks until count slots are held; returns slot -> line."""
+    held = {}
+    number = first_line
+    for _ in range(4 * count + 8):
+        if len(held) == count:
+            return held
+        inputs = EventInputs()
+        for bank in range(NUM_BANKS):
+            if len(held) + bank < count:
+                inputs.claim[bank] = 1
+                inputs.line[bank] = line_address(number)
+                number += 1
+        expect = await bench.step(inputs)
+        if expect["slot_grant"]:
+            winner = expect["slot_grant"].bit_length() - 1
+            held[expect["slot_granted"]] = inputs.line[winner]
+    raise AssertionError("watchdog: claims did not finish")
+
+
+async def idle(bench, cycles, **fields):
+    for _ in range(cycles):
+        inputs = EventInputs()
+        for name, value in fields.items():
+            setattr(inputs, name, value)
+        await bench.step(inputs)
+
+
+@cocotb.test()
+async def test_eight_banks_claim(dut):
+    """All eight banks claim in one cycle: one grant a cycle, rotating, lowest free slot, then none free."""
+    bench = await start(dut, 1)
+    winners = []
+    number = 0
+    for _ in range(NUM_SLOTS + 4):
+        inputs = EventInputs()
+        inputs.claim = [1] * NUM_BANKS
+        inputs.line = [line_address(number + bank) for bank in range(NUM_BANKS)]
+        number += NUM_BANKS
+        expect = await bench.step(inputs)
+        if expect["slot_grant"]:
+            winners.append(expect["slot_grant"].bit_length() - 1)
+    assert bench.grants == list(range(NUM_SLOTS))
+    assert winners[:16] == list(range(8)) * 2
+    assert int(dut.slot_none_free.value) == 1
+
+    # A freed slot is granted again
+    inputs = EventInputs()
+    inputs.free[2] = 1
+    inputs.freed[2] = 37
+    await bench.step(inputs)
+    inputs = EventInputs()
+    inputs.claim[6] = 1
+    inputs.line[6] = line_address(9999)
+    await bench.step(inputs)
+    assert bench.grants[-1] == 37
+
+
+@cocotb.test()
+async def test_fires_one_slot(dut):
+    """Fires from several banks on one slot in one cycle all count; the slot is busy until drained."""
+    bench = await start(dut, 2)
+    held = await claim_slots(bench, 4)
+    slot = sorted(held)[1]
+
+    inputs = EventInputs()
+    inputs.fire = [1] * NUM_BANKS
+    inputs.fire_slot = [slot] * 6 + [sorted(held)[2]] * 2
+    inputs.busy_slot = [slot] * NUM_BANKS
+    await bench.step(inputs)
+
+    # NI-out not yet taking notifications: the slot stays busy
+    await idle(bench, 5, busy_slot=[slot] * NUM_BANKS)
+    assert int(dut.busy.value) == 0xFF
+    assert bench.model.pending[slot] == 6
+
+    # Drain with NI-out answering done three cycles after each notification
+    outstanding = []
+    for _ in range(60):
+        inputs = EventInputs()
+        inputs.busy_slot = [slot] * NUM_BANKS
+        inputs.notify_ready = 1
+        if outstanding and outstanding[0][0] <= bench.cycle:
+            inputs.notify_done = 1
+            inputs.notify_done_slot = outstanding.pop(0)[1]
+        offered = bench.model.offer
+        await bench.step(inputs)
+        if offered is not None:
+            outstanding.append((bench.cycle + 3, offered[0]))
+    assert int(dut.busy.value) == 0
+    assert bench.model.drained == 8
+    assert bench.notified.count(slot) == 6
+
+
+@cocotb.test()
+async def test_busy_adds_in_flight(dut):
+    """Adds in D1 or D2 and a fire on its way make the queried slot busy."""
+    bench = await start(dut, 3)
+    held = await claim_slots(bench, 3)
+    slots = sorted(held)
+    for field in ("add_d1", "add_d2", "fire"):
+        for bank in (0, 5):
+            inputs = EventInputs()
+            getattr(inputs, field)[bank] = 1
+            getattr(inputs, field + "_slot")[bank] = slots[1]
+            inputs.busy_slot = [slots[1]] * NUM_BANKS
+            inputs.busy_slot[3] = slots[2]
+            expect = await bench.step(inputs)
+            assert expect["busy"] & (1 << bank)
+            await idle(bench, 1)
+    inputs = EventInputs()
+    inputs.busy_slot = [slots[0]] * NUM_BANKS
+    expect = await bench.step(inputs)
+    assert expect["busy"] == 0
+
+
+@cocotb.test()
+async def test_drain_order(dut):
+    """Pending slots are offered in rotating order, one notification per fire."""
+    bench = await start(dut, 4)
+    await claim_slots(bench, NUM_SLOTS)
+    inputs = EventInputs()
+    targets = [5, 17, 40, 63, 17, 2, 5, 40]
+    inputs.fire = [1] * NUM_BANKS
+    inputs.fire_slot = targets
+    await bench.step(inputs)
+    outstanding = []
+    for _ in range(80):
+        inputs = EventInputs()
+        inputs.notify_ready = 1
+        if outstanding:
+            inputs.notify_done = 1
+            inputs.notify_done_slot = outstanding.pop(0)
+        offered = bench.model.offer
+        await bench.step(inputs)
+        if offered is not None:
+            outstanding.append(offered[0])
+    assert bench.notified == [2, 5, 17, 40, 63, 5, 17, 40], bench.notified
+
+
+@cocotb.test()
+async def test_fire_overflow(dut):
+    """A pending count past 63 saturates and logs the overflow with the line address."""
+    bench = await start(dut, 5)
+    held = await claim_slots(bench, 2)
+    slot = sorted(held)[1]
+    for _ in range(9):
+        inputs = EventInputs()
+        inputs.fire = [1] * NUM_BANKS
+        inputs.fire_slot = [slot] * NUM_BANKS
+        await bench.step(inputs)
+    await idle(bench, 2)
+    assert bench.model.pending[slot] == PENDING_MAX
+    assert bench.errors and bench.errors[0] == held[slot]
+
+
+@cocotb.test()
+async def test_transfer_slots_and_commands(dut):
+    """One transfer claim a cycle up to the free count; commands pass one a cycle; poison returns a slot."""
+    bench = await start(dut, 6)
+    granted = 0
+    for _ in range(NUM_XFER + 10):
+        inputs = EventInputs()
+        inputs.xfer_claim = [1] * NUM_BANKS
+        expect = await bench.step(inputs)
+        granted += bool(expect["xfer_grant"])
+    assert granted == NUM_XFER
+
+    for bank in range(NUM_BANKS):
+        inputs = EventInputs()
+        inputs.command_valid[bank] = 1
+        inputs.command_poison[bank] = int(bank == 3)
+        inputs.command[bank] = bench.rng.getrandbits(COMMAND_W)
+        await bench.step(inputs)
+    assert len(bench.commands) == NUM_BANKS - 1
+
+    # The poisoned command's slot and two released slots go out again
+    granted = 0
+    for cycle in range(8):
+        inputs = EventInputs()
+        inputs.xfer_claim = [1] * NUM_BANKS
+        inputs.xfer_released = int(cycle < 2)
+        expect = await bench.step(inputs)
+        granted += bool(expect["xfer_grant"])
+    assert granted == 3
+
+    # NI-out may hold claims off
+    inputs = EventInputs()
+    inputs.xfer_released = 1
+    await bench.step(inputs)
+    inputs = EventInputs()
+    inputs.xfer_claim = [1] * NUM_BANKS
+    inputs.xfer_available = 0
+    expect = await bench.step(inputs)
+    assert expect["xfer_grant"] == 0
+
+
+async def random_traffic(bench, cycles, notify_ready_chance):
+    """Claims, frees of idle slots, adds, fires, drains and commands driven from the model's state."""
+    rng = bench.rng
+    model = bench.model
+    outstanding = []
+    number = 10_000 + bench.cycle * 16
+    for _ in range(cycles):
+        inputs = EventInputs()
+        owned = [slot for slot in range(NUM_SLOTS) if model.in_use[slot]]
+        freeing = set()
+        for bank in range(NUM_BANKS):
+            if rng.random() < 0.15:
+                inputs.claim[bank] = 1
+                inputs.line[bank] = line_address(number)
+                number += 1
+            if owned:
+                inputs.busy_slot[bank] = rng.choice(owned)
+                if rng.random() < 0.3:
+                    inputs.fire[bank] = 1
+                    inputs.fire_slot[bank] = rng.choice(owned)
+                if rng.random() < 0.2:
+                    inputs.add_d1[bank] = 1
+                    inputs.add_d1_slot[bank] = rng.choice(owned)
+                if rng.random() < 0.2:
+                    inputs.add_d2[bank] = 1
+                    inputs.add_d2_slot[bank] = rng.choice(owned)
+            if rng.random() < 0.1:
+                inputs.xfer_claim[bank] = 1
+        # Free only slots with nothing pending, nothing draining and no fire this cycle
+        for bank in range(NUM_BANKS):
+            if owned and rng.random() < 0.05:
+                slot = rng.choice(owned)
+                firing = any(inputs.fire[other] and inputs.fire_slot[other] == slot for other in range(NUM_BANKS))
+                if not model.slot_busy(slot) and not firing and slot not in freeing:
+                    inputs.free[bank] = 1
+                    inputs.freed[bank] = slot
+                    freeing.add(slot)
+        if rng.random() < 0.1:
+            bank = rng.randrange(NUM_BANKS)
+            inputs.command_valid[bank] = 1
+            inputs.command_poison[bank] = int(rng.random() < 0.2)
+            inputs.command[bank] = rng.getrandbits(COMMAND_W)
+        inputs.xfer_released = int(rng.random() < 0.1 and model.xfer_free < NUM_XFER)
+        inputs.notify_ready = int(rng.random() < notify_ready_chance)
+        if outstanding and outstanding[0][0] <= bench.cycle and rng.random() < 0.7:
+            inputs.notify_done = 1
+            inputs.notify_done_slot = outstanding.pop(0)[1]
+        offered = model.offer
+        await bench.step(inputs)
+        if offered is not None and inputs.notify_ready:
+            outstanding.append((bench.cycle + rng.randrange(1, 6), offered[0]))
+    return outstanding
+
+
+@cocotb.test()
+async def test_random_with_reset(dut):
+    """Random traffic, a reset in mid-traffic, and a claim in the first cycle after reset."""
+    bench = await start(dut, 7)
+    await random_traffic(bench, 600, 0.6)
+    assert bench.model.fires_in == sum(bench.model.pending) + bench.model.drained + bench.model.fires_lost
+    assert bench.model.drained > 50, f"only {bench.model.drained} drains"
+    await bench.reset()
+    inputs = EventInputs()
+    inputs.claim[4] = 1
+    inputs.line[4] = line_address(1)
+    await bench.step(inputs)
+    assert bench.grants[-1] == 0
+    await random_traffic(bench, 600, 0.0)
+    assert bench.notified, "no notifications"

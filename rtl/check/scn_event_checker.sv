@@ -1,0 +1,181 @@
+// Assertions on the event unit: slot ownership, pending counts, fire conservation and one command a cycle.
+module scn_event_checker
+  import scn_pkg::*;
+#(
+    parameter int unsigned PendingW = 6
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic    [              NumBanks-1:0] claim,
+    input logic    [              NumBanks-1:0] claim_grant,
+    input logic                                 claim_any,
+    input logic    [          CounterSlotW-1:0] free_slot,
+    input logic    [                PaddrW-1:0] granted_line,
+    input logic    [              NumBanks-1:0] release_valid,
+    input logic    [          CounterSlotW-1:0] release_slot    [       NumBanks],
+    input logic    [              NumBanks-1:0] fire,
+    input logic    [          CounterSlotW-1:0] fire_slot       [       NumBanks],
+    input logic    [              NumBanks-1:0] command_valid,
+    input logic    [              NumBanks-1:0] xfer_request,
+    input logic    [              NumBanks-1:0] xfer_grant,
+    input logic    [$clog2(NumXferSlots+1)-1:0] xfer_free,
+    input logic    [       NumCounterSlots-1:0] in_use,
+    input logic    [       NumCounterSlots-1:0] draining,
+    input logic    [              PendingW-1:0] pending         [NumCounterSlots],
+    input logic    [                PaddrW-1:0] line            [NumCounterSlots],
+    input logic    [                PendingW:0] total           [NumCounterSlots],
+    input logic    [       NumCounterSlots-1:0] overflow,
+    input logic                                 notify_valid,
+    input logic                                 notify_ready,
+    input notify_t                              notify,
+    input logic                                 notify_done,
+    input logic    [          CounterSlotW-1:0] notify_done_slot
+);
+
+  localparam int unsigned PendingMax = (1 << PendingW) - 1;
+
+  // CLAIMS
+  a_one_claim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      claim_grant
+  ) && ((claim_grant & ~claim) == '0))
+  else $error("event: claim grant without claim or to several banks");
+
+  a_claim_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_any |-> !in_use[free_slot])
+  else $error("event: slot %0d granted while in use", free_slot);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && claim_any) begin
+      for (int slot = 0; slot < NumCounterSlots; slot++) begin
+        a_one_line :
+        assert (!(in_use[slot] && (line[slot] == granted_line)))
+        else $error("event: line %h claims a second slot", granted_line);
+      end
+    end
+  end
+
+  // FREES AND FIRES
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    a_release_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_valid[bank] |-> in_use[release_slot[bank]] && (pending[release_slot[bank]] == '0)
+            && !draining[release_slot[bank]])
+    else $error("event: slot %0d freed while not idle", release_slot[bank]);
+
+    a_fire_owned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fire[bank] |-> in_use[fire_slot[bank]])
+    else $error("event: fire on free slot %0d", fire_slot[bank]);
+  end
+
+  // PENDING COUNTS
+  a_done_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      notify_done |-> (pending[notify_done_slot] != '0) && draining[notify_done_slot])
+  else $error("event: drain done for slot %0d without a pending fire", notify_done_slot);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int slot = 0; slot < NumCounterSlots; slot++) begin
+        a_pending_owned :
+        assert ((pending[slot] == '0 && !draining[slot]) || in_use[slot])
+        else $error("event: pending fires on free slot %0d", slot);
+      end
+    end
+  end
+
+  a_notify_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      notify_valid && !notify_ready |=> notify_valid && $stable(
+      notify
+  ))
+  else $error("event: notification changed before it was taken");
+
+  // Every accepted fire is pending or drained; saturated fires are counted as lost.
+  longint unsigned fires_in;
+  longint unsigned fires_lost;
+  longint unsigned drained;
+  longint unsigned pending_sum;
+  longint unsigned lost_now;
+
+  always_comb begin
+    pending_sum = 0;
+    lost_now = 0;
+    for (int slot = 0; slot < NumCounterSlots; slot++) begin
+      pending_sum += longint'(pending[slot]);
+      if (overflow[slot]) begin
+        lost_now += longint'(total[slot]) - longint'(PendingMax);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fires_in   <= 0;
+      fires_lost <= 0;
+      drained    <= 0;
+    end else begin
+      fires_in   <= fires_in + longint'($countones(fire));
+      drained    <= drained + longint'(notify_done);
+      fires_lost <= fires_lost + lost_now;
+    end
+  end
+
+  a_conservation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fires_in == pending_sum + drained + fires_lost)
+  else
+    $error(
+        "event: fires in %0d, pending %0d, drained %0d, lost %0d",
+        fires_in,
+        pending_sum,
+        drained,
+        fires_lost
+    );
+
+  // COMMANDS AND TRANSFER SLOTS
+  a_one_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(command_valid))
+  else $error("event: several commands in one cycle");
+
+  a_one_xfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      xfer_grant
+  ) && ((xfer_grant & ~xfer_request) == '0))
+  else $error("event: transfer grant without claim or to several banks");
+
+  a_xfer_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_free <= ($clog2(
+      NumXferSlots + 1
+  ))'(NumXferSlots))
+  else $error("event: more free transfer slots than exist");
+
+endmodule
+
+bind scn_event scn_event_checker u_event_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .claim           (claim),
+    .claim_grant     (claim_grant),
+    .claim_any       (claim_any),
+    .free_slot       (free_slot),
+    .granted_line    (granted_line),
+    .release_valid   (release_valid),
+    .release_slot    (release_slot),
+    .fire            (fire),
+    .fire_slot       (fire_slot),
+    .command_valid   (command_valid),
+    .xfer_request    (xfer_request),
+    .xfer_grant      (xfer_grant),
+    .xfer_free       (xfer_free),
+    .in_use          (u_slots.in_use),
+    .draining        (u_slots.draining),
+    .pending         (u_slots.pending),
+    .line            (u_slots.line),
+    .total           (u_slots.total),
+    .overflow        (u_slots.overflow),
+    .notify_valid    (u_slots.notify_valid_o),
+    .notify_ready    (u_slots.notify_ready_i),
+    .notify          (u_slots.notify_o),
+    .notify_done     (u_slots.notify_done_i),
+    .notify_done_slot(u_slots.notify_done_slot_i)
+);

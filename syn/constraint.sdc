@@ -1,0 +1,15 @@
+# One 360 MHz clock shared with the network; ASAP7 units are picoseconds.
+set clock_period 2778
+set input_max [expr {0.60 * $clock_period}]
+set input_min 20
+set output_max [expr {0.60 * $clock_period}]
+set output_min 20
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
