@@ -138,7 +138,9 @@ class DataBankModel:
         failed = False
         if op.reads():
             from_ram = not self.forwarded(op)
-            overwritten = full_words(op.strb) if op.op in (DOP_MERGE, DOP_COMMAND) else [False] * WORDS
+            overwritten = full_words(op.strb) if op.op in (DOP_MERGE, DOP_COMMAND, DOP_ADD) else [False] * WORDS
+            if op.op == DOP_ADD:
+                overwritten[0] = False
             failed = any(w in poison and not overwritten[w] for w in range(WORDS))
             if unknown_words:
                 expect.error = "unknown"
@@ -186,6 +188,19 @@ class DataBankModel:
             for row in (0, 1):
                 self.store((row, op.half_addr), [0] * WORDS, set())
         elif op.op == DOP_ADD:
+            new = words_of(op.data)
+            full = full_words(op.strb)
+            value_word = words[0]
+            for w in range(1, WORDS):
+                byte_mask = (op.strb >> (WORD_BYTES * w)) & 0xFF
+                if full[w]:
+                    words[w] = new[w]
+                    poison.discard(w)
+                elif w in poison or words[w] is None:
+                    words[w] = None
+                else:
+                    words[w] = merge_word(words[w], new[w], byte_mask)
+            words[0] = value_word
             if 0 not in poison:
                 old = words[0]
                 if old is None:

@@ -8,15 +8,21 @@ module scn_data_bank
     input  logic                  clk_i,
     input  logic                  rst_ni,
            scn_data_pipe_if.data  pipe,
-    output logic                  rsp_valid_o,
-    output bank_rsp_t             rsp_o,
-    input  logic                  rsp_pop_i,
+           scn_bank_port_if.fifo  port,
            scn_bank_event_if.data events,
            scn_err_if.reporter    err,
     output logic                  ready_o
 );
 
   localparam int unsigned WordBytes = WordW / 8;
+
+  logic      rsp_valid_o;
+  bank_rsp_t rsp_o;
+  logic      rsp_pop_i;
+
+  assign port.rsp_valid = rsp_valid_o;
+  assign port.rsp = rsp_o;
+  assign rsp_pop_i = port.rsp_pop;
   localparam int unsigned WordSelW = $clog2(WordsPerRow);
   localparam int unsigned ByteSelW = $clog2(WordBytes);
   localparam logic [HalfAddrW-1:0] LastHalfRow = HalfAddrW'(HalfRows - 1);
@@ -221,7 +227,15 @@ module scn_data_bank
   assign found_uncorrectable = ram_used ? ram_uncorrectable : '0;
 
   // A merge that rewrites all eight bytes of a poisoned word clears it, so that word costs no error.
-  assign overwritten = (d1_op.op inside {DopMerge, DopCommand}) ? full_words(d1_op.strb) : '0;
+  // An add rewrites the words other than the value word like a merge.
+  always_comb begin
+    overwritten = '0;
+    if (d1_op.op inside {DopMerge, DopCommand}) begin
+      overwritten = full_words(d1_op.strb);
+    end else if (d1_op.op == DopAdd) begin
+      overwritten = full_words(d1_op.strb) & ~(WordsPerRow'(1) << CounterValueWord);
+    end
+  end
   assign ecc_failed = d1_valid && dop_reads(d1_op.op) && |(old_poison & ~overwritten);
 
   // D1 RESPONSE
@@ -337,10 +351,10 @@ module scn_data_bank
         d2_new_poison = '0;
       end
       DopAdd: begin
-        // A poisoned value is neither added to nor tested for zero.
-        if (!d2_old_poison[CounterValueWord]) begin
-          d2_new_data[CounterValueWord*WordW+:WordW] = sum;
-        end
+        // The other words of the row merge as a plain store; a poisoned value is neither added to nor tested for zero.
+        d2_new_data = merged;
+        d2_new_data[CounterValueWord*WordW+:WordW] = d2_old_poison[CounterValueWord] ? old_value : sum;
+        d2_new_poison = d2_old_poison & ~(d2_full & ~(WordsPerRow'(1) << CounterValueWord));
       end
       default: begin
       end

@@ -15,8 +15,8 @@ module scn_secded_decode #(
   // Codeword position of a data bit, counting past the power-of-two check positions
   function automatic int unsigned data_position(int unsigned index);
     int unsigned position = index + 1;
-    for (int unsigned check = 0; check < CheckW; check++) begin
-      if ((1 << check) <= position) begin
+    for (int unsigned power = 0; power < CheckW; power++) begin
+      if ((1 << power) <= position) begin
         position++;
       end
     end

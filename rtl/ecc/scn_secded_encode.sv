@@ -12,8 +12,8 @@ module scn_secded_encode #(
   // Codeword position of a data bit, counting past the power-of-two check positions
   function automatic int unsigned data_position(int unsigned index);
     int unsigned position = index + 1;
-    for (int unsigned check = 0; check < CheckW; check++) begin
-      if ((1 << check) <= position) begin
+    for (int unsigned power = 0; power < CheckW; power++) begin
+      if ((1 << power) <= position) begin
         position++;
       end
     end
@@ -21,10 +21,10 @@ module scn_secded_encode #(
   endfunction
 
   // Data bits covered by each Hamming bit
-  function automatic logic [DataW-1:0] coverage(int unsigned check);
+  function automatic logic [DataW-1:0] coverage(int unsigned hamming_bit);
     logic [DataW-1:0] mask = '0;
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
-      mask[bit_index] = ((data_position(bit_index) >> check) & 1) != 0;
+      mask[bit_index] = ((data_position(bit_index) >> hamming_bit) & 1) != 0;
     end
     return mask;
   endfunction

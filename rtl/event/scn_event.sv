@@ -2,13 +2,12 @@
 module scn_event
   import scn_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-           scn_event_if.event_unit      pipes           [NumBanks],
-           scn_bank_event_if.event_unit banks           [NumBanks],
-    output logic                        slot_none_free_o,
-           scn_ni_command_if.event_unit ni,
-           scn_err_if.reporter          err
+    input logic                        clk_i,
+    input logic                        rst_ni,
+          scn_event_if.event_unit      pipes [NumBanks],
+          scn_bank_event_if.event_unit banks [NumBanks],
+          scn_ni_command_if.event_unit ni,
+          scn_err_if.reporter          err
 );
 
   localparam int unsigned XferCountW = $clog2(NumXferSlots + 1);
@@ -40,6 +39,7 @@ module scn_event
     assign release_slot[bank] = pipes[bank].slot_freed;
     assign busy_slot[bank] = pipes[bank].busy_slot;
     assign xfer_request[bank] = pipes[bank].xfer_claim;
+    assign pipes[bank].slot_none_free = none_free;
     assign fire[bank] = banks[bank].fire;
     assign fire_slot[bank] = banks[bank].fire_slot;
     assign command_valid[bank] = banks[bank].command_valid;
@@ -72,7 +72,7 @@ module scn_event
   );
 
   assign claim_any = (claim_grant != '0);
-  assign slot_none_free_o = none_free;
+
 
   always_comb begin
     granted_line = '0;

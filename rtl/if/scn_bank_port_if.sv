@@ -28,16 +28,8 @@ interface scn_bank_port_if;
       input rsp,
       input ready
   );
-  modport bank(
-      input grant,
-      input grant_requester,
-      input grant_req,
-      output nack,
-      output rsp_valid,
-      input rsp_pop,
-      output rsp,
-      output ready
-  );
+  modport pipe(input grant, input grant_requester, input grant_req, output nack, output ready);
+  modport fifo(output rsp_valid, output rsp, input rsp_pop);
   modport monitor(
       input grant,
       input grant_requester,

@@ -67,7 +67,12 @@ module data_bank_tb
   scn_data_pipe_if pipe ();
   scn_bank_event_if events ();
   scn_err_if err ();
+  scn_bank_port_if port ();
   bank_rsp_t rsp;
+
+  assign rsp_valid = port.rsp_valid;
+  assign rsp = port.rsp;
+  assign port.rsp_pop = rsp_pop;
 
   assign pipe.valid = op_valid;
   assign pipe.op.op = data_op_e'(op_op);
@@ -86,15 +91,13 @@ module data_bank_tb
       .Spm (Spm),
       .Bank(5)
   ) u_bank (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .pipe       (pipe),
-      .rsp_valid_o(rsp_valid),
-      .rsp_o      (rsp),
-      .rsp_pop_i  (rsp_pop),
-      .events     (events),
-      .err        (err),
-      .ready_o    (ready)
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .pipe   (pipe),
+      .port   (port),
+      .events (events),
+      .err    (err),
+      .ready_o(ready)
   );
 
   assign rsp_requester = rsp.requester;

@@ -67,10 +67,6 @@ module event_tb
     assign pipes[bank].slot_freed = slot_freed[bank*CounterSlotW+:CounterSlotW];
     assign pipes[bank].busy_slot = busy_slot[bank*CounterSlotW+:CounterSlotW];
     assign pipes[bank].xfer_claim = xfer_claim[bank];
-    assign pipes[bank].fire = 1'b0;
-    assign pipes[bank].fire_slot = '0;
-    assign pipes[bank].command_valid = 1'b0;
-    assign pipes[bank].command = '0;
     assign slot_grant[bank] = pipes[bank].slot_grant;
     assign busy[bank] = pipes[bank].busy;
     assign xfer_grant[bank] = pipes[bank].xfer_grant;
@@ -87,6 +83,7 @@ module event_tb
   end
 
   assign slot_granted = pipes[0].slot_granted;
+  assign slot_none_free = pipes[0].slot_none_free;
 
   assign ni.xfer_available = xfer_available;
   assign ni.xfer_released = xfer_released;
@@ -95,13 +92,12 @@ module event_tb
   assign ni.notify_done_slot = notify_done_slot;
 
   scn_event u_event (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .pipes           (pipes),
-      .banks           (banks),
-      .slot_none_free_o(slot_none_free),
-      .ni              (ni),
-      .err             (err)
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .pipes (pipes),
+      .banks (banks),
+      .ni    (ni),
+      .err   (err)
   );
 
   assign ni_command_valid = ni.command_valid;

@@ -1,0 +1,143 @@
+// Flat-port wrapper of one tag pipe for the cocotb testbench.
+module tag_pipe_tb
+  import scn_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+    input logic             data_ready_i,
+
+    // GRANT
+    input  logic                grant_i,
+    input  logic [         1:0] grant_requester_i,
+    input  logic [         2:0] grant_op_i,
+    input  logic                grant_cached_i,
+    input  logic [    WayW-1:0] grant_way_i,
+    input  logic [    TagW-1:0] grant_tag_i,
+    input  logic [BankSetW-1:0] grant_bank_set_i,
+    input  logic                grant_row_i,
+    input  logic [ DomainW-1:0] grant_owner_i,
+    input  logic [RowBytes-1:0] grant_strb_i,
+    input  logic [    RowW-1:0] grant_data_i,
+    input  logic [ ReqTagW-1:0] grant_rtag_i,
+    output logic                nack_o,
+    output logic                ready_o,
+
+    // DATA OP
+    output logic                    dp_valid_o,
+    output logic [             2:0] dp_op_o,
+    output logic [             1:0] dp_requester_o,
+    output logic [     ReqTagW-1:0] dp_rtag_o,
+    output logic [             1:0] dp_resp_o,
+    output logic [   HalfAddrW-1:0] dp_half_addr_o,
+    output logic                    dp_row_o,
+    output logic [    RowBytes-1:0] dp_strb_o,
+    output logic [        RowW-1:0] dp_data_o,
+    output logic [CounterSlotW-1:0] dp_slot_o,
+    output logic [     DomainW-1:0] dp_owner_o,
+    output logic [      StateW-1:0] dp_meta_state_o,
+    output logic [        TagW-1:0] dp_meta_tag_o,
+
+    // EVENT UNIT
+    output logic                    slot_claim_o,
+    input  logic                    slot_grant_i,
+    input  logic                    slot_none_free_i,
+    input  logic [CounterSlotW-1:0] slot_granted_i,
+    output logic [      PaddrW-1:0] slot_line_o,
+    output logic                    slot_free_o,
+    output logic [CounterSlotW-1:0] slot_freed_o,
+    output logic [CounterSlotW-1:0] busy_slot_o,
+    input  logic                    busy_i,
+    output logic                    xfer_claim_o,
+    input  logic                    xfer_grant_i,
+
+    // ERRORS
+    output logic                  err_valid_o,
+    output logic [           3:0] err_cls_o,
+    output logic [    PaddrW-1:0] err_addr_o,
+    output logic [ErrSourceW-1:0] err_source_o
+);
+
+`ifdef TAG_PIPE_SPM
+  localparam bit Spm = 1'b1;
+`else
+  localparam bit Spm = 1'b0;
+`endif
+  localparam int unsigned Bank = 5;
+
+  scn_bank_port_if port ();
+  scn_data_pipe_if data_pipe ();
+  scn_event_if event_port ();
+  scn_err_if err ();
+
+  scn_tag_pipe #(
+      .Spm (Spm),
+      .Bank(Bank)
+  ) u_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_id_i   (tile_id_i),
+      .data_ready_i(data_ready_i),
+      .port        (port.pipe),
+      .data_pipe   (data_pipe.tag),
+      .event_port  (event_port.pipe),
+      .err         (err.reporter)
+  );
+
+  // GRANT SIDE
+  assign port.grant = grant_i;
+  assign port.grant_requester = requester_e'(grant_requester_i);
+  assign port.grant_req = '{
+          op: bank_op_e'(grant_op_i),
+          cached: grant_cached_i,
+          way: grant_way_i,
+          tag: grant_tag_i,
+          bank_set: grant_bank_set_i,
+          row: grant_row_i,
+          owner: grant_owner_i,
+          strb: grant_strb_i,
+          data: grant_data_i,
+          rtag: grant_rtag_i
+      };
+  assign port.rsp_pop = 1'b0;
+  assign port.rsp_valid = 1'b0;
+  assign port.rsp = '0;
+  assign nack_o = port.nack;
+  assign ready_o = port.ready;
+
+  // DATA OP
+  assign dp_valid_o = data_pipe.valid;
+  assign dp_op_o = data_pipe.op.op;
+  assign dp_requester_o = data_pipe.op.requester;
+  assign dp_rtag_o = data_pipe.op.rtag;
+  assign dp_resp_o = data_pipe.op.resp;
+  assign dp_half_addr_o = data_pipe.op.half_addr;
+  assign dp_row_o = data_pipe.op.row;
+  assign dp_strb_o = data_pipe.op.strb;
+  assign dp_data_o = data_pipe.op.data;
+  assign dp_slot_o = data_pipe.op.slot;
+  assign dp_owner_o = data_pipe.op.owner;
+  assign dp_meta_state_o = data_pipe.meta.state;
+  assign dp_meta_tag_o = data_pipe.meta.tag;
+
+  // EVENT UNIT
+  assign slot_claim_o = event_port.slot_claim;
+  assign event_port.slot_grant = slot_grant_i;
+  assign event_port.slot_none_free = slot_none_free_i;
+  assign event_port.slot_granted = slot_granted_i;
+  assign slot_line_o = event_port.slot_line;
+  assign slot_free_o = event_port.slot_free;
+  assign slot_freed_o = event_port.slot_freed;
+  assign busy_slot_o = event_port.busy_slot;
+  assign event_port.busy = busy_i;
+  assign xfer_claim_o = event_port.xfer_claim;
+  assign event_port.xfer_grant = xfer_grant_i;
+
+
+  // ERRORS
+  assign err_valid_o = err.valid;
+  assign err_cls_o = err.report.cls;
+  assign err_addr_o = err.report.addr;
+  assign err_source_o = err.report.source;
+
+endmodule

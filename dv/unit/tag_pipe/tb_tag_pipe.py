@@ -1,0 +1,1033 @@
+"""Tag pipe unit tests: grants driven directly, event unit modelled, outputs checked against a
+sequential model of the line states applied in grant order."""
+
+import os
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+# GEOMETRY
+NUM_WAYS = 16
+SETS_PER_BANK = 64
+BANK = 5
+BANK_W = 3
+TAG_W = 24
+TILE_W = 7
+STATE_W = 3
+PAYLOAD_W = STATE_W + TAG_W
+CHECK_W = 7
+ENTRY_W = PAYLOAD_W + CHECK_W
+SET_W = NUM_WAYS * ENTRY_W
+MACRO_W = 64
+ROW_BYTES = 32
+WORD_BYTES = 8
+SLOTS = 64
+TILE = 0x2B
+WINDOW_LOW_W = TAG_W - TILE_W - 1
+
+# STATES
+INVALID, CLEAN, DIRTY, EVICTING, SCRATCHPAD, COMMAND, COUNTER, QUEUE = range(8)
+# Requesters
+CORE, NI_IN, NI_OUT, MISS = range(4)
+# Bank ops
+B_READ, B_WRITE, B_ACK_ADD, B_CTRL_READ, B_CTRL_WRITE, B_FILL, B_EVICT_READ, B_MAINT = range(8)
+# Data ops
+D_NONE, D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO, D_META = range(8)
+# Responses
+OKAY, ERROR, ECC, MISSED = range(4)
+# Error classes
+ERR_CORRECTED, ERR_UNCORRECTED, ERR_SLOTS = 0, 1, 9
+
+FULL_ROW = (1 << ROW_BYTES) - 1
+RAM_DATA_OPS = (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO)
+STRB_DATA_OPS = (D_MERGE, D_WRITE, D_ADD, D_COMMAND)
+
+SPM = os.environ.get("TAG_PIPE_SPM") == "1"
+
+
+# SECDED, extended Hamming as the specification gives it
+def _positions(count):
+    positions = []
+    candidate = 1
+    while len(positions) < count:
+        if candidate & (candidate - 1):
+            positions.append(candidate)
+        candidate += 1
+    return positions
+
+
+POSITIONS = _positions(PAYLOAD_W)
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def encode(payload):
+    hamming = 0
+    for index, position in enumerate(POSITIONS):
+        if payload >> index & 1:
+            hamming ^= position
+    hamming &= (1 << (CHECK_W - 1)) - 1
+    return (parity(payload) ^ parity(hamming)) << (CHECK_W - 1) | hamming
+
+
+def decode(entry):
+    """(payload, corrected, uncorrectable) of one tag entry."""
+    payload = entry & ((1 << PAYLOAD_W) - 1)
+    check = entry >> PAYLOAD_W
+    expected = encode(payload)
+    syndrome = (expected ^ check) & ((1 << (CHECK_W - 1)) - 1)
+    overall = parity(expected ^ check)
+    if not overall:
+        return payload, False, syndrome != 0
+    for index, position in enumerate(POSITIONS):
+        if position == syndrome:
+            payload ^= 1 << index
+    return payload, True, False
+
+
+def word_strobes(strb, word):
+    return (strb >> (WORD_BYTES * word)) & 0xFF
+
+
+@dataclass
+class Op:
+    requester: int
+    op: int
+    bank_set: int
+    way: int = 1
+    cached: int = 0
+    tag: int = 0
+    row: int = 0
+    owner: int = 0
+    strb: int = FULL_ROW
+    data: int = 0
+    rtag: int = 0
+    seq: int = 0
+    retries: int = 0
+    grant_cycle: int = 0
+
+
+@dataclass
+class Expect:
+    nack: bool = False
+    dop: int = D_NONE
+    resp: int = OKAY
+    way: int = None
+    strb: int = 0
+    data: int = 0
+    slot: int = None
+    meta: tuple = None
+    slot_claim: bool = False
+    xfer_claim: bool = False
+    slot_free: int = None
+    slot_denied: bool = False
+    write: bool = False
+    report: int = None
+    addr: int = 0
+
+
+@dataclass
+class EventAnswer:
+    slot_grant: bool = False
+    slot_granted: int = 0
+    slot_none_free: bool = False
+    busy: bool = False
+    xfer_grant: bool = False
+
+
+@dataclass
+class Stats:
+    nacks: int = 0
+    killed: int = 0
+    passed: int = 0
+    dops: dict = field(default_factory=dict)
+    resps: dict = field(default_factory=dict)
+    reports: list = field(default_factory=list)
+    bypass_t2: int = 0
+    bypass_t1: int = 0
+
+
+class TagModel:
+    """Line states of one bank, applied in grant order."""
+
+    def __init__(self, spm):
+        self.spm = spm
+        self.reset()
+
+    def reset(self):
+        init = SCRATCHPAD if self.spm else INVALID
+        self.lines = [[(init, 0) for _ in range(NUM_WAYS)] for _ in range(SETS_PER_BANK)]
+        self.poison = [[False] * NUM_WAYS for _ in range(SETS_PER_BANK)]
+        self.flip = [False] * SETS_PER_BANK
+
+    def line_addr(self, op):
+        low = op.tag & ((1 << WINDOW_LOW_W) - 1)
+        set_bits = op.bank_set << BANK_W | BANK
+        window = 1 << 39 | TILE << 32 | low << (15) | set_bits << 6
+        return window
+
+    def decide(self, requester, op, answer, pending_adds, from_ram):
+        exp = Expect(strb=op.strb, data=op.data)
+        lines = self.lines[op.bank_set]
+        poison = self.poison[op.bank_set]
+        core = requester == CORE
+        new = None
+        full = op.strb == FULL_ROW
+
+        if op.cached:
+            if self.spm or op.op not in (B_READ, B_WRITE):
+                exp.resp = ERROR
+            elif any(poison):
+                exp.resp = ECC
+            else:
+                hits = [
+                    w
+                    for w in range(NUM_WAYS)
+                    if lines[w][0] in (CLEAN, DIRTY, EVICTING) and lines[w][1] == op.tag
+                ]
+                assert len(hits) <= 1, "model state holds a tag twice"
+                if not hits:
+                    exp.resp = MISSED
+                else:
+                    way = hits[0]
+                    exp.way = way
+                    state, tag = lines[way]
+                    if state == EVICTING:
+                        if core:
+                            exp.nack = True
+                        else:
+                            exp.resp = MISSED
+                    elif op.op == B_READ:
+                        exp.dop = D_READ
+                    else:
+                        exp.dop = D_WRITE if full else D_MERGE
+                        new = (DIRTY, tag)
+        else:
+            way = op.way
+            exp.way = way
+            state, meta = lines[way]
+            slot = meta & (SLOTS - 1)
+            if poison[way]:
+                exp.resp = ECC
+            elif state < SCRATCHPAD:
+                exp.resp = ERROR
+            elif op.op == B_READ:
+                if state == QUEUE:
+                    exp.resp = ERROR
+                else:
+                    exp.dop = D_READ
+            elif op.op == B_WRITE:
+                if state == SCRATCHPAD:
+                    exp.dop = D_WRITE if full else D_MERGE
+                elif state == COMMAND:
+                    if not core:
+                        exp.resp = ERROR
+                    elif op.row:
+                        exp.dop = D_WRITE if full else D_MERGE
+                    else:
+                        flags = meta & 0xF
+                        for word in range(4):
+                            if word_strobes(op.strb, word) == 0xFF:
+                                flags |= 1 << word
+                        if flags == 0xF:
+                            exp.xfer_claim = True
+                            if answer.xfer_grant:
+                                exp.dop = D_COMMAND
+                                new = (COMMAND, meta & ~0xF)
+                            else:
+                                exp.nack = True
+                        else:
+                            exp.dop = D_MERGE
+                            new = (COMMAND, (meta & ~0xF) | flags)
+                elif state == COUNTER:
+                    value = word_strobes(op.strb, 0)
+                    setter = word_strobes(op.strb, 1)
+                    if op.row:
+                        exp.dop = D_WRITE if full else D_MERGE
+                    elif value and (value != 0xFF or setter):
+                        exp.resp = ERROR
+                    elif value:
+                        exp.dop = D_ADD
+                        exp.slot = slot
+                    elif setter:
+                        exp.dop = D_MERGE
+                        exp.strb = op.strb | setter
+                        word1 = (op.data >> 64) & ((1 << 64) - 1)
+                        exp.data = (op.data & ~((1 << 64) - 1)) | word1
+                    else:
+                        exp.dop = D_MERGE
+                else:
+                    exp.resp = ERROR
+            elif op.op == B_ACK_ADD:
+                if state == COUNTER and op.row == 0:
+                    exp.dop = D_ADD
+                    exp.strb = 0xFF
+                    exp.slot = slot
+                else:
+                    exp.resp = ERROR
+            elif op.op == B_CTRL_READ:
+                if core:
+                    exp.dop = D_META
+                else:
+                    exp.resp = ERROR
+            elif op.op == B_CTRL_WRITE:
+                words = [w for w in range(4) if op.strb == 0xFF << (8 * w)]
+                value = (op.data >> (64 * words[0])) & 0x3F if words else 0
+                target = value & 7
+                if not core or not words or target < SCRATCHPAD:
+                    exp.resp = ERROR
+                elif state == COUNTER and target == COUNTER:
+                    pass
+                elif state == COUNTER and (answer.busy or slot in pending_adds):
+                    exp.nack = True
+                elif target == COUNTER:
+                    exp.slot_claim = True
+                    if answer.slot_grant:
+                        new = (COUNTER, answer.slot_granted)
+                    elif answer.slot_none_free:
+                        exp.resp = ERROR
+                        exp.slot_denied = True
+                    else:
+                        exp.nack = True
+                else:
+                    if state == COUNTER:
+                        exp.slot_free = slot
+                    meta_new = (value >> 3) << 20 if target == QUEUE else 0
+                    new = (target, meta_new)
+                    if target == SCRATCHPAD:
+                        exp.dop = D_ZERO
+            else:
+                exp.resp = ERROR
+
+        if exp.way is not None:
+            exp.meta = new if new is not None else lines[exp.way]
+
+        if not exp.nack:
+            change = new is not None and new != lines[exp.way]
+            if new is not None:
+                lines[exp.way] = new
+            correct = from_ram and self.flip[op.bank_set]
+            exp.write = change or correct
+            if exp.write:
+                self.flip[op.bank_set] = False
+            if from_ram and any(poison):
+                exp.report = ERR_UNCORRECTED
+            elif correct:
+                exp.report = ERR_CORRECTED
+            elif exp.slot_denied:
+                exp.report = ERR_SLOTS
+            if op.cached:
+                exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
+            else:
+                exp.addr = self.line_addr(op)
+        return exp
+
+
+class Bench:
+    def __init__(self, dut, seed, limit=200000):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = TagModel(SPM)
+        self.stats = Stats()
+        self.limit = limit
+        self.cycle_count = 0
+        self.seq = 0
+        self.p_slot = 0.7
+        self.p_busy = 0.3
+        self.p_xfer = 0.6
+        self.p_idle = 0.0
+        self.clear()
+
+    def clear(self):
+        self.core = deque()
+        self.other = deque()
+        self.x = None
+        self.t1 = None
+        self.t2 = None
+        self.d1_expect = None
+        self.pending_adds = [None, None]
+        self.writes = deque()
+        self.pool = set(range(SLOTS))
+
+    # RAM BACKDOOR
+    def _macro(self, column):
+        return self.dut.u_pipe.u_tag_ram.g_macros.g_row[0].g_col[column].u_macro
+
+    def read_set(self, bank_set):
+        word = 0
+        for column in range((SET_W + MACRO_W - 1) // MACRO_W):
+            word |= int(self._macro(column).mem[bank_set].value) << (column * MACRO_W)
+        return word & ((1 << SET_W) - 1)
+
+    def write_set(self, bank_set, word):
+        for column in range((SET_W + MACRO_W - 1) // MACRO_W):
+            self._macro(column).mem[bank_set].value = (word >> (column * MACRO_W)) & (
+                (1 << MACRO_W) - 1
+            )
+
+    def encode_set(self, lines):
+        word = 0
+        for way, (state, tag) in enumerate(lines):
+            payload = state << TAG_W | tag
+            word |= (encode(payload) << PAYLOAD_W | payload) << (way * ENTRY_W)
+        return word
+
+    def preload(self, bank_set, lines):
+        """Backdoor load of one set while the pipe is idle."""
+        self.write_set(bank_set, self.encode_set(lines))
+        self.model.lines[bank_set] = list(lines)
+
+    def lock_set(self, bank_set):
+        """Ways 1..15 of a set locked as SCRATCHPAD, as a region lock leaves them."""
+        first = SCRATCHPAD if SPM else INVALID
+        self.preload(bank_set, [(first, 0)] + [(SCRATCHPAD, 0)] * (NUM_WAYS - 1))
+
+    def flip_bits(self, bank_set, way, bits):
+        word = self.read_set(bank_set)
+        for bit in bits:
+            word ^= 1 << (way * ENTRY_W + bit)
+        self.write_set(bank_set, word)
+
+    # CLOCK AND RESET
+    async def start(self):
+        dut = self.dut
+        # Reset is low before the first clock edge, so no assertion sees random state.
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        dut.tile_id_i.value = TILE
+        dut.data_ready_i.value = 1
+        self.idle_inputs()
+        await self.reset()
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.grant_i.value = 0
+        dut.grant_requester_i.value = 0
+        dut.grant_op_i.value = 0
+        dut.grant_cached_i.value = 0
+        dut.grant_way_i.value = 0
+        dut.grant_tag_i.value = 0
+        dut.grant_bank_set_i.value = 0
+        dut.grant_row_i.value = 0
+        dut.grant_owner_i.value = 0
+        dut.grant_strb_i.value = 0
+        dut.grant_data_i.value = 0
+        dut.grant_rtag_i.value = 0
+        dut.slot_grant_i.value = 0
+        dut.slot_none_free_i.value = 0
+        dut.slot_granted_i.value = 0
+        dut.busy_i.value = 0
+        dut.xfer_grant_i.value = 0
+
+    async def reset(self, cycles=4):
+        self.dut.rst_ni.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+            self.tick()
+        self.dut.rst_ni.value = 1
+        self.clear()
+        self.model.reset()
+        await self.wait_ready()
+
+    async def wait_ready(self):
+        for _ in range(SETS_PER_BANK + 20):
+            await RisingEdge(self.dut.clk_i)
+            self.tick()
+            if int(self.dut.ready_o.value):
+                return
+        raise AssertionError("ready never rose after reset")
+
+    def tick(self):
+        self.cycle_count += 1
+        assert self.cycle_count < self.limit, "cycle watchdog"
+
+    # TRAFFIC
+    def push(self, op):
+        op.seq = self.seq
+        self.seq += 1
+        if op.rtag == 0:
+            op.rtag = op.seq & 0xFF
+        (self.core if op.requester == CORE else self.other).append(op)
+
+    def pick(self):
+        if self.rng.random() < self.p_idle:
+            return None
+        heads = [queue for queue in (self.core, self.other) if queue]
+        if not heads:
+            return None
+        queue = min(heads, key=lambda q: q[0].seq)
+        return queue.popleft()
+
+    def drive(self, op):
+        dut = self.dut
+        if op is None:
+            dut.grant_i.value = 0
+            return
+        dut.grant_i.value = 1
+        dut.grant_requester_i.value = op.requester
+        dut.grant_op_i.value = op.op
+        dut.grant_cached_i.value = op.cached
+        dut.grant_way_i.value = op.way
+        dut.grant_tag_i.value = op.tag
+        dut.grant_bank_set_i.value = op.bank_set
+        dut.grant_row_i.value = op.row
+        dut.grant_owner_i.value = op.owner
+        dut.grant_strb_i.value = op.strb
+        dut.grant_data_i.value = op.data
+        dut.grant_rtag_i.value = op.rtag
+
+    def answer(self):
+        answer = EventAnswer()
+        answer.slot_grant = bool(self.pool) and self.rng.random() < self.p_slot
+        answer.slot_granted = (
+            self.rng.choice(sorted(self.pool)) if self.pool else self.rng.randrange(SLOTS)
+        )
+        answer.slot_none_free = not self.pool or (
+            not answer.slot_grant and self.rng.random() < 0.5
+        )
+        answer.busy = self.rng.random() < self.p_busy
+        answer.xfer_grant = self.rng.random() < self.p_xfer
+        dut = self.dut
+        dut.slot_grant_i.value = int(answer.slot_grant)
+        dut.slot_none_free_i.value = int(answer.slot_none_free)
+        dut.slot_granted_i.value = answer.slot_granted
+        dut.busy_i.value = int(answer.busy)
+        dut.xfer_grant_i.value = int(answer.xfer_grant)
+        return answer
+
+    async def cycle(self):
+        """One clock cycle from just after a rising edge to the next one."""
+        dut = self.dut
+        ready = int(dut.ready_o.value)
+        op = self.pick() if ready else None
+        self.drive(op)
+        answer = self.answer()
+        if op is not None:
+            op.grant_cycle = self.cycle_count
+        self.x = op
+
+        await ReadOnly()
+        self.check_d1()
+        self.check_t2(answer)
+
+        await RisingEdge(dut.clk_i)
+        self.tick()
+
+    def check_d1(self):
+        dut = self.dut
+        exp = self.d1_expect
+        slot_free = int(dut.slot_free_o.value)
+        err_valid = int(dut.err_valid_o.value)
+        want_free = exp is not None and exp.slot_free is not None
+        assert slot_free == int(want_free), f"slot_free {slot_free}, expected {want_free}"
+        if want_free:
+            freed = int(dut.slot_freed_o.value)
+            assert freed == exp.slot_free, f"slot freed {freed}, expected {exp.slot_free}"
+            assert freed not in self.pool, f"slot {freed} freed twice"
+            self.pool.add(freed)
+        want_report = exp is not None and exp.report is not None
+        assert err_valid == int(want_report), f"err valid {err_valid}, expected {want_report}"
+        if want_report:
+            cls = int(dut.err_cls_o.value)
+            addr = int(dut.err_addr_o.value)
+            source = int(dut.err_source_o.value)
+            assert cls == exp.report, f"err class {cls}, expected {exp.report}"
+            assert addr == exp.addr, f"err addr {addr:#x}, expected {exp.addr:#x}"
+            want_source = exp.requester << (TILE_W + 4) | TILE << 4 | exp.owner
+            assert source == want_source, f"err source {source:#x}, expected {want_source:#x}"
+            self.stats.reports.append((cls, addr))
+
+    def from_ram(self, op):
+        """No write to the op's set landed in the three cycles the RAM read could miss."""
+        while self.writes and self.writes[0][0] < op.grant_cycle - 3:
+            self.writes.popleft()
+        newer = [c for c, s in self.writes if s == op.bank_set and c >= op.grant_cycle - 3]
+        if newer:
+            if max(newer) == op.grant_cycle - 1:
+                self.stats.bypass_t2 += 1
+            else:
+                self.stats.bypass_t1 += 1
+        return not newer
+
+    def check_t2(self, answer):
+        dut = self.dut
+        nack = int(dut.nack_o.value)
+        valid = int(dut.dp_valid_o.value)
+        slot_claim = int(dut.slot_claim_o.value)
+        xfer_claim = int(dut.xfer_claim_o.value)
+        op = self.t2
+        self.d1_expect = None
+        adds = [slot for slot in self.pending_adds if slot is not None]
+        self.pending_adds = [None, self.pending_adds[0]]
+
+        if op is None:
+            assert not nack and not valid, "nack or data op without an op in T2"
+            assert not slot_claim and not xfer_claim, "claim without an op in T2"
+        else:
+            exp = self.model.decide(op.requester, op, answer, adds, self.from_ram(op))
+            exp.requester = op.requester
+            exp.owner = op.owner
+            tag = f"op seq {op.seq} {op}"
+            assert nack == int(exp.nack), f"nack {nack}, expected {exp.nack}: {tag}"
+            assert slot_claim == int(exp.slot_claim), f"slot claim {slot_claim}: {tag}"
+            assert xfer_claim == int(exp.xfer_claim), f"xfer claim {xfer_claim}: {tag}"
+            if slot_claim:
+                line = int(dut.slot_line_o.value)
+                want = self.model.line_addr(op)
+                assert line == want, f"slot line {line:#x}, expected {want:#x}"
+                if answer.slot_grant:
+                    self.pool.discard(answer.slot_granted)
+            if exp.slot_free is not None or (exp.nack and op.op == B_CTRL_WRITE):
+                busy_slot = int(dut.busy_slot_o.value)
+                want = exp.slot_free
+                if want is None:
+                    want = self.model.lines[op.bank_set][op.way][1] & (SLOTS - 1)
+                assert busy_slot == want, f"busy slot {busy_slot}, expected {want}: {tag}"
+            if exp.nack:
+                assert not valid, f"data op with nack: {tag}"
+                self.stats.nacks += 1
+                # A cached op on an EVICTING line would retry forever with no miss unit, so the
+                # bench gives it up after a few nacks.
+                op.retries += 1
+                replay = [op] if not (op.cached and op.retries > 4) else []
+                if self.t1 is not None and self.t1.requester == CORE:
+                    replay.append(self.t1)
+                    self.t1 = None
+                if self.x is not None and self.x.requester == CORE:
+                    replay.append(self.x)
+                    self.x = None
+                self.stats.killed += len(replay) - (1 if replay and replay[0] is op else 0)
+                for victim in reversed(replay):
+                    self.core.appendleft(victim)
+            else:
+                assert valid, f"no data op: {tag}"
+                self.compare(op, exp)
+                self.stats.passed += 1
+                self.stats.dops[exp.dop] = self.stats.dops.get(exp.dop, 0) + 1
+                self.stats.resps[exp.resp] = self.stats.resps.get(exp.resp, 0) + 1
+                if exp.write:
+                    self.writes.append((op.grant_cycle, op.bank_set))
+                if exp.dop == D_ADD:
+                    self.pending_adds[0] = exp.slot
+                self.d1_expect = exp
+
+        self.t2 = self.t1
+        self.t1 = self.x
+        self.x = None
+
+    def compare(self, op, exp):
+        dut = self.dut
+        tag = f"op seq {op.seq} {op}"
+        got = {
+            "op": int(dut.dp_op_o.value),
+            "resp": int(dut.dp_resp_o.value),
+            "requester": int(dut.dp_requester_o.value),
+            "rtag": int(dut.dp_rtag_o.value),
+            "owner": int(dut.dp_owner_o.value),
+            "row": int(dut.dp_row_o.value),
+        }
+        want = {
+            "op": exp.dop,
+            "resp": exp.resp,
+            "requester": op.requester,
+            "rtag": op.rtag,
+            "owner": op.owner,
+            "row": op.row,
+        }
+        assert got == want, f"data op {got}, expected {want}: {tag}"
+        if exp.dop in RAM_DATA_OPS:
+            half = int(dut.dp_half_addr_o.value)
+            want_half = op.bank_set << 4 | exp.way
+            assert half == want_half, f"half address {half:#x}, expected {want_half:#x}: {tag}"
+        if exp.dop in STRB_DATA_OPS:
+            strb = int(dut.dp_strb_o.value)
+            data = int(dut.dp_data_o.value)
+            assert strb == exp.strb, f"strobes {strb:#x}, expected {exp.strb:#x}: {tag}"
+            assert data == exp.data, f"data mismatch: {tag}"
+        if exp.dop == D_ADD:
+            slot = int(dut.dp_slot_o.value)
+            assert slot == exp.slot, f"slot {slot}, expected {exp.slot}: {tag}"
+        if exp.meta is not None and exp.resp != ECC:
+            meta = (int(dut.dp_meta_state_o.value), int(dut.dp_meta_tag_o.value))
+            assert meta == exp.meta, f"meta {meta}, expected {exp.meta}: {tag}"
+
+    async def drain(self, extra=6):
+        """Run until every queued op has passed T2 and D1."""
+        for _ in range(2000):
+            if not self.core and not self.other and self.x is None:
+                if self.t1 is None and self.t2 is None:
+                    break
+            await self.cycle()
+        else:
+            raise AssertionError("ops never drained")
+        for _ in range(extra):
+            await self.cycle()
+
+    # RANDOM CONTENT
+    def random_lines(self, tags):
+        lines = []
+        used_tags = set()
+        for way in range(NUM_WAYS):
+            locked = SPM or (way != 0 and self.rng.random() < 0.6)
+            if locked:
+                state = self.rng.choice([SCRATCHPAD, COMMAND, COUNTER, QUEUE])
+                meta = 0
+                if state == COMMAND:
+                    meta = self.rng.randrange(15)
+                elif state == COUNTER:
+                    if not self.pool:
+                        state = SCRATCHPAD
+                    else:
+                        slot = self.rng.choice(sorted(self.pool))
+                        self.pool.discard(slot)
+                        meta = slot
+                elif state == QUEUE:
+                    meta = self.rng.randrange(1 << 23)
+                lines.append((state, meta))
+            else:
+                state = self.rng.choice([INVALID, CLEAN, DIRTY, CLEAN, DIRTY, EVICTING])
+                free = [t for t in tags if t not in used_tags]
+                if state != INVALID and free:
+                    tag = self.rng.choice(free)
+                    used_tags.add(tag)
+                else:
+                    state = INVALID
+                    tag = self.rng.randrange(1 << TAG_W)
+                lines.append((state, tag))
+        return lines
+
+    def random_op(self, sets, tags):
+        rng = self.rng
+        requester = rng.choice([CORE, CORE, CORE, NI_IN, NI_OUT, MISS])
+        bank_set = rng.choice(sets)
+        kind = rng.random()
+        op = Op(requester=requester, op=B_READ, bank_set=bank_set)
+        op.way = rng.randrange(NUM_WAYS) if rng.random() < 0.1 else rng.randrange(1, NUM_WAYS)
+        op.tag = rng.randrange(1 << TAG_W)
+        op.row = int(rng.random() < 0.25)
+        op.owner = rng.randrange(16)
+        op.data = rng.getrandbits(256)
+        op.strb = rng.choice(
+            [
+                FULL_ROW,
+                0xFF,
+                0xFF00,
+                0xFFFF,
+                0xFF0000,
+                0xFF000000,
+                0x0F,
+                rng.getrandbits(32),
+                0xFF00FF,
+            ]
+        )
+        if kind < 0.2:
+            op.op = B_READ
+        elif kind < 0.45:
+            op.op = B_WRITE
+            if rng.random() < 0.3:
+                op.strb = 0xFF << (8 * rng.randrange(4))
+        elif kind < 0.55:
+            op.op = B_ACK_ADD
+            op.strb = 0xFF
+            op.row = int(rng.random() < 0.1)
+        elif kind < 0.62:
+            op.op = B_CTRL_READ
+            op.requester = CORE if rng.random() < 0.9 else op.requester
+        elif kind < 0.85:
+            op.op = B_CTRL_WRITE
+            op.requester = CORE if rng.random() < 0.9 else op.requester
+            word = rng.randrange(4)
+            op.strb = 0xFF << (8 * word) if rng.random() < 0.9 else rng.getrandbits(32)
+            state = rng.choice([SCRATCHPAD, COMMAND, COUNTER, COUNTER, QUEUE, rng.randrange(8)])
+            value = rng.getrandbits(58) << 6 | rng.randrange(8) << 3 | state
+            op.data = value << (64 * word)
+        elif kind < 0.97 and not SPM:
+            op.op = rng.choice([B_READ, B_WRITE])
+            op.cached = 1
+            op.tag = rng.choice(tags)
+        else:
+            op.op = rng.choice([B_FILL, B_EVICT_READ, B_MAINT])
+        return op
+
+
+async def setup(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+def ctrl_write(bank_set, way, state, word=0, size_code=0, row=0):
+    value = size_code << 3 | state
+    return Op(
+        requester=CORE,
+        op=B_CTRL_WRITE,
+        bank_set=bank_set,
+        way=way,
+        row=row,
+        strb=0xFF << (8 * word),
+        data=value << (64 * word),
+    )
+
+
+def ctrl_read(bank_set, way):
+    return Op(requester=CORE, op=B_CTRL_READ, bank_set=bank_set, way=way)
+
+
+def first_cycle_grant(bench):
+    """After ready the next cycle() call grants in the first cycle with ready high."""
+    assert int(bench.dut.ready_o.value) == 1
+
+
+@cocotb.test()
+async def init_walk(dut):
+    """Every set reads back as the build's initial state after the walk."""
+    bench = await setup(dut, 11)
+    init = SCRATCHPAD if SPM else INVALID
+    for bank_set in range(SETS_PER_BANK):
+        word = bench.read_set(bank_set)
+        for way in range(NUM_WAYS):
+            payload, corrected, uncorrectable = decode((word >> (way * ENTRY_W)) & ((1 << ENTRY_W) - 1))
+            assert not corrected and not uncorrectable, f"set {bank_set} way {way} bad code"
+            assert payload == init << TAG_W, f"set {bank_set} way {way} payload {payload:#x}"
+    # Ready waits for the data bank as well
+    dut.data_ready_i.value = 0
+    dut.rst_ni.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    for _ in range(SETS_PER_BANK + 40):
+        await RisingEdge(dut.clk_i)
+        assert int(dut.ready_o.value) == 0, "ready before the data bank is done"
+    dut.data_ready_i.value = 1
+    await bench.wait_ready()
+    # A grant in the first cycle after ready
+    first_cycle_grant(bench)
+    bench.push(ctrl_read(3, 2))
+    await bench.drain()
+    assert bench.stats.passed == 1
+
+
+@cocotb.test()
+async def back_to_back_bypass(dut):
+    """State changes on one set every cycle, with every gap that selects another bypass path."""
+    bench = await setup(dut, 12)
+    bench.p_slot = 1.0
+    bench.p_busy = 0.0
+    bank_set = 7
+    bench.lock_set(bank_set)
+    sequence = [SCRATCHPAD, COMMAND, COUNTER, QUEUE, COUNTER, SCRATCHPAD, COMMAND]
+    for gap in range(5):
+        for index, state in enumerate(sequence):
+            way = 1 + (index % 2)
+            ops = [
+                ctrl_write(bank_set, way, state, word=index % 4, size_code=index % 8),
+                ctrl_read(bank_set, way),
+                ctrl_read(bank_set, 3 - way),
+            ]
+            for op in ops:
+                bench.push(op)
+                for _ in range(1 + gap):
+                    await bench.cycle()
+        await bench.drain()
+    assert bench.stats.bypass_t2 > 0 and bench.stats.bypass_t1 > 0
+    dut._log.info(f"bypass T2 {bench.stats.bypass_t2} T1 {bench.stats.bypass_t1}")
+
+
+@cocotb.test()
+async def alias_transitions(dut):
+    """Every control alias transition between locked states, refusals and slot exhaustion."""
+    bench = await setup(dut, 13)
+    bench.p_busy = 0.0
+    locked = [SCRATCHPAD, COMMAND, COUNTER, QUEUE]
+    bank_set = 9
+    bench.lock_set(bank_set)
+    for source in locked:
+        for target in locked + [INVALID, CLEAN]:
+            bench.p_slot = 1.0
+            bench.push(ctrl_write(bank_set, 4, source))
+            bench.push(ctrl_write(bank_set, 4, target, word=3))
+            bench.push(ctrl_read(bank_set, 4))
+            await bench.drain()
+            want = target if target in locked else source
+            assert bench.model.lines[bank_set][4][0] == want
+    # Entering COUNTER with no free slot
+    bench.p_slot = 0.0
+    bench.push(ctrl_write(bank_set, 5, SCRATCHPAD))
+    bench.push(ctrl_write(bank_set, 5, COUNTER))
+    await bench.drain()
+    assert bench.model.lines[bank_set][5][0] == SCRATCHPAD
+    assert any(cls == ERR_SLOTS for cls, _ in bench.stats.reports)
+    # Refused stores: non-core, partial word, two words, unlocked line
+    refused = [
+        Op(requester=NI_IN, op=B_CTRL_WRITE, bank_set=bank_set, way=4, strb=0xFF, data=COMMAND),
+        Op(requester=CORE, op=B_CTRL_WRITE, bank_set=bank_set, way=4, strb=0x0F, data=COMMAND),
+        Op(requester=CORE, op=B_CTRL_WRITE, bank_set=bank_set, way=4, strb=0xFFFF, data=COMMAND),
+        Op(requester=NI_OUT, op=B_CTRL_READ, bank_set=bank_set, way=4),
+    ]
+    if not SPM:
+        refused.append(ctrl_write(bank_set, 0, SCRATCHPAD))
+        refused.append(ctrl_read(bank_set, 0))
+    for op in refused:
+        bench.push(op)
+    errors = bench.stats.resps.get(ERROR, 0)
+    await bench.drain()
+    assert bench.stats.resps.get(ERROR, 0) == errors + len(refused)
+
+
+@cocotb.test()
+async def command_reverse(dut):
+    """Arguments in reverse order, a firing store without a transfer slot, one stored again."""
+    bench = await setup(dut, 14)
+    bank_set = 12
+    way = 6
+    bench.lock_set(bank_set)
+    bench.p_slot = 1.0
+    bench.push(ctrl_write(bank_set, way, COMMAND))
+    await bench.drain()
+
+    def store(word, row=0):
+        return Op(
+            requester=CORE,
+            op=B_WRITE,
+            bank_set=bank_set,
+            way=way,
+            row=row,
+            strb=0xFF << (8 * word),
+            data=bench.rng.getrandbits(256),
+        )
+
+    for word in (3, 2, 1):
+        bench.push(store(word))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (COMMAND, 0b1110)
+    # The firing store is nacked while no transfer slot is free, then fires
+    bench.p_xfer = 0.0
+    bench.push(store(0))
+    for _ in range(6):
+        await bench.cycle()
+    assert bench.stats.nacks > 0
+    bench.p_xfer = 1.0
+    await bench.drain()
+    assert bench.stats.dops.get(D_COMMAND, 0) == 1
+    assert bench.model.lines[bank_set][way] == (COMMAND, 0)
+    # One argument again starts the next command, row 1 stores never count
+    bench.push(store(2))
+    bench.push(store(0, row=1))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (COMMAND, 0b0100)
+    # One 32-byte store writes all four and fires
+    bench.push(Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=FULL_ROW, data=5))
+    await bench.drain()
+    assert bench.stats.dops.get(D_COMMAND, 0) == 2
+
+
+@cocotb.test()
+async def counter_leave_busy(dut):
+    """Leaving COUNTER while busy: nack, and the core ops in T1 and X die and replay in order."""
+    bench = await setup(dut, 15)
+    bank_set = 20
+    way = 9
+    bench.lock_set(bank_set)
+    bench.p_slot = 1.0
+    bench.p_busy = 0.0
+    bench.push(ctrl_write(bank_set, way, COUNTER))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way][0] == COUNTER
+    bench.p_busy = 1.0
+    bench.push(ctrl_write(bank_set, way, SCRATCHPAD))
+    bench.push(Op(requester=CORE, op=B_ACK_ADD, bank_set=bank_set, way=way, strb=0xFF, data=1))
+    bench.push(Op(requester=NI_IN, op=B_ACK_ADD, bank_set=bank_set, way=way, strb=0xFF, data=2))
+    bench.lock_set(bank_set + 1)
+    bench.push(ctrl_read(bank_set + 1, way))
+    for _ in range(8):
+        await bench.cycle()
+    assert bench.stats.nacks >= 2
+    assert bench.stats.killed >= 2
+    bench.p_busy = 0.0
+    await bench.drain()
+    assert bench.model.lines[bank_set][way][0] == SCRATCHPAD
+    # An add right ahead keeps the slot busy without the event unit saying so
+    bench.push(ctrl_write(bank_set, way, COUNTER))
+    await bench.drain()
+    nacks = bench.stats.nacks
+    bench.push(Op(requester=NI_IN, op=B_ACK_ADD, bank_set=bank_set, way=way, strb=0xFF, data=3))
+    bench.push(ctrl_write(bank_set, way, SCRATCHPAD))
+    await bench.drain()
+    assert bench.stats.nacks > nacks
+    assert bench.model.lines[bank_set][way][0] == SCRATCHPAD
+
+
+@cocotb.test()
+async def tag_ecc_counter(dut):
+    """A correctable tag error on a locked counter line, then an uncorrectable one."""
+    bench = await setup(dut, 16)
+    bank_set = 33
+    way = 11
+    bench.lock_set(bank_set)
+    bench.p_slot = 1.0
+    bench.p_busy = 0.0
+    bench.push(ctrl_write(bank_set, way, COUNTER))
+    await bench.drain()
+    slot = bench.model.lines[bank_set][way][1]
+    for bit in (0, 5, TAG_W + 1, PAYLOAD_W + 2):
+        bench.flip_bits(bank_set, way, [bit])
+        bench.model.flip[bank_set] = True
+        bench.push(Op(requester=NI_IN, op=B_ACK_ADD, bank_set=bank_set, way=way, strb=0xFF, data=7))
+        bench.push(Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF, data=9))
+        await bench.drain()
+        assert bench.stats.reports[-1][0] == ERR_CORRECTED
+        word = bench.read_set(bank_set)
+        payload, corrected, uncorrectable = decode((word >> (way * ENTRY_W)) & ((1 << ENTRY_W) - 1))
+        assert not corrected and not uncorrectable, "corrected tag not written back"
+        assert payload == COUNTER << TAG_W | slot
+    assert bench.stats.dops.get(D_ADD, 0) == 8
+    # Two flipped bits: the way answers BrspEcc and stays poisoned
+    bench.flip_bits(bank_set, way, [1, 2])
+    bench.model.poison[bank_set][way] = True
+    bench.push(Op(requester=NI_IN, op=B_ACK_ADD, bank_set=bank_set, way=way, strb=0xFF, data=7))
+    bench.push(ctrl_write(bank_set, 2, COMMAND))
+    bench.push(ctrl_read(bank_set, way))
+    await bench.drain()
+    assert bench.stats.resps.get(ECC, 0) == 2
+    assert ERR_UNCORRECTED in [cls for cls, _ in bench.stats.reports]
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random ops on a few sets from random content, with a reset in mid-traffic."""
+    bench = await setup(dut, int(os.environ.get("TAG_PIPE_SEED", "17")))
+    rng = bench.rng
+    tags = [rng.randrange(1 << TAG_W) for _ in range(6)]
+    for phase in range(3):
+        bench.p_idle = [0.0, 0.3, 0.1][phase]
+        sets = rng.sample(range(SETS_PER_BANK), 3)
+        for bank_set in range(SETS_PER_BANK):
+            bench.preload(bank_set, bench.random_lines(tags))
+        for _ in range(1500):
+            while len(bench.core) + len(bench.other) < 4:
+                bench.push(bench.random_op(sets, tags))
+            await bench.cycle()
+        if phase < 2:
+            # Reset in mid-traffic, then a grant in the first cycle after ready
+            await bench.reset()
+            first_cycle_grant(bench)
+            bench.push(bench.random_op(sets, tags))
+        else:
+            await bench.drain()
+    stats = bench.stats
+    dut._log.info(
+        f"passed {stats.passed} nacks {stats.nacks} killed {stats.killed} dops {stats.dops} "
+        f"resps {stats.resps} bypass T2 {stats.bypass_t2} T1 {stats.bypass_t1}"
+    )
+    assert stats.nacks >= 5 and stats.killed >= 5
+    for dop in (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO, D_META):
+        assert stats.dops.get(dop, 0) > 0, f"data op {dop} never seen"

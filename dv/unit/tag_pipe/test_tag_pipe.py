@@ -1,0 +1,32 @@
+"""Tag pipe unit tests, cache and spm builds."""
+
+from pathlib import Path
+
+from dv.common.sim import check, rtl_files
+
+TEST_DIR = Path(__file__).resolve().parent
+SOURCES = rtl_files(
+    "ecc/*.sv",
+    "ram/*.sv",
+    "ram/model/*.sv",
+    "bank/scn_tag_decode.sv",
+    "bank/scn_tag_pipe.sv",
+    "check/scn_tag_pipe_checker.sv",
+) + [TEST_DIR / "tag_pipe_tb.sv"]
+
+
+def test_tag_pipe_cache():
+    check("tag_pipe_tb", SOURCES, "tb_tag_pipe", TEST_DIR, "tag_pipe", seed=1)
+
+
+def test_tag_pipe_spm():
+    check(
+        "tag_pipe_tb",
+        SOURCES,
+        "tb_tag_pipe",
+        TEST_DIR,
+        "tag_pipe_spm",
+        seed=1,
+        defines={"TAG_PIPE_SPM": 1},
+        extra_env={"TAG_PIPE_SPM": "1"},
+    )

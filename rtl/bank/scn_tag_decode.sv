@@ -1,0 +1,331 @@
+// T2 of the tag pipe: line state decode or tag compare, event rule and nack decision.
+module scn_tag_decode
+  import scn_pkg::*;
+#(
+    parameter bit Spm = 1'b0,
+    parameter int unsigned Bank = 0
+) (
+    input logic                   valid_i,
+    input requester_e             requester_i,
+    input bank_req_t              req_i,
+    input logic       [TileW-1:0] tile_id_i,
+
+    // Tag set as seen by this op
+    input tag_payload_t [NumWays-1:0] payload_i,
+    input logic         [NumWays-1:0] poison_i,
+
+    // Counter adds of this bank in D1 and D2
+    input logic [1:0]                   pending_add_valid_i,
+    input logic [1:0][CounterSlotW-1:0] pending_add_slot_i,
+
+    // Event unit answers, same cycle
+    input logic                    slot_grant_i,
+    input logic                    slot_none_free_i,
+    input logic [CounterSlotW-1:0] slot_granted_i,
+    input logic                    busy_i,
+    input logic                    xfer_grant_i,
+
+    // Event unit claims
+    output logic                    slot_claim_o,
+    output logic [      PaddrW-1:0] slot_line_o,
+    output logic [CounterSlotW-1:0] busy_slot_o,
+    output logic                    xfer_claim_o,
+    output logic                    slot_free_o,
+    output logic [CounterSlotW-1:0] slot_freed_o,
+    output logic                    slot_denied_o,
+
+    // Outcome
+    output logic                    nack_o,
+    output data_op_t                data_op_o,
+    output tag_payload_t            meta_o,
+    output logic                    change_o,   // way_o takes meta_o
+    output logic         [WayW-1:0] way_o
+);
+
+  localparam int unsigned WordBytes = WordW / 8;
+  localparam int unsigned WindowLowW = TagW - TileW - 1;
+
+  // WAY SELECTION
+  logic         [NumWays-1:0] match;
+  logic                       hit;
+  logic                       any_poison;
+  logic         [   WayW-1:0] hit_way;
+  logic         [   WayW-1:0] way;
+  tag_payload_t               current;
+  logic                       current_poison;
+
+  if (Spm) begin : g_no_compare
+    assign match   = '0;
+    assign hit_way = '0;
+  end else begin : g_compare
+    always_comb begin
+      hit_way = '0;
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        match[w] = (payload_i[w].state inside {StClean, StDirty, StEvicting})
+            && (payload_i[w].tag == req_i.tag);
+        if (match[w]) begin
+          hit_way |= WayW'(w);
+        end
+      end
+    end
+  end
+
+  assign hit = |match;
+  assign any_poison = |poison_i;
+  assign way = req_i.cached ? hit_way : req_i.way;
+  assign current = payload_i[way];
+  assign current_poison = poison_i[way];
+
+  // STORE SHAPE
+  logic          [CommandArgs-1:0] args_full;
+  logic          [CommandArgs-1:0] args_after;
+  logic                            row_full;
+  logic                            value_touched;
+  logic                            value_full;
+  logic                            set_touched;
+  logic                            alias_word_ok;
+  line_state_e                     alias_state;
+  // Only the slot field is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  counter_meta_t                   counter_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned arg = 0; arg < CommandArgs; arg++) begin
+      args_full[arg] = &req_i.strb[arg*WordBytes+:WordBytes];
+    end
+  end
+
+  assign args_after = current.tag[CommandArgs-1:0] | args_full;
+  assign row_full = &req_i.strb;
+  assign value_touched = |req_i.strb[CounterValueWord*WordBytes+:WordBytes];
+  assign value_full = &req_i.strb[CounterValueWord*WordBytes+:WordBytes];
+  assign set_touched = |req_i.strb[CounterSetWord*WordBytes+:WordBytes];
+  // Control alias store: exactly one whole word
+  logic [WordsPerRow-1:0] alias_word;
+  logic [      WordW-1:0] alias_value;
+
+  always_comb begin
+    alias_value = '0;
+    for (int unsigned word = 0; word < WordsPerRow; word++) begin
+      alias_word[word] = (req_i.strb == (RowBytes'({WordBytes{1'b1}}) << (word * WordBytes)));
+      if (alias_word[word]) begin
+        alias_value |= req_i.data[word*WordW+:WordW];
+      end
+    end
+  end
+
+  assign alias_word_ok = |alias_word;
+  assign alias_state = line_state_e'(alias_value[StateW-1:0]);
+  assign counter_meta = counter_meta_t'(current.tag);
+
+  // LINE ADDRESS, own window
+  assign slot_line_o = {
+    1'b1, tile_id_i, 1'b0, req_i.tag[WindowLowW-1:0], req_i.bank_set, BankW'(Bank), LineOffsetW'(0)
+  };
+
+  // BUSY SLOT
+  logic slot_busy;
+
+  assign busy_slot_o = counter_meta.slot;
+  assign slot_busy = busy_i
+      || (pending_add_valid_i[0] && (pending_add_slot_i[0] == counter_meta.slot))
+      || (pending_add_valid_i[1] && (pending_add_slot_i[1] == counter_meta.slot));
+
+  // RULES
+  data_op_e    op;
+  bank_resp_e  resp;
+  logic [RowBytes-1:0] strb;
+  logic [RowW-1:0] data;
+  tag_payload_t next;
+  logic nack;
+  logic core;
+
+  assign core = (requester_i == ReqCore);
+
+  always_comb begin
+    op = DopNone;
+    resp = BrspOkay;
+    strb = req_i.strb;
+    data = req_i.data;
+    next = current;
+    nack = 1'b0;
+    slot_claim_o = 1'b0;
+    xfer_claim_o = 1'b0;
+    slot_free_o = 1'b0;
+    slot_denied_o = 1'b0;
+
+    if (req_i.cached) begin
+      // Cached op
+      if (Spm || !(req_i.op inside {BopRead, BopWrite})) begin
+        resp = BrspError;
+      end else if (any_poison) begin
+        resp = BrspEcc;
+      end else if (!hit) begin
+        resp = BrspMiss;
+      end else if (current.state == StEvicting) begin
+        if (core) begin
+          nack = 1'b1;
+        end else begin
+          resp = BrspMiss;
+        end
+      end else if (req_i.op == BopRead) begin
+        op = DopRead;
+      end else begin
+        op = row_full ? DopWrite : DopMerge;
+        next.state = StDirty;
+      end
+
+    end else if (current_poison) begin
+      resp = BrspEcc;
+
+    end else if (!state_locked(current.state)) begin
+      resp = BrspError;
+
+    end else begin
+      // Locked op
+      unique case (req_i.op)
+        BopRead: begin
+          if (current.state == StQueue) begin
+            resp = BrspError;
+          end else begin
+            op = DopRead;
+          end
+        end
+
+        BopWrite: begin
+          unique case (current.state)
+            StScratchpad: begin
+              op = row_full ? DopWrite : DopMerge;
+            end
+
+            StCommand: begin
+              if (!core) begin
+                resp = BrspError;
+              end else if (req_i.row) begin
+                op = row_full ? DopWrite : DopMerge;
+              end else if (&args_after) begin
+                // The fourth argument fires, so it needs a transfer slot now.
+                xfer_claim_o = 1'b1;
+                if (xfer_grant_i) begin
+                  op = DopCommand;
+                  next.tag[CommandArgs-1:0] = '0;
+                end else begin
+                  nack = 1'b1;
+                end
+              end else begin
+                op = DopMerge;
+                next.tag[CommandArgs-1:0] = args_after;
+              end
+            end
+
+            StCounter: begin
+              if (req_i.row) begin
+                op = row_full ? DopWrite : DopMerge;
+              end else if (value_touched && (!value_full || set_touched)) begin
+                resp = BrspError;
+              end else if (value_touched) begin
+                op = DopAdd;
+              end else if (set_touched) begin
+                // The set word also overwrites the value, so its bytes are copied to word 0.
+                op = DopMerge;
+                strb[CounterValueWord*WordBytes+:WordBytes] =
+                    req_i.strb[CounterSetWord*WordBytes+:WordBytes];
+                data[CounterValueWord*WordW+:WordW] = req_i.data[CounterSetWord*WordW+:WordW];
+              end else begin
+                op = DopMerge;
+              end
+            end
+
+            default: begin
+              resp = BrspError;
+            end
+          endcase
+        end
+
+        BopAckAdd: begin
+          if ((current.state == StCounter) && !req_i.row) begin
+            op   = DopAdd;
+            strb = RowBytes'({WordBytes{1'b1}}) << (CounterValueWord * WordBytes);
+          end else begin
+            resp = BrspError;
+          end
+        end
+
+        BopCtrlRead: begin
+          if (core) begin
+            op = DopMeta;
+          end else begin
+            resp = BrspError;
+          end
+        end
+
+        BopCtrlWrite: begin
+          if (!core || !alias_word_ok || !state_locked(alias_state)) begin
+            resp = BrspError;
+          end else if ((current.state == StCounter) && (alias_state == StCounter)) begin
+            op = DopNone;
+          end else if ((current.state == StCounter) && slot_busy) begin
+            nack = 1'b1;
+          end else if (alias_state == StCounter) begin
+            slot_claim_o = 1'b1;
+            if (slot_grant_i) begin
+              next.state = StCounter;
+              next.tag   = TagW'(slot_granted_i);
+            end else if (slot_none_free_i) begin
+              resp = BrspError;
+              slot_denied_o = 1'b1;
+            end else begin
+              // Another bank won the allocator this cycle.
+              nack = 1'b1;
+            end
+          end else begin
+            slot_free_o = (current.state == StCounter);
+            next.state = alias_state;
+            next.tag = '0;
+            if (alias_state == StQueue) begin
+              next.tag = TagW'(queue_meta_t
+'{unused: '0, size_code: alias_value[StateW+:QueueSizeCodeW], count: '0, head: '0}
+              );
+            end
+            if (alias_state == StScratchpad) begin
+              op = DopZero;
+            end
+          end
+        end
+
+        default: begin
+          resp = BrspError;
+        end
+      endcase
+    end
+
+    if (!valid_i) begin
+      nack = 1'b0;
+      slot_claim_o = 1'b0;
+      xfer_claim_o = 1'b0;
+      slot_free_o = 1'b0;
+      slot_denied_o = 1'b0;
+    end
+  end
+
+  assign nack_o = nack;
+  assign slot_freed_o = counter_meta.slot;
+  assign meta_o = next;
+  assign way_o = way;
+  assign change_o = valid_i && !nack && (next != current);
+
+  assign data_op_o = '{
+          op: op,
+          requester: requester_i,
+          rtag: req_i.rtag,
+          resp: resp,
+          half_addr: {req_i.bank_set, way},
+          row: req_i.row,
+          strb: strb,
+          data: data,
+          slot: counter_meta.slot,
+          owner: req_i.owner
+      };
+
+endmodule

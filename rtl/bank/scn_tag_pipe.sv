@@ -1,0 +1,361 @@
+// Tag and line state pipeline of one bank: X address, T1 read and correct, T2 decide, D1 write.
+module scn_tag_pipe
+  import scn_pkg::*;
+#(
+    parameter bit Spm = 1'b0,
+    parameter int unsigned Bank = 0
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+    input logic             data_ready_i, // data bank initialisation done
+
+    scn_bank_port_if.pipe port,
+    scn_data_pipe_if.tag  data_pipe,
+    scn_event_if.pipe     event_port,
+    scn_err_if.reporter   err
+);
+
+  localparam int unsigned SetIndexW = (SetsPerBank > 1) ? BankSetW : 1;
+  localparam line_state_e InitState = Spm ? StScratchpad : StInvalid;
+
+  typedef logic [BankSetW-1:0] bank_set_t;
+
+  // INITIALISATION WALK
+  logic      walking;
+  bank_set_t walk_set;
+  logic      ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      walking  <= 1'b1;
+      walk_set <= '0;
+      ready    <= 1'b0;
+    end else begin
+      if (walking) begin
+        walk_set <= walk_set + 1'b1;
+        if (walk_set == bank_set_t'(SetsPerBank - 1)) begin
+          walking <= 1'b0;
+        end
+      end
+      ready <= !walking && data_ready_i;
+    end
+  end
+
+  assign port.ready = ready;
+
+  // TAG RAM
+  logic                 ram_we;
+  logic [SetIndexW-1:0] ram_waddr;
+  logic [  TagSetW-1:0] ram_wdata;
+  logic [  TagSetW-1:0] ram_rdata;
+  logic [  TagSetW-1:0] write_code;
+
+  scn_ram_1r1w #(
+      .Depth(SetsPerBank),
+      .Width(TagSetW)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .re_i   (port.grant),
+      .raddr_i(SetIndexW'(port.grant_req.bank_set)),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata)
+  );
+
+  // X TO T1
+  logic       nack;
+  logic       t1_valid;
+  requester_e t1_requester;
+  bank_req_t  t1_req;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      t1_valid <= 1'b0;
+    end else begin
+      t1_valid <= port.grant && !(nack && (port.grant_requester == ReqCore));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port.grant) begin
+      t1_requester <= port.grant_requester;
+      t1_req       <= port.grant_req;
+    end
+  end
+
+  // T1 CORRECTION
+  tag_payload_t [NumWays-1:0] read_payload;
+  logic         [NumWays-1:0] read_corrected;
+  logic         [NumWays-1:0] read_uncorrectable;
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_decode
+    logic [TagEntryW-1:0] entry;
+
+    assign entry = ram_rdata[w*TagEntryW+:TagEntryW];
+
+    scn_secded_decode #(
+        .DataW (TagPayloadW),
+        .CheckW(TagEccW)
+    ) u_decode (
+        .data_i         (entry[TagPayloadW-1:0]),
+        .check_i        (entry[TagPayloadW+:TagEccW]),
+        .data_o         (read_payload[w]),
+        .corrected_o    (read_corrected[w]),
+        .uncorrectable_o(read_uncorrectable[w])
+    );
+  end
+
+  // T1 BYPASS
+  // The op in D1 writes this cycle and the op that wrote last cycle did so while this one read
+  // the RAM, so both are newer than the RAM word.
+  logic                       d1_write;
+  bank_set_t                  d1_set;
+  tag_payload_t [NumWays-1:0] d1_payload;
+  logic         [NumWays-1:0] d1_poison;
+  logic                       last_write;
+  bank_set_t                  last_set;
+  tag_payload_t [NumWays-1:0] last_payload;
+  logic         [NumWays-1:0] last_poison;
+
+  tag_payload_t [NumWays-1:0] t1_payload;
+  logic         [NumWays-1:0] t1_poison;
+  logic                       t1_corrected;
+  logic                       t1_uncorrectable;
+
+  always_comb begin
+    if (d1_write && (d1_set == t1_req.bank_set)) begin
+      t1_payload = d1_payload;
+      t1_poison = d1_poison;
+      t1_corrected = 1'b0;
+      t1_uncorrectable = 1'b0;
+    end else if (last_write && (last_set == t1_req.bank_set)) begin
+      t1_payload = last_payload;
+      t1_poison = last_poison;
+      t1_corrected = 1'b0;
+      t1_uncorrectable = 1'b0;
+    end else begin
+      t1_payload = read_payload;
+      t1_poison = read_uncorrectable;
+      t1_corrected = |read_corrected;
+      t1_uncorrectable = |read_uncorrectable;
+    end
+  end
+
+  // T1 TO T2
+  logic                       t2_valid;
+  requester_e                 t2_requester;
+  bank_req_t                  t2_req;
+  tag_payload_t [NumWays-1:0] t2_read_payload;
+  logic         [NumWays-1:0] t2_read_poison;
+  logic                       t2_read_corrected;
+  logic                       t2_read_uncorrectable;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      t2_valid <= 1'b0;
+    end else begin
+      t2_valid <= t1_valid && !(nack && (t1_requester == ReqCore));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_valid) begin
+      t2_requester          <= t1_requester;
+      t2_req                <= t1_req;
+      t2_read_payload       <= t1_payload;
+      t2_read_poison        <= t1_poison;
+      t2_read_corrected     <= t1_corrected;
+      t2_read_uncorrectable <= t1_uncorrectable;
+    end
+  end
+
+  // T2 BYPASS
+  // The op ahead was in T2 while this one was in T1 and writes its set now.
+  tag_payload_t [NumWays-1:0] t2_payload;
+  logic         [NumWays-1:0] t2_poison;
+  logic                       t2_corrected;
+  logic                       t2_uncorrectable;
+  logic                       t2_bypass;
+
+  assign t2_bypass = d1_write && (d1_set == t2_req.bank_set);
+  assign t2_payload = t2_bypass ? d1_payload : t2_read_payload;
+  assign t2_poison = t2_bypass ? d1_poison : t2_read_poison;
+  assign t2_corrected = !t2_bypass && t2_read_corrected;
+  assign t2_uncorrectable = !t2_bypass && t2_read_uncorrectable;
+
+  // T2 DECODE
+  logic                            d1_add;
+  logic         [CounterSlotW-1:0] d1_add_slot;
+  logic                            d2_add;
+  logic         [CounterSlotW-1:0] d2_add_slot;
+  data_op_t                        t2_op;
+  tag_payload_t                    t2_meta;
+  logic                            t2_change;
+  logic         [        WayW-1:0] t2_way;
+  logic                            t2_slot_free;
+  logic         [CounterSlotW-1:0] t2_slot_freed;
+  logic                            t2_slot_denied;
+
+  scn_tag_decode #(
+      .Spm (Spm),
+      .Bank(Bank)
+  ) u_decode (
+      .valid_i            (t2_valid),
+      .requester_i        (t2_requester),
+      .req_i              (t2_req),
+      .tile_id_i          (tile_id_i),
+      .payload_i          (t2_payload),
+      .poison_i           (t2_poison),
+      .pending_add_valid_i({d2_add, d1_add}),
+      .pending_add_slot_i ({d2_add_slot, d1_add_slot}),
+      .slot_grant_i       (event_port.slot_grant),
+      .slot_none_free_i   (event_port.slot_none_free),
+      .slot_granted_i     (event_port.slot_granted),
+      .busy_i             (event_port.busy),
+      .xfer_grant_i       (event_port.xfer_grant),
+      .slot_claim_o       (event_port.slot_claim),
+      .slot_line_o        (event_port.slot_line),
+      .busy_slot_o        (event_port.busy_slot),
+      .xfer_claim_o       (event_port.xfer_claim),
+      .slot_free_o        (t2_slot_free),
+      .slot_freed_o       (t2_slot_freed),
+      .slot_denied_o      (t2_slot_denied),
+      .nack_o             (nack),
+      .data_op_o          (t2_op),
+      .meta_o             (t2_meta),
+      .change_o           (t2_change),
+      .way_o              (t2_way)
+  );
+
+  assign port.nack = nack;
+
+  // Entering D1 now, so the data bank can address its RAM this cycle.
+  logic t2_pass;
+
+  assign t2_pass = t2_valid && !nack;
+  assign data_pipe.valid = t2_pass;
+  assign data_pipe.op = t2_op;
+  assign data_pipe.meta = t2_meta;
+
+  // T2 TO D1
+  tag_payload_t [NumWays-1:0] t2_next_payload;
+
+  always_comb begin
+    t2_next_payload = t2_payload;
+    t2_next_payload[t2_way] = t2_meta;
+  end
+
+  // ERROR REPORT
+  // One report per op: an uncorrectable tag outranks a corrected one, both outrank slot exhaustion.
+  err_class_e              t2_error_class;
+  logic       [PaddrW-1:0] t2_error_addr;
+
+  always_comb begin
+    if (t2_uncorrectable) begin
+      t2_error_class = ErrEccUncorrected;
+    end else if (t2_corrected) begin
+      t2_error_class = ErrEccCorrected;
+    end else begin
+      t2_error_class = ErrSlotsExhausted;
+    end
+  end
+
+  always_comb begin
+    if (t2_req.cached) begin
+      t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};
+    end else begin
+      t2_error_addr = event_port.slot_line;
+    end
+  end
+
+  logic                           d1_slot_free;
+  logic        [CounterSlotW-1:0] d1_slot_freed;
+  logic                           d1_report;
+  err_report_t                    d1_report_data;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      d1_write     <= 1'b0;
+      d1_slot_free <= 1'b0;
+      d1_report    <= 1'b0;
+      d1_add       <= 1'b0;
+      d2_add       <= 1'b0;
+      last_write   <= 1'b0;
+    end else begin
+      d1_write     <= t2_pass && (t2_change || t2_corrected);
+      d1_slot_free <= t2_pass && t2_slot_free;
+      d1_report    <= t2_pass && (t2_corrected || t2_uncorrectable || t2_slot_denied);
+      d1_add       <= t2_pass && (t2_op.op == DopAdd);
+      d2_add       <= d1_add;
+      last_write   <= d1_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_valid) begin
+      d1_set <= t2_req.bank_set;
+      d1_payload <= t2_next_payload;
+      d1_poison <= t2_poison;
+      d1_slot_freed <= t2_slot_freed;
+      d1_add_slot <= t2_op.slot;
+      d1_report_data <= '{
+          cls: t2_error_class,
+          addr: t2_error_addr,
+          source: {t2_requester, tile_id_i, t2_req.owner}
+      };
+    end
+    d2_add_slot <= d1_add_slot;
+    if (d1_write) begin
+      last_set     <= d1_set;
+      last_payload <= d1_payload;
+      last_poison  <= d1_poison;
+    end
+  end
+
+  // D1 TAG WRITE
+  // A poisoned way is written with two check bits inverted so it stays uncorrectable.
+  for (genvar w = 0; w < NumWays; w++) begin : g_encode
+    logic [TagEccW-1:0] check;
+
+    scn_secded_encode #(
+        .DataW (TagPayloadW),
+        .CheckW(TagEccW)
+    ) u_encode (
+        .data_i (d1_payload[w]),
+        .check_o(check)
+    );
+
+    assign write_code[w*TagEntryW+:TagEntryW] = {
+      check ^ {{(TagEccW - 2) {1'b0}}, {2{d1_poison[w]}}}, d1_payload[w]
+    };
+  end
+
+  assign ram_we = walking || d1_write;
+  assign ram_waddr = walking ? SetIndexW'(walk_set) : SetIndexW'(d1_set);
+
+  // WALK WORD
+  tag_payload_t               init_payload;
+  logic         [TagEccW-1:0] init_check;
+
+  assign init_payload = '{state: InitState, tag: '0};
+
+  scn_secded_encode #(
+      .DataW (TagPayloadW),
+      .CheckW(TagEccW)
+  ) u_init_encode (
+      .data_i (init_payload),
+      .check_o(init_check)
+  );
+
+  assign ram_wdata = walking ? {NumWays{init_check, init_payload}} : write_code;
+
+  // D1 EVENT AND ERROR OUTPUTS
+  assign event_port.slot_free = d1_slot_free;
+  assign event_port.slot_freed = d1_slot_freed;
+
+  assign err.valid = d1_report;
+  assign err.report = d1_report_data;
+
+endmodule

@@ -1,0 +1,210 @@
+// Assertions of the tag pipe: grant, nack, tag write and bypass invariants.
+module scn_tag_pipe_checker
+  import scn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic ready_i,
+    input logic grant_i,
+    input requester_e grant_requester_i,
+    input logic nack_i,
+    input logic slot_claim_i,
+    input logic slot_grant_i,
+    input logic xfer_claim_i,
+    input logic slot_free_i,
+
+    input logic                       t1_valid_i,
+    input requester_e                 t1_requester_i,
+    input logic                       t2_valid_i,
+    input requester_e                 t2_requester_i,
+    // Only the fields under check are read from the records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_req_t                  t2_req_i,
+    input tag_payload_t [NumWays-1:0] t2_payload_i,
+    input logic         [NumWays-1:0] t2_poison_i,
+
+    input logic     data_valid_i,
+    input data_op_t data_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                walking_i,
+    input logic                ram_we_i,
+    input logic [BankSetW-1:0] ram_waddr_i,
+    input logic [ TagSetW-1:0] ram_wdata_i
+);
+
+  // Checks start with the first reset, so the random state before it is never judged. The flag
+  // has an initial value on purpose: it is testbench state, never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic active;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign active = rst_ni && reset_seen;
+
+  default disable iff (!active);
+
+  // GRANT AND NACK
+  a_grant_ready :
+  assert property (@(posedge clk_i) grant_i |-> ready_i);
+
+  a_ready_after_walk :
+  assert property (@(posedge clk_i) ready_i |-> !walking_i);
+
+  a_nack_core :
+  assert property (@(posedge clk_i) nack_i |-> t2_valid_i && (t2_requester_i == ReqCore));
+
+  a_nack_drops :
+  assert property (@(posedge clk_i) nack_i |-> !data_valid_i);
+
+  // Core ops behind a nack die in T1 and X
+  a_nack_kills_t1 :
+  assert property (@(posedge clk_i)
+      nack_i && t1_valid_i && (t1_requester_i == ReqCore) |=> !t2_valid_i);
+
+  a_nack_kills_x :
+  assert property (@(posedge clk_i)
+      nack_i && grant_i && (grant_requester_i == ReqCore) |=> !t1_valid_i);
+
+  a_data_op_from_t2 :
+  assert property (@(posedge clk_i) data_valid_i |-> t2_valid_i);
+
+  a_claims_from_t2 :
+  assert property (@(posedge clk_i) (slot_claim_i || xfer_claim_i) |-> t2_valid_i);
+
+  a_claim_one_kind :
+  assert property (@(posedge clk_i) !(slot_claim_i && xfer_claim_i));
+
+  a_xfer_claim_core :
+  assert property (@(posedge clk_i) xfer_claim_i |-> (t2_requester_i == ReqCore));
+
+  a_slot_claim_passes :
+  assert property (@(posedge clk_i) slot_claim_i && slot_grant_i |-> !nack_i);
+
+  // TAG WRITE
+  // Outside the walk only the op that left T2 last cycle writes, and only its own set.
+  a_tag_write_own_set :
+  assert property (@(posedge clk_i) (ram_we_i && !walking_i) |-> $past(
+      data_valid_i
+  ) && (ram_waddr_i == $past(
+      t2_req_i.bank_set
+  )));
+
+  a_walk_no_ops :
+  assert property (@(posedge clk_i) walking_i |-> !t1_valid_i && !t2_valid_i);
+
+  a_slot_free_after_pass :
+  assert property (@(posedge clk_i) slot_free_i |-> $past(data_valid_i));
+
+  // CACHED COMPARE
+  logic [WayW-1:0] data_way;
+  logic            cached_access;
+
+  assign data_way = data_op_i.half_addr[WayW-1:0];
+  assign cached_access = data_valid_i && t2_req_i.cached
+      && (data_op_i.op inside {DopRead, DopMerge, DopWrite});
+
+  a_cached_hit_unlocked :
+  assert property (@(posedge clk_i) cached_access |-> !state_locked(t2_payload_i[data_way].state));
+
+  a_cached_hit_tag :
+  assert property (@(posedge clk_i) cached_access |-> (t2_payload_i[data_way].tag == t2_req_i.tag));
+
+  // BYPASS
+  // The RAM returns the old word for writes of this cycle and of the two before, so the T2 view of
+  // a set must equal the newest of those writes to it.
+  localparam int unsigned Window = 3;
+
+  logic [ Window-1:0]               history_valid;
+  logic [ Window-1:0][BankSetW-1:0] history_set;
+  logic [ Window-1:0][ TagSetW-1:0] history_word;
+  logic                             newest_found;
+  logic [TagSetW-1:0]               newest_word;
+
+  assign history_valid[0] = ram_we_i;
+  assign history_set[0]   = ram_waddr_i;
+  assign history_word[0]  = ram_wdata_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      history_valid[Window-1:1] <= '0;
+    end else begin
+      history_valid[Window-1:1] <= history_valid[Window-2:0];
+    end
+    history_set[Window-1:1]  <= history_set[Window-2:0];
+    history_word[Window-1:1] <= history_word[Window-2:0];
+  end
+
+  always_comb begin
+    newest_found = 1'b0;
+    newest_word  = '0;
+    for (int index = Window - 1; index >= 0; index--) begin
+      if (history_valid[index] && (history_set[index] == t2_req_i.bank_set)) begin
+        newest_found = 1'b1;
+        newest_word  = history_word[index];
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_way
+    logic [  TagEntryW-1:0] entry;
+    logic [TagPayloadW-1:0] payload;
+    logic                   corrected;
+    logic                   uncorrectable;
+
+    assign entry = newest_word[w*TagEntryW+:TagEntryW];
+
+    scn_secded_decode #(
+        .DataW (TagPayloadW),
+        .CheckW(TagEccW)
+    ) u_decode (
+        .data_i         (entry[TagPayloadW-1:0]),
+        .check_i        (entry[TagPayloadW+:TagEccW]),
+        .data_o         (payload),
+        .corrected_o    (corrected),
+        .uncorrectable_o(uncorrectable)
+    );
+
+    a_bypass_poison :
+    assert property (@(posedge clk_i)
+        (t2_valid_i && newest_found) |-> (t2_poison_i[w] == uncorrectable) && !corrected);
+
+    a_bypass_payload :
+    assert property (@(posedge clk_i)
+        (t2_valid_i && newest_found && !uncorrectable) |-> (t2_payload_i[w] == payload));
+  end
+
+endmodule
+
+bind scn_tag_pipe scn_tag_pipe_checker u_checker (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ready_i          (port.ready),
+    .grant_i          (port.grant),
+    .grant_requester_i(port.grant_requester),
+    .nack_i           (port.nack),
+    .slot_claim_i     (event_port.slot_claim),
+    .slot_grant_i     (event_port.slot_grant),
+    .xfer_claim_i     (event_port.xfer_claim),
+    .slot_free_i      (event_port.slot_free),
+    .t1_valid_i       (t1_valid),
+    .t1_requester_i   (t1_requester),
+    .t2_valid_i       (t2_valid),
+    .t2_requester_i   (t2_requester),
+    .t2_req_i         (t2_req),
+    .t2_payload_i     (t2_payload),
+    .t2_poison_i      (t2_poison),
+    .data_valid_i     (data_pipe.valid),
+    .data_op_i        (data_pipe.op),
+    .walking_i        (walking),
+    .ram_we_i         (ram_we),
+    .ram_waddr_i      (BankSetW'(ram_waddr)),
+    .ram_wdata_i      (ram_wdata)
+);
