@@ -12,19 +12,15 @@ export TMPDIR ?= /tmp
 all: lint test elab
 
 # LINT
+SOURCES = -F rtl/$(1).f -F rtl/sim.f
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for build in $(BUILDS); do \
-	  echo "verilator -Wall: $$build"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -F rtl/$$build.f --top-module $(TOP_$$build) || exit 1; \
-	done
+	$(foreach build,$(BUILDS),verilator --lint-only -Wall rtl/lint/waivers.vlt $(call SOURCES,$(build)) --top-module $(TOP_$(build)) &&) true
 
 lint-slang:
-	@for build in $(BUILDS); do \
-	  echo "slang: $$build"; \
-	  slang -q --error-limit=50 -F rtl/$$build.f --top $(TOP_$$build) || exit 1; \
-	done
+	$(foreach build,$(BUILDS),slang -q --error-limit=50 $(call SOURCES,$(build)) --top $(TOP_$(build)) &&) true
 
 # SIMULATION
 test:
@@ -34,15 +30,13 @@ test-slow:
 	$(PYTHON) -m pytest -q -m slow dv
 
 # ELABORATION CHECKS
+# Fails on a latch, a combinational loop, an undriven or a multiply driven net.
+ELAB = read_slang -F rtl/$(1).f -F rtl/models.f --top $(TOP_$(1)); hierarchy -check -top $(TOP_$(1)); \
+	proc; flatten; opt_clean; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; check -assert
+
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for build in $(BUILDS); do \
-	  echo "yosys elaboration: $$build"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$build.log -p "read_slang -F rtl/$$build.f -F rtl/models.f --top $(TOP_$$build); \
-	    hierarchy -check -top $(TOP_$$build); proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" || exit 1; \
-	done
+	$(foreach build,$(BUILDS),yosys -q -l $(BUILD_DIR)/elab/$(build).log -p '$(call ELAB,$(build))' &&) true
 
 # PROTOCOL MODELS (outside CI)
 -include model/model.mk

@@ -59,7 +59,7 @@ def run(
     extra_env=None,
 ):
     """Build once per build_name, run one cocotb module, return (tests, failures)."""
-    build_dir = BUILD / build_name
+    build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", ""))
     runner = get_runner("verilator")
     runner.build(
         verilog_sources=[str(path) for path in sources],

@@ -39,6 +39,7 @@ module scn_tag_decode
     output data_op_t                data_op_o,
     output tag_payload_t            meta_o,
     output logic                    change_o,   // way_o takes meta_o
+    output logic                    heal_o,     // a walk rewrites an uncorrectable entry
     output logic         [WayW-1:0] way_o
 );
 
@@ -155,7 +156,45 @@ module scn_tag_decode
     slot_free_o = 1'b0;
     slot_denied_o = 1'b0;
 
-    if (req_i.cached) begin
+    if (req_i.op == BopMaint) begin
+      // Region walk by set and way: never nacked, a refused line is retried by the walk
+      unique case (maint_op_e'(req_i.data[StateW-1:0]))
+        MaintLock: begin
+          if (current_poison) begin
+            next.state = StScratchpad;
+            next.tag = '0;
+            op = DopZero;
+          end else if (current.state inside {StDirty, StEvicting}) begin
+            resp = BrspError;
+          end else if ((current.state == StCounter) && slot_busy) begin
+            resp = BrspError;
+          end else begin
+            slot_free_o = (current.state == StCounter);
+            next.state = StScratchpad;
+            next.tag = '0;
+            op = DopZero;
+          end
+        end
+
+        MaintUnlock: begin
+          if (current_poison) begin
+            next.state = StInvalid;
+            next.tag   = '0;
+          end else if ((current.state == StCounter) && slot_busy) begin
+            resp = BrspError;
+          end else if (state_locked(current.state)) begin
+            slot_free_o = (current.state == StCounter);
+            next.state = StInvalid;
+            next.tag = '0;
+          end
+        end
+
+        default: begin
+          resp = BrspError;
+        end
+      endcase
+
+    end else if (req_i.cached) begin
       // Cached op
       if (Spm || !(req_i.op inside {BopRead, BopWrite})) begin
         resp = BrspError;
@@ -313,6 +352,7 @@ module scn_tag_decode
   assign slot_freed_o = counter_meta.slot;
   assign meta_o = next;
   assign way_o = way;
+  assign heal_o = valid_i && (req_i.op == BopMaint) && current_poison && (resp == BrspOkay);
   assign change_o = valid_i && !nack && (next != current);
 
   assign data_op_o = '{

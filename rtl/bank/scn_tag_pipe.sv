@@ -194,6 +194,7 @@ module scn_tag_pipe
   tag_payload_t                    t2_meta;
   logic                            t2_change;
   logic         [        WayW-1:0] t2_way;
+  logic                            t2_heal;
   logic                            t2_slot_free;
   logic         [CounterSlotW-1:0] t2_slot_freed;
   logic                            t2_slot_denied;
@@ -226,7 +227,8 @@ module scn_tag_pipe
       .data_op_o          (t2_op),
       .meta_o             (t2_meta),
       .change_o           (t2_change),
-      .way_o              (t2_way)
+      .way_o              (t2_way),
+      .heal_o             (t2_heal)
   );
 
   assign port.nack = nack;
@@ -284,7 +286,7 @@ module scn_tag_pipe
       d2_add       <= 1'b0;
       last_write   <= 1'b0;
     end else begin
-      d1_write     <= t2_pass && (t2_change || t2_corrected);
+      d1_write     <= t2_pass && (t2_change || t2_corrected || t2_heal);
       d1_slot_free <= t2_pass && t2_slot_free;
       d1_report    <= t2_pass && (t2_corrected || t2_uncorrectable || t2_slot_denied);
       d1_add       <= t2_pass && (t2_op.op == DopAdd);
@@ -297,7 +299,7 @@ module scn_tag_pipe
     if (t2_valid) begin
       d1_set <= t2_req.bank_set;
       d1_payload <= t2_next_payload;
-      d1_poison <= t2_poison;
+      d1_poison <= t2_poison & ~(NumWays'(t2_heal) << t2_way);
       d1_slot_freed <= t2_slot_freed;
       d1_add_slot <= t2_op.slot;
       d1_report_data <= '{

@@ -39,11 +39,26 @@ module scn_core_port_checker
     input logic                s_axi_rready
 );
 
+  // Checks start with the first reset, so the random state before it is never judged. The flag
+  // has an initial value on purpose: it is testbench state, never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_ni && reset_seen;
+
   localparam int unsigned NumIds = 1 << CoreIdW;
 
   // The simulator's first evaluation happens before any reset, so time zero is not checked.
   logic live;
-  assign live = rst_ni && ($time != 0);
+  assign live = checks_on;
   localparam int unsigned Track = 32;  // read bursts in flight per ID, beyond the port's limit
   localparam int unsigned TrackW = $clog2(Track);
   localparam int unsigned CountW = 16;

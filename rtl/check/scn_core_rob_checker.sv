@@ -22,11 +22,26 @@ module scn_core_rob_checker
     input logic [CoreIdW-1:0] id_q          [Slots]
 );
 
+  // Checks start with the first reset, so the random state before it is never judged. The flag
+  // has an initial value on purpose: it is testbench state, never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_ni && reset_seen;
+
   localparam int unsigned NumIds = 1 << CoreIdW;
 
   // The simulator's first evaluation happens before any reset, so time zero is not checked.
   logic live;
-  assign live = rst_ni && ($time != 0);
+  assign live = checks_on;
   localparam int unsigned SeqW = 16;
 
   // ALLOCATION AND RETURNS

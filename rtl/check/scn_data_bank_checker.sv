@@ -14,29 +14,44 @@ module scn_data_bank_checker
     input logic                        rsp_pop_i
 );
 
+  // Checks start with the first reset, so the random state before it is never judged. The flag
+  // has an initial value on purpose: it is testbench state, never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_ni && reset_seen;
+
   // NO STALL
   // A T2 read and a D3 write on one half in one cycle would need a stall the pipeline does not have.
   for (genvar half = 0; half < RowsPerLine; half++) begin : g_half
     a_slot_rule :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_read[half] && ram_write[half]))
+    assert property (@(posedge clk_i) disable iff (!checks_on) !(ram_read[half] && ram_write[half]))
     else $error("data bank: read and write of half %0d in one cycle", half);
   end
 
   a_no_op_in_walk :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_active |=> !d1_valid)
+  assert property (@(posedge clk_i) disable iff (!checks_on) init_active |=> !d1_valid)
   else $error("data bank: op during the zero walk");
 
   // OUTPUT FIFO
   a_fifo_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(d1_valid && fifo_full && !rsp_pop_i))
+  assert property (@(posedge clk_i) disable iff (!checks_on) !(d1_valid && fifo_full && !rsp_pop_i))
   else $error("data bank: response pushed into a full FIFO");
 
   a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_pop_i |-> rsp_valid_o)
+  assert property (@(posedge clk_i) disable iff (!checks_on) rsp_pop_i |-> rsp_valid_o)
   else $error("data bank: pop of an empty FIFO");
 
   a_head_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       rsp_valid_o && !rsp_pop_i |=> rsp_valid_o && $stable(
       rsp_o
   ))

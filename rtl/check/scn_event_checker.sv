@@ -32,17 +32,32 @@ module scn_event_checker
     input logic    [          CounterSlotW-1:0] notify_done_slot
 );
 
+  // Checks start with the first reset, so the random state before it is never judged. The flag
+  // has an initial value on purpose: it is testbench state, never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_ni && reset_seen;
+
   localparam int unsigned PendingMax = (1 << PendingW) - 1;
 
   // CLAIMS
   a_one_claim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(
       claim_grant
   ) && ((claim_grant & ~claim) == '0))
   else $error("event: claim grant without claim or to several banks");
 
   a_claim_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_any |-> !in_use[free_slot])
+  assert property (@(posedge clk_i) disable iff (!checks_on) claim_any |-> !in_use[free_slot])
   else $error("event: slot %0d granted while in use", free_slot);
 
   always_ff @(posedge clk_i) begin
@@ -58,19 +73,19 @@ module scn_event_checker
   // FREES AND FIRES
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     a_release_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         release_valid[bank] |-> in_use[release_slot[bank]] && (pending[release_slot[bank]] == '0)
             && !draining[release_slot[bank]])
     else $error("event: slot %0d freed while not idle", release_slot[bank]);
 
     a_fire_owned :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fire[bank] |-> in_use[fire_slot[bank]])
+    assert property (@(posedge clk_i) disable iff (!checks_on) fire[bank] |-> in_use[fire_slot[bank]])
     else $error("event: fire on free slot %0d", fire_slot[bank]);
   end
 
   // PENDING COUNTS
   a_done_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       notify_done |-> (pending[notify_done_slot] != '0) && draining[notify_done_slot])
   else $error("event: drain done for slot %0d without a pending fire", notify_done_slot);
 
@@ -85,7 +100,7 @@ module scn_event_checker
   end
 
   a_notify_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       notify_valid && !notify_ready |=> notify_valid && $stable(
       notify
   ))
@@ -122,7 +137,7 @@ module scn_event_checker
   end
 
   a_conservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fires_in == pending_sum + drained + fires_lost)
+  assert property (@(posedge clk_i) disable iff (!checks_on) fires_in == pending_sum + drained + fires_lost)
   else
     $error(
         "event: fires in %0d, pending %0d, drained %0d, lost %0d",
@@ -134,17 +149,17 @@ module scn_event_checker
 
   // COMMANDS AND TRANSFER SLOTS
   a_one_command :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(command_valid))
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(command_valid))
   else $error("event: several commands in one cycle");
 
   a_one_xfer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(
       xfer_grant
   ) && ((xfer_grant & ~xfer_request) == '0))
   else $error("event: transfer grant without claim or to several banks");
 
   a_xfer_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_free <= ($clog2(
+  assert property (@(posedge clk_i) disable iff (!checks_on) xfer_free <= ($clog2(
       NumXferSlots + 1
   ))'(NumXferSlots))
   else $error("event: more free transfer slots than exist");

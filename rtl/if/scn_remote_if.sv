@@ -1,4 +1,4 @@
-// Core port to NI-out: core remote loads and stores and their completions.
+// Core remote ops: requests from the core port to NI-out, completions from NI-out back.
 interface scn_remote_if;
   import scn_pkg::*;
 

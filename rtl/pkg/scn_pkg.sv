@@ -374,11 +374,13 @@ package scn_pkg;
 
   // Reporters into the error log
   localparam int unsigned ErrCore = 0;
-  localparam int unsigned ErrBanks = 1;
-  localparam int unsigned ErrNiIn = 2;
-  localparam int unsigned ErrNiOut = 3;
-  localparam int unsigned ErrMiss = 4;
-  localparam int unsigned NumErrReporters = 5;
+  localparam int unsigned ErrTagBase = 1;
+  localparam int unsigned ErrDataBase = ErrTagBase + NumBanks;
+  localparam int unsigned ErrEvent = ErrDataBase + NumBanks;
+  localparam int unsigned ErrNiIn = ErrEvent + 1;
+  localparam int unsigned ErrNiOut = ErrNiIn + 1;
+  localparam int unsigned ErrMiss = ErrNiOut + 1;
+  localparam int unsigned NumErrReporters = ErrMiss + 1;
 
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {

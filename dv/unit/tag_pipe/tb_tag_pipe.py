@@ -179,8 +179,36 @@ class TagModel:
         core = requester == CORE
         new = None
         full = op.strb == FULL_ROW
+        heal = False
 
-        if op.cached:
+        if op.op == B_MAINT:
+            # Region walk by set and way: lock (0) or unlock (1), never nacked
+            way = op.way
+            exp.way = way
+            state, meta = lines[way]
+            slot = meta & (SLOTS - 1)
+            busy = state == COUNTER and (answer.busy or slot in pending_adds)
+            code = op.data & 7
+            if code not in (0, 1):
+                exp.resp = ERROR
+            elif poison[way]:
+                heal = True
+                new = (SCRATCHPAD, 0) if code == 0 else (INVALID, 0)
+                exp.dop = D_ZERO if code == 0 else D_NONE
+            elif code == 0 and state in (DIRTY, EVICTING):
+                exp.resp = ERROR
+            elif busy:
+                exp.resp = ERROR
+            elif code == 0:
+                if state == COUNTER:
+                    exp.slot_free = slot
+                new = (SCRATCHPAD, 0)
+                exp.dop = D_ZERO
+            elif state >= SCRATCHPAD:
+                if state == COUNTER:
+                    exp.slot_free = slot
+                new = (INVALID, 0)
+        elif op.cached:
             if self.spm or op.op not in (B_READ, B_WRITE):
                 exp.resp = ERROR
             elif any(poison):
@@ -313,7 +341,7 @@ class TagModel:
             if new is not None:
                 lines[exp.way] = new
             correct = from_ram and self.flip[op.bank_set]
-            exp.write = change or correct
+            exp.write = change or correct or heal
             if exp.write:
                 self.flip[op.bank_set] = False
             if from_ram and any(poison):
@@ -326,6 +354,8 @@ class TagModel:
                 exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
             else:
                 exp.addr = self.line_addr(op)
+            if heal:
+                poison[exp.way] = False
         return exp
 
 

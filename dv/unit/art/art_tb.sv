@@ -1,0 +1,53 @@
+// Flat wrapper around the region table for the cocotb test.
+module art_tb
+  import scn_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic        [    PaddrW-1:0] core_addr,
+    output region_hit_t                  core_result,
+    input  logic        [    PaddrW-1:0] ni_in_addr,
+    output region_hit_t                  ni_in_result,
+    input  logic        [    PaddrW-1:0] ni_out_addr,
+    output region_hit_t                  ni_out_result,
+    input  logic                         shadow_write,
+    input  logic        [RegionIdxW-1:0] shadow_index,
+    input  region_t                      shadow_entry,
+    input  logic                         commit,
+    input  logic        [RegionIdxW-1:0] commit_index,
+    input  logic        [RegionIdxW-1:0] read_index,
+    output region_t                      read_shadow,
+    output region_t                      read_active
+);
+
+  scn_art_lookup_if core_lookup ();
+  scn_art_lookup_if ni_in_lookup ();
+  scn_art_lookup_if ni_out_lookup ();
+  scn_art_config_if art_config ();
+
+  assign core_lookup.addr        = core_addr;
+  assign ni_in_lookup.addr       = ni_in_addr;
+  assign ni_out_lookup.addr      = ni_out_addr;
+  assign core_result             = core_lookup.result;
+  assign ni_in_result            = ni_in_lookup.result;
+  assign ni_out_result           = ni_out_lookup.result;
+
+  assign art_config.shadow_write = shadow_write;
+  assign art_config.shadow_index = shadow_index;
+  assign art_config.shadow_entry = shadow_entry;
+  assign art_config.commit       = commit;
+  assign art_config.commit_index = commit_index;
+  assign art_config.read_index   = read_index;
+  assign read_shadow             = art_config.read_shadow;
+  assign read_active             = art_config.read_active;
+
+  scn_art u_art (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_lookup  (core_lookup.table_port),
+      .ni_in_lookup (ni_in_lookup.table_port),
+      .ni_out_lookup(ni_out_lookup.table_port),
+      .art_config   (art_config.table_port)
+  );
+
+endmodule

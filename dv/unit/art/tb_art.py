@@ -1,0 +1,186 @@
+"""Region table: random lookups, commit atomicity and reset against the model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from dv.model.art import NUM_REGIONS, PADDR_W, REGION_MIN_LOG2, Region, RegionTable
+
+PERIOD_NS = 10
+PORTS = ("core", "ni_in", "ni_out")
+
+
+def random_region(rng, anchors):
+    """Region of random size and kind, often placed over an anchor so regions overlap."""
+    size = rng.choice([rng.randint(10, 16), rng.randint(10, 39), rng.randint(0, 63)])
+    if anchors and rng.random() < 0.7:
+        addr = rng.choice(anchors)
+    else:
+        addr = rng.getrandbits(PADDR_W)
+    return Region(
+        valid=int(rng.random() < 0.85),
+        kind=rng.randint(0, 3),
+        size_log2=size,
+        base=(addr >> REGION_MIN_LOG2) ^ rng.choice([0, 0, rng.getrandbits(PADDR_W - REGION_MIN_LOG2)]),
+        way=rng.randint(0, 15),
+        owner=rng.randint(0, 15),
+        local_read=rng.randint(0, 1),
+        local_write=rng.randint(0, 1),
+        remote_read=rng.randint(0, 1),
+        remote_write=rng.randint(0, 1),
+    )
+
+
+def random_addr(rng, table, anchors):
+    choice = rng.random()
+    if choice < 0.5:
+        region = rng.choice(table.active)
+        shift = max(region.size_log2, REGION_MIN_LOG2)
+        if shift >= PADDR_W:
+            return rng.getrandbits(PADDR_W)
+        high = (region.base << REGION_MIN_LOG2) >> shift
+        return ((high << shift) | rng.getrandbits(shift)) & ((1 << PADDR_W) - 1)
+    if choice < 0.8 and anchors:
+        return rng.choice(anchors) ^ (rng.getrandbits(12) << rng.randint(0, 28))
+    return rng.getrandbits(PADDR_W)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = RegionTable()
+        self.anchors = [self.rng.getrandbits(PADDR_W) for _ in range(6)]
+        self.idle()
+
+    def idle(self):
+        dut = self.dut
+        dut.shadow_write.value = 0
+        dut.shadow_index.value = 0
+        dut.shadow_entry.value = 0
+        dut.commit.value = 0
+        dut.commit_index.value = 0
+        dut.read_index.value = 0
+        for port in PORTS:
+            getattr(dut, f"{port}_addr").value = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_NS, unit="ns").start())
+        await self.reset(4)
+
+    async def reset(self, cycles):
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        self.model.reset()
+        self.dut.rst_ni.value = 1
+
+    async def cycle(self, shadow_write=None, commit=None, addrs=None, read_index=0):
+        """Drive one cycle, check the combinational outputs, then clock the model."""
+        dut = self.dut
+        dut.shadow_write.value = int(shadow_write is not None)
+        if shadow_write is not None:
+            dut.shadow_index.value = shadow_write[0]
+            dut.shadow_entry.value = shadow_write[1].pack()
+        dut.commit.value = int(commit is not None)
+        dut.commit_index.value = commit if commit is not None else 0
+        dut.read_index.value = read_index
+        if addrs is None:
+            addrs = [random_addr(self.rng, self.model, self.anchors) for _ in PORTS]
+        for port, addr in zip(PORTS, addrs):
+            getattr(dut, f"{port}_addr").value = addr
+        await ReadOnly()
+        for port, addr in zip(PORTS, addrs):
+            got = int(getattr(dut, f"{port}_result").value)
+            expected = self.model.lookup_packed(addr)
+            assert got == expected, (
+                f"{port} lookup {addr:#012x}: got {got:#x}, expected {expected:#x} "
+                f"({self.model.lookup(addr)})"
+            )
+        assert int(dut.read_shadow.value) == self.model.shadow[read_index].pack(), "shadow readback"
+        assert int(dut.read_active.value) == self.model.active[read_index].pack(), "active readback"
+        await RisingEdge(dut.clk_i)
+        self.model.step(shadow_write, commit)
+
+    async def fill(self):
+        for index in range(NUM_REGIONS):
+            region = random_region(self.rng, self.anchors)
+            await self.cycle(shadow_write=(index, region), read_index=index)
+            await self.cycle(commit=index, read_index=index)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def random_lookups(dut):
+    """Random entries, overlapping regions, lowest index wins on all three ports."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    await bench.fill()
+    rng = bench.rng
+    for _ in range(6000):
+        shadow_write = None
+        commit = None
+        if rng.random() < 0.2:
+            index = rng.randrange(NUM_REGIONS) if rng.random() < 0.5 else rng.randrange(8)
+            shadow_write = (index, random_region(rng, bench.anchors))
+        if rng.random() < 0.2:
+            commit = rng.randrange(NUM_REGIONS) if rng.random() < 0.5 else rng.randrange(8)
+        await bench.cycle(shadow_write, commit, read_index=rng.randrange(NUM_REGIONS))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def commit_atomicity(dut):
+    """Lookups into an entry in the cycles around its commit see the old or the new entry whole."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    await bench.fill()
+    rng = bench.rng
+    for _ in range(1500):
+        index = rng.randrange(4)
+        old = bench.model.active[index]
+        new = random_region(rng, bench.anchors)
+        # Both regions' addresses on every port, and the commit together with the next shadow write
+        probes = []
+        for region in (old, new):
+            shift = min(max(region.size_log2, REGION_MIN_LOG2), PADDR_W)
+            probes.append(((region.base << REGION_MIN_LOG2) | rng.getrandbits(shift)) & ((1 << PADDR_W) - 1))
+        await bench.cycle(shadow_write=(index, new), addrs=[probes[0], probes[1], probes[0]], read_index=index)
+        await bench.cycle(commit=index, addrs=[probes[1], probes[0], probes[1]], read_index=index)
+        await bench.cycle(
+            shadow_write=(index, random_region(rng, bench.anchors)),
+            commit=index,
+            addrs=[probes[0], probes[1], probes[1]],
+            read_index=index,
+        )
+        await bench.cycle(addrs=[probes[1], probes[0], probes[0]], read_index=index)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def reset_mid_traffic(dut):
+    """Reset under traffic clears every entry; the first cycle after reset already writes and commits."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    rng = bench.rng
+    for _ in range(3):
+        await bench.fill()
+        for _ in range(200):
+            await bench.cycle(
+                (rng.randrange(NUM_REGIONS), random_region(rng, bench.anchors)),
+                rng.randrange(NUM_REGIONS),
+                read_index=rng.randrange(NUM_REGIONS),
+            )
+        # Traffic keeps running while reset is low
+        dut.rst_ni.value = 0
+        dut.shadow_write.value = 1
+        dut.commit.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        bench.model.reset()
+        dut.rst_ni.value = 1
+        region = Region(valid=1, kind=1, size_log2=12, base=rng.getrandbits(30), way=3)
+        await bench.cycle(shadow_write=(5, region), read_index=5)
+        for index in range(NUM_REGIONS):
+            await bench.cycle(commit=5 if index == 0 else None, read_index=index)
+        addr = region.base << REGION_MIN_LOG2
+        await bench.cycle(addrs=[addr, addr | 0xFFF, addr ^ 0x1000], read_index=5)

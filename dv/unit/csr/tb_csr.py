@@ -1,0 +1,524 @@
+"""Register block: every register, strobes, errors, error log, incarnation table and resets against the model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+from dv.model.art import PADDR_W, REGION_MIN_LOG2, Region
+from dv.model.csr import (
+    COUNT_MAX,
+    ERR_CLASS_BASE,
+    ERR_CLASS_STRIDE,
+    ID_VALUE,
+    NUM_ERR_CLASSES,
+    NUM_REPORTERS,
+    REG,
+    REPORT_W,
+    CsrModel,
+    Inputs,
+    Report,
+    control_word,
+    decode,
+    expect_error,
+)
+
+PERIOD_NS = 10
+TILE_ID = 0x2A
+OUTPUTS = (
+    "irq_o",
+    "config_o",
+    "reconf_start_o",
+    "reconf_unlock_o",
+    "reconf_index_o",
+    "maint_start_o",
+    "maint_clean_o",
+    "maint_invalidate_o",
+    "maint_set_way_o",
+    "maint_way_o",
+    "maint_addr_o",
+)
+CLASS_ADDRS = [ERR_CLASS_BASE + ERR_CLASS_STRIDE * cls + 4 * word for cls in range(NUM_ERR_CLASSES) for word in range(4)]
+MAPPED = list(REG.values()) + CLASS_ADDRS
+
+
+def unpack_reports(valid, packed):
+    reports = []
+    for reporter in range(NUM_REPORTERS):
+        if valid >> reporter & 1:
+            word = packed >> (REPORT_W * reporter)
+            reports.append(Report(cls=(word >> 53) & 0xF, addr=(word >> 13) & ((1 << PADDR_W) - 1), source=word & 0x1FFF))
+        else:
+            reports.append(None)
+    return reports
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.model = CsrModel()
+        self.cycles = 0
+        self.transfers = 0
+        self.ready_low_cycles = 0
+        self.synced = False  # the model starts at the first reset edge
+        self.lookup_anchor = []
+        self.tasks = []
+        dut.rst_ni.value = 0
+        dut.init_done_i.value = 0
+        dut.tile_id_i.value = TILE_ID
+        dut.reconf_busy_i.value = 0
+        dut.reconf_done_i.value = 0
+        dut.maint_busy_i.value = 0
+        dut.maint_done_i.value = 0
+        dut.err_valid.value = 0
+        dut.err_report.value = 0
+        dut.inc_read_i.value = 0
+        dut.inc_read_tile_i.value = 0
+        dut.lookup_addr.value = 0
+        self.master = None
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_NS, unit="ns").start())
+        self.master = ApbMaster(Apb4Bus.from_entity(self.dut), self.dut.clk_i, seednum=self.seed)
+        self.master.log.setLevel("WARNING")
+        cocotb.start_soon(self.monitor())
+        for _ in range(3):
+            await RisingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self.dut.init_done_i.value = 1
+
+    # SCOREBOARD
+    async def monitor(self):
+        """Sample mid-cycle, compare with the model, then clock the model as the next edge will."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycles += 1
+            rst_n = int(dut.rst_ni.value)
+            init_done = int(dut.init_done_i.value)
+            pready = int(dut.pready.value)
+            access = int(dut.psel.value) and int(dut.penable.value)
+            transfer = None
+            if access and pready:
+                transfer = (int(dut.pwrite.value), int(dut.paddr.value), int(dut.pwdata.value), int(dut.pstrb.value))
+            inputs = Inputs(
+                rst_n=rst_n,
+                init_done=init_done,
+                tile_id=int(dut.tile_id_i.value),
+                transfer=transfer,
+                reports=unpack_reports(int(dut.err_valid.value), int(dut.err_report.value)),
+                inc_read=int(dut.inc_read_tile_i.value) if int(dut.inc_read_i.value) else None,
+                reconf_busy=int(dut.reconf_busy_i.value),
+                reconf_done=int(dut.reconf_done_i.value),
+                maint_busy=int(dut.maint_busy_i.value),
+                maint_done=int(dut.maint_done_i.value),
+            )
+            if not (rst_n and init_done):
+                assert not pready, "PREADY high in reset or before init done"
+            if not self.synced:
+                if not rst_n:
+                    self.synced = True
+                    self.model.clock(inputs)
+                continue
+            if access and not pready:
+                self.ready_low_cycles += 1
+            if transfer is not None:
+                self.transfers += 1
+                write, addr, _, _ = transfer
+                error = expect_error(addr, write)
+                assert int(dut.pslverr.value) == error, f"PSLVERR at {addr:#05x} write={write}"
+                if not write and not error:
+                    expected = self.model.read(addr, inputs)
+                    if expected is not None:
+                        got = int(dut.prdata.value)
+                        assert got == expected, f"read {addr:#05x} ({decode(addr)}): got {got:#x}, expected {expected:#x}"
+            else:
+                assert int(dut.pslverr.value) == 0, "PSLVERR outside a completing access"
+            for name, expected in self.model.outputs(inputs).items():
+                got = int(getattr(dut, name).value)
+                assert got == expected, f"{name}: got {got:#x}, expected {expected:#x}"
+            if self.model.inc_pending is not None:
+                got = int(dut.inc_read_data_o.value)
+                assert got == self.model.inc_pending, f"NI-out incarnation: got {got:#x}, expected {self.model.inc_pending:#x}"
+            lookup_addr = int(dut.lookup_addr.value)
+            got = int(dut.lookup_result.value)
+            expected = self.model.art.lookup_packed(lookup_addr)
+            assert got == expected, f"lookup {lookup_addr:#012x}: got {got:#x}, expected {expected:#x}"
+            self.model.clock(inputs)
+
+    # STIMULUS
+    async def read(self, name_or_addr, expected=None):
+        addr = REG.get(name_or_addr, name_or_addr)
+        value = await self.master.read(addr, error_expected=expect_error(addr, False))
+        value = int.from_bytes(value, "little")
+        if expected is not None:
+            assert value == expected, f"read {addr:#05x}: got {value:#x}, expected {expected:#x}"
+        return value
+
+    async def write(self, name_or_addr, data, strb=0xF):
+        addr = REG.get(name_or_addr, name_or_addr)
+        await self.master.write(addr, data, strb=strb, error_expected=expect_error(addr, True))
+
+    def spawn(self, coro):
+        task = cocotb.start_soon(coro)
+        self.tasks.append(task)
+        return task
+
+    def stop_tasks(self):
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
+        self.tasks = []
+
+    async def reporters(self, rate, classes=None):
+        """Random reports, several per cycle and often into one class."""
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await RisingEdge(dut.clk_i)
+            valid = 0
+            packed = 0
+            hot = rng.randrange(NUM_ERR_CLASSES + 2)
+            for reporter in range(NUM_REPORTERS):
+                if rng.random() < rate:
+                    valid |= 1 << reporter
+                    cls = hot if rng.random() < 0.5 else rng.randrange(16)
+                    if classes is not None:
+                        cls = rng.choice(classes)
+                    report = Report(cls=cls, addr=rng.getrandbits(PADDR_W), source=rng.getrandbits(13))
+                    packed |= report.pack() << (REPORT_W * reporter)
+            dut.err_valid.value = valid
+            dut.err_report.value = packed
+
+    async def unit_status(self):
+        """Busy and done inputs of the later units."""
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await RisingEdge(dut.clk_i)
+            dut.reconf_busy_i.value = int(rng.random() < 0.3)
+            dut.reconf_done_i.value = int(rng.random() < 0.05)
+            dut.maint_busy_i.value = int(rng.random() < 0.3)
+            dut.maint_done_i.value = int(rng.random() < 0.05)
+
+    async def ni_out_reads(self, rate):
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await RisingEdge(dut.clk_i)
+            dut.inc_read_i.value = int(rng.random() < rate)
+            dut.inc_read_tile_i.value = rng.randrange(128)
+
+    async def lookups(self):
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await RisingEdge(dut.clk_i)
+            region = rng.choice(self.model.art.active)
+            base = region.base << REGION_MIN_LOG2
+            dut.lookup_addr.value = (base ^ rng.getrandbits(rng.randint(0, 20))) & ((1 << PADDR_W) - 1)
+
+    def random_access(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.85:
+            addr = rng.choice(MAPPED)
+        elif pick < 0.95:
+            addr = rng.randrange(0, 0x400, 4)
+        else:
+            addr = rng.randrange(0x1000)
+        write = rng.random() < 0.5
+        data = rng.getrandbits(32)
+        strb = 0xF if rng.random() < 0.6 else rng.randrange(16)
+        if addr == REG["ART_INDEX"]:
+            data &= rng.choice([0x3, 0x3F])
+        return write, addr, data, strb
+
+    async def traffic(self, count):
+        for _ in range(count):
+            write, addr, data, strb = self.random_access()
+            if write:
+                await self.write(addr, data, strb)
+            else:
+                await self.read(addr)
+
+    async def reset(self, cycles, init_cycles=0):
+        """Reset the block with the APB side idle, as the master is reset with it."""
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        self.stop_tasks()
+        self.master._run_coroutine_obj.kill()
+        self.master.clear()
+        for signal in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb"):
+            getattr(dut, signal).value = 0
+        dut.err_valid.value = 0
+        dut.inc_read_i.value = 0
+        dut.init_done_i.value = 0
+        for signal in ("reconf_busy_i", "reconf_done_i", "maint_busy_i", "maint_done_i"):
+            getattr(dut, signal).value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        for _ in range(init_cycles):
+            await RisingEdge(dut.clk_i)
+        dut.init_done_i.value = 1
+
+    async def manual_transfer(self, write, addr, data=0, strb=0xF, limit=100):
+        """One APB transfer driven by hand, starting in the current cycle."""
+        dut = self.dut
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = write
+        dut.paddr.value = addr
+        dut.pwdata.value = data if write else 0
+        dut.pstrb.value = strb if write else 0
+        await RisingEdge(dut.clk_i)
+        dut.penable.value = 1
+        waited = 0
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(dut.pready.value):
+                result = int(dut.prdata.value), int(dut.pslverr.value)
+                break
+            waited += 1
+            assert waited < limit, "manual transfer never completed"
+        await RisingEdge(dut.clk_i)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        return result, waited
+
+
+def reset_value(name):
+    return {"ID": ID_VALUE, "TILE": TILE_ID, "STATUS": 1}.get(name, 0)
+
+
+async def check_reset_values(bench):
+    for name, addr in REG.items():
+        if name != "INC_TABLE_DATA":
+            await bench.read(addr, reset_value(name))
+    for addr in CLASS_ADDRS:
+        await bench.read(addr, 0)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def register_map(dut):
+    """Reset values, every register written and read with random strobes, PSLVERR."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    await check_reset_values(bench)
+    rng = bench.rng
+    writable = [addr for addr in MAPPED if not expect_error(addr, True)]
+    for _ in range(4):
+        for addr in writable:
+            await bench.write(addr, rng.getrandbits(32), 0xF if rng.random() < 0.5 else rng.randrange(16))
+            await bench.read(addr)
+    for addr in MAPPED:
+        if expect_error(addr, True):
+            await bench.write(addr, rng.getrandbits(32))
+            await bench.read(addr)
+    unmapped = [addr for addr in range(0x1000) if decode(addr)[0] is None]
+    for addr in rng.sample(unmapped, 200):
+        await bench.write(addr, rng.getrandbits(32))
+        await bench.read(addr)
+    # Known values through the named fields
+    await bench.write("REMOTE_TIMEOUT", 0x12345678)
+    await bench.write("REMOTE_TIMEOUT", 0xAABBCCDD, strb=0b0101)
+    await bench.read("REMOTE_TIMEOUT", 0x12BB56DD)
+    await bench.write("MEMORY_TILE", 0xFFFFFFFF)
+    await bench.read("MEMORY_TILE", 0x7F)
+    await bench.write("ID", 0)
+    await bench.read("ID", ID_VALUE)
+    bench.spawn(bench.unit_status())
+    await bench.traffic(1500)
+    assert bench.transfers > 2000
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def region_table(dut):
+    """Shadow fields by read-modify-write, commit, active readback and lookups through the table."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    bench.spawn(bench.lookups())
+    for index in range(64):
+        region = Region(
+            valid=int(rng.random() < 0.9),
+            kind=rng.randint(0, 3),
+            size_log2=rng.choice([10, 12, 14, 15, rng.randint(10, 39)]),
+            base=rng.getrandbits(30) if rng.random() < 0.5 else rng.getrandbits(8) << 2,
+            way=rng.randint(0, 15),
+            owner=rng.randint(0, 15),
+            local_read=1,
+            local_write=rng.randint(0, 1),
+            remote_read=rng.randint(0, 1),
+            remote_write=rng.randint(0, 1),
+        )
+        await bench.write("ART_INDEX", index)
+        await bench.write("ART_BASE_LO", (region.base << REGION_MIN_LOG2) & 0xFFFFFFFF)
+        await bench.write("ART_BASE_HI", region.base >> 22)
+        await bench.write("ART_CONTROL", control_word(region))
+        await bench.read("ART_BASE_LO", (region.base << REGION_MIN_LOG2) & 0xFFFFFFFF)
+        await bench.read("ART_CONTROL", control_word(region))
+        if rng.random() < 0.8:
+            await bench.write("ART_COMMIT", 1)
+            await bench.read("ART_ACTIVE_LO", (region.base << REGION_MIN_LOG2) & 0xFFFFFFFF)
+            await bench.read("ART_ACTIVE_HI", region.base >> 22)
+            await bench.read("ART_ACTIVE_CTL", control_word(region))
+    # Partial strobes merge into the shadow record
+    for _ in range(300):
+        await bench.write("ART_INDEX", rng.randrange(64))
+        name = rng.choice(["ART_BASE_LO", "ART_BASE_HI", "ART_CONTROL", "ART_COMMIT"])
+        await bench.write(name, rng.getrandbits(32), rng.randrange(16))
+        await bench.read(rng.choice(["ART_BASE_LO", "ART_BASE_HI", "ART_CONTROL", "ART_ACTIVE_CTL"]))
+    # Commit without bit 0 or its strobe does nothing
+    await bench.write("ART_COMMIT", 0xFFFFFFFE)
+    await bench.write("ART_COMMIT", 0x1, strb=0b1110)
+    for _ in range(50):
+        await RisingEdge(dut.clk_i)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def error_log(dut):
+    """Simultaneous reports, first capture, W1C, count clears, first class and the interrupt."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = bench.rng
+    bench.spawn(bench.reporters(0.15))
+    for _ in range(600):
+        pick = rng.random()
+        if pick < 0.25:
+            await bench.write("ERR_STATUS", rng.getrandbits(12) if rng.random() < 0.7 else 0xFFF, rng.randrange(16))
+        elif pick < 0.35:
+            await bench.write(ERR_CLASS_BASE + ERR_CLASS_STRIDE * rng.randrange(NUM_ERR_CLASSES), 0, rng.randrange(16))
+        elif pick < 0.45:
+            await bench.write(rng.choice(["ERR_IRQ_ENABLE", "IRQ_ENABLE"]), rng.getrandbits(32), rng.randrange(16))
+        else:
+            await bench.read(rng.choice(["ERR_STATUS", "ERR_FIRST_CLASS", "IRQ_STATUS"]) if rng.random() < 0.5 else rng.choice(CLASS_ADDRS))
+    bench.stop_tasks()
+    await RisingEdge(dut.clk_i)
+    dut.err_valid.value = 0
+    # First class: clear everything, then one report per reporter with distinct classes in one cycle
+    await bench.write("ERR_STATUS", 0xFFF)
+    await bench.read("ERR_FIRST_CLASS", 0)
+    await RisingEdge(dut.clk_i)
+    reports = [Report(cls=c, addr=0x80_1234_5600 + c, source=c) for c in (7, 3, 7, 11, 2)]
+    dut.err_valid.value = 0b11111
+    dut.err_report.value = sum(report.pack() << (REPORT_W * r) for r, report in enumerate(reports))
+    await RisingEdge(dut.clk_i)
+    dut.err_valid.value = 0
+    await bench.read("ERR_FIRST_CLASS", (1 << 31) | 7)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 7 + 4, 0x1234_5607)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 7 + 12, 7)
+    await bench.write("ERR_IRQ_ENABLE", 1 << 11)
+    await bench.write("IRQ_ENABLE", 1)
+    await bench.read("IRQ_STATUS", 1)
+    assert int(dut.irq_o.value) == 1
+    await bench.write("ERR_STATUS", 1 << 11)
+    await bench.read("IRQ_STATUS", 0)
+    assert int(dut.irq_o.value) == 0
+    # Saturation: all five reporters into one class
+    bench.spawn(bench.reporters(1.0, classes=[5]))
+    while bench.model.err_count[5] < COUNT_MAX:
+        await RisingEdge(dut.clk_i)
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5, COUNT_MAX)
+    await bench.write(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5, 0)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5)
+    bench.stop_tasks()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def incarnation_table(dut):
+    """Table writes and reads with NI-out reads taking priority over INC_TABLE_DATA."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    rng = bench.rng
+    for tile in range(128):
+        await bench.write("INC_TABLE_INDEX", tile)
+        await bench.write("INC_TABLE_DATA", rng.getrandbits(32))
+    bench.spawn(bench.ni_out_reads(0.5))
+    for _ in range(600):
+        await bench.write("INC_TABLE_INDEX", rng.randrange(128) if rng.random() < 0.7 else rng.randrange(4))
+        if rng.random() < 0.4:
+            await bench.write("INC_TABLE_DATA", rng.getrandbits(32), rng.randrange(16))
+        await bench.read("INC_TABLE_DATA")
+    bench.stop_tasks()
+    # NI-out reads the entry being written in the same cycle and sees the new value
+    for _ in range(40):
+        tile = rng.randrange(128)
+        await RisingEdge(dut.clk_i)
+        dut.inc_read_i.value = 1
+        dut.inc_read_tile_i.value = tile
+        await bench.write("INC_TABLE_INDEX", tile)
+        await bench.write("INC_TABLE_DATA", rng.getrandbits(8))
+    # NI-out reading every cycle holds the APB read off
+    await RisingEdge(dut.clk_i)
+    dut.inc_read_i.value = 1
+    waits_before = bench.ready_low_cycles
+    read = cocotb.start_soon(bench.read("INC_TABLE_DATA"))
+    for _ in range(40):
+        await RisingEdge(dut.clk_i)
+        dut.inc_read_tile_i.value = rng.randrange(128)
+    assert not read.done(), "INC_TABLE_DATA read completed while NI-out held the port"
+    assert bench.ready_low_cycles - waits_before >= 38
+    await RisingEdge(dut.clk_i)
+    dut.inc_read_i.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk_i)
+    assert read.done(), "INC_TABLE_DATA read did not complete once NI-out stopped"
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def reset_mid_traffic(dut):
+    """Resets under traffic, the init gate, and a transfer in the first cycle after reset."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    rng = bench.rng
+    for round_index in range(4):
+        bench.spawn(bench.reporters(0.2))
+        bench.spawn(bench.ni_out_reads(0.3))
+        bench.spawn(bench.unit_status())
+        bench.spawn(bench.lookups())
+        traffic = bench.spawn(bench.traffic(10_000))
+        for _ in range(rng.randrange(150, 400)):
+            await RisingEdge(dut.clk_i)
+        assert not traffic.done()
+        init_cycles = 0 if round_index % 2 == 0 else 12
+        await bench.reset(rng.randint(1, 4), init_cycles)
+        if init_cycles == 0:
+            # Setup phase in the first cycle after reset
+            (_, error), waited = await bench.manual_transfer(1, REG["INCARNATION"], 0xA5)
+            assert error == 0 and waited == 0
+            (data, error), waited = await bench.manual_transfer(0, REG["INCARNATION"])
+            assert (data, error, waited) == (0xA5, 0, 0)
+        bench.master._restart()
+        await check_reset_values_after_first(bench, init_cycles == 0)
+    # Init gate: a transfer waits while init_done is low
+    await RisingEdge(dut.clk_i)
+    dut.init_done_i.value = 0
+    pending = cocotb.start_soon(bench.manual_transfer(0, REG["ID"]))
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    assert not pending.done()
+    dut.init_done_i.value = 1
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    assert pending.done()
+    assert pending.result()[0] == (ID_VALUE, 0)
+
+
+async def check_reset_values_after_first(bench, wrote_incarnation):
+    for name, addr in REG.items():
+        if name == "INC_TABLE_DATA":
+            continue
+        expected = 0xA5 if (name == "INCARNATION" and wrote_incarnation) else reset_value(name)
+        await bench.read(addr, expected)
+    for addr in CLASS_ADDRS:
+        await bench.read(addr, 0)
+    await bench.write("INCARNATION", 0)

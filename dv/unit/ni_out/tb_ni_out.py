@@ -1,0 +1,813 @@
+"""Network output unit tests against the NI-out reference model."""
+
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from dv.model.art import KIND_NONCACHEABLE, KIND_SCRATCHPAD, Region
+from dv.net.packet import OP_READ, OP_WRITE, Header, payload_bytes, window
+from ni_out_model import (
+    ERR_COMMAND_REFUSED,
+    ERR_STALE_REPLY,
+    ERR_TIMEOUT,
+    NiOutModel,
+    err_source,
+)
+
+TILE = 5
+REMOTE = 9
+THIRD = 12
+READ_ONLY = 20
+OWNER = 2
+OTHER_OWNER = 7
+SPM_WAY = 3
+SPM_WAY_HIGH = 4
+TAG_LSB = 15
+NUM_XFER = 64
+BRSP_OKAY = 0
+BRSP_ECC = 2
+WATCHDOG = 200000
+
+
+def own(offset):
+    return window(TILE) | offset
+
+
+def remote(tile, offset):
+    return window(tile) | offset
+
+
+def region(base, size_log2, kind, owner, way=0, read=1, write=1):
+    return Region(
+        valid=1,
+        kind=kind,
+        size_log2=size_log2,
+        base=base >> 10,
+        way=way,
+        owner=owner,
+        local_read=read,
+        local_write=write,
+        remote_read=1,
+        remote_write=1,
+    )
+
+
+# The unit sees this table: two 32 KiB scratchpad ways back to back, a small region of another domain, and
+# non-cacheable windows of other tiles.
+REGIONS = [
+    region(own(0x4000), 10, KIND_SCRATCHPAD, OTHER_OWNER, SPM_WAY),
+    region(own(0x0000), 15, KIND_SCRATCHPAD, OWNER, SPM_WAY),
+    region(own(0x8000), 15, KIND_SCRATCHPAD, OWNER, SPM_WAY_HIGH),
+    region(window(REMOTE), 32, KIND_NONCACHEABLE, OWNER),
+    region(window(THIRD), 32, KIND_NONCACHEABLE, OWNER),
+    region(window(READ_ONLY), 32, KIND_NONCACHEABLE, OWNER, write=0),
+    region(window(TILE) | 0x10000, 12, KIND_NONCACHEABLE, OWNER),
+    Region(),
+]
+
+
+class Memory:
+    """Own-window bytes: a fixed pattern, overwritten where the test stores."""
+
+    def __init__(self, seed):
+        self.salt = seed * 0x9E3779B1
+        self.stored = {}
+        self.bad_rows = set()
+
+    def byte(self, addr):
+        if addr in self.stored:
+            return self.stored[addr]
+        return ((addr * 2654435761 + self.salt) >> 11) & 0xFF
+
+    def read(self, addr, nbytes):
+        return bytes(self.byte(addr + index) for index in range(nbytes))
+
+    def write(self, addr, data):
+        for index, value in enumerate(data):
+            self.stored[addr + index] = value
+
+
+class Banks:
+    """Bank reads answered in order per bank after a random latency, one row a cycle to the requester."""
+
+    def __init__(self, rng, latency=(4, 12), ready=0.8):
+        self.rng = rng
+        self.latency = latency
+        self.ready = ready
+        self.queues = [deque() for _ in range(8)]
+        self.last = [0] * 8
+        self.turn = 0
+
+    def clear(self):
+        self.queues = [deque() for _ in range(8)]
+        self.last = [0] * 8
+
+    def push(self, cycle, bank, rtag, resp, data):
+        due = max(cycle + self.rng.randint(*self.latency), self.last[bank] + 1)
+        self.last[bank] = due
+        self.queues[bank].append((due, rtag, resp, data))
+
+    def pop(self, cycle):
+        for step in range(8):
+            bank = (self.turn + step) % 8
+            if self.queues[bank] and self.queues[bank][0][0] <= cycle:
+                self.turn = bank + 1
+                return self.queues[bank].popleft()
+        return None
+
+
+class Bench:
+    def __init__(self, dut, seed, out_ready=0.8, bank_latency=(4, 12), bank_ready=0.8):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.out_ready = out_ready
+        self.memory = Memory(seed)
+        self.banks = Banks(self.rng, bank_latency, bank_ready)
+        self.model = NiOutModel(TILE, REGIONS)
+        self.cycle = 0
+        self.clear()
+        self.commands = deque()
+        self.drains = deque()
+        self.core_ops = deque()
+        self.errors_expected = []
+        self.errors_seen = []
+        self.out_log = []  # (cycle, head, tail, valid) of every flit sent
+        self.command_cycles = []
+        self.sent_packets = []
+        self.released_total = 0
+        self.commands_total = 0
+        self.in_reset = False
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+
+    def clear(self):
+        """Everything the unit forgets at reset."""
+        self.transfers = {}
+        self.transfer_order = []
+        self.next_transfer = 0
+        self.outstanding = 0
+        self.packet = []
+        self.drain_active = None
+        self.drain_done = deque()
+        self.notify_expected = deque()
+        self.guards = {}  # guard -> dict(op, expected, sent, reply_cycle)
+        self.generation = [0] * 4
+        self.immediate = deque()
+        self.replies = {}
+        self.completions = deque()
+        self.banks.clear()
+        self.command_presented = None
+        self.notify_presented = None
+        self.core_presented = None
+        self.sequence = []  # transfer id of every transfer packet in send order
+
+    # SET-UP
+    async def start(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.tile_id_i.value = TILE
+        dut.remote_timeout_i.value = 0
+        dut.incarnation_i.value = self.model.incarnation
+        self.idle_inputs()
+        dut.region_we.value = 0
+        dut.inc_we.value = 0
+        for index, entry in enumerate(REGIONS):
+            await FallingEdge(dut.clk_i)
+            dut.region_we.value = 1
+            dut.region_index.value = index
+            dut.region_value.value = entry.pack()
+        for tile in range(128):
+            await FallingEdge(dut.clk_i)
+            dut.region_we.value = 0
+            dut.inc_we.value = 1
+            dut.inc_index.value = tile
+            dut.inc_value.value = self.model.inc_table[tile]
+        await FallingEdge(dut.clk_i)
+        dut.inc_we.value = 0
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    async def set_incarnation(self, tile, value):
+        """Incarnation table entry, or the own incarnation for the own tile; only while the unit is idle."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        if tile == TILE:
+            self.model.incarnation = value
+            dut.incarnation_i.value = value
+        else:
+            self.model.inc_table[tile] = value
+            dut.inc_we.value = 1
+            dut.inc_index.value = tile
+            dut.inc_value.value = value
+            await FallingEdge(dut.clk_i)
+            dut.inc_we.value = 0
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.command_valid.value = 0
+        dut.command.value = 0
+        dut.notify_valid.value = 0
+        dut.notify_slot.value = 0
+        dut.notify_line.value = 0
+        dut.remote_req_valid.value = 0
+        dut.remote_req.value = 0
+        dut.reply_valid.value = 0
+        dut.reply_error.value = 0
+        dut.reply_tag.value = 0
+        dut.reply_data.value = 0
+        dut.bank_req_ready.value = 0
+        dut.bank_rsp_valid.value = 0
+        dut.bank_rsp_rtag.value = 0
+        dut.bank_rsp_resp.value = 0
+        dut.bank_rsp_data.value = 0
+        dut.out_ready.value = 0
+
+    # TRAFFIC
+    def command(self, size, source, dest, ack, owner=OWNER):
+        self.commands.append((size, source, dest, ack, owner))
+
+    def drain(self, slot, line):
+        self.drains.append((slot, line))
+
+    def core(self, write, addr, strb, data=0, domain=OWNER, slot=0, reply_after=(5, 30), error=0):
+        self.core_ops.append(dict(write=write, addr=addr, strb=strb, data=data, domain=domain, slot=slot,
+                                  reply_after=reply_after, error=error))
+
+    def busy(self):
+        return bool(
+            self.commands or self.drains or self.core_ops or self.transfers or self.drain_active
+            or self.drain_done or self.guards or self.immediate or self.replies or self.packet
+            or self.notify_presented or self.command_presented or self.core_presented
+        )
+
+    # ONE CYCLE
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        assert self.cycle < WATCHDOG, "watchdog: test did not finish"
+        rng = self.rng
+
+        # Commands: the event unit claims only while a slot is free
+        dut.command_valid.value = 0
+        self.command_presented = None
+        if self.commands and self.outstanding < NUM_XFER and not self.in_reset and rng.random() < 0.7:
+            size, source, dest, ack, owner = self.commands.popleft()
+            dut.command_valid.value = 1
+            dut.command.value = (owner << 256) | (ack << 192) | (dest << 128) | (source << 64) | size
+            self.command_presented = (size, source, dest, ack, owner)
+
+        # Drains: one offer until taken
+        if self.notify_presented is None and self.drains and not self.in_reset and rng.random() < 0.5:
+            self.notify_presented = self.drains.popleft()
+        dut.notify_valid.value = int(self.notify_presented is not None)
+        if self.notify_presented is not None:
+            dut.notify_slot.value, dut.notify_line.value = self.notify_presented
+
+        # Core ops: one request until taken, a free guard each
+        if self.core_presented is None and self.core_ops and not self.in_reset and rng.random() < 0.5:
+            free = [guard for guard in range(4) if guard not in self.guards]
+            if free:
+                op = self.core_ops.popleft()
+                op["guard"] = rng.choice(free)
+                op["tag"] = (op["write"] << 7) | (op["guard"] << 5) | op["slot"]
+                self.core_presented = op
+        dut.remote_req_valid.value = int(self.core_presented is not None)
+        if self.core_presented is not None:
+            op = self.core_presented
+            dut.remote_req.value = ((op["write"] << 340) | (op["addr"] << 300) | (op["domain"] << 296)
+                                    | (op["strb"] << 264) | (op["data"] << 8) | op["tag"])
+
+        # Core replies from NI-in
+        reply = self.replies.pop(self.cycle, None)
+        dut.reply_valid.value = int(reply is not None)
+        if reply is not None:
+            dut.reply_error.value, dut.reply_tag.value, dut.reply_data.value = reply
+
+        # Banks
+        dut.bank_req_ready.value = int(rng.random() < self.banks.ready)
+        row = self.banks.pop(self.cycle)
+        dut.bank_rsp_valid.value = int(row is not None)
+        if row is not None:
+            _, rtag, resp, data = row
+            dut.bank_rsp_rtag.value = rtag
+            dut.bank_rsp_resp.value = resp
+            dut.bank_rsp_data.value = data
+
+        dut.out_ready.value = int(rng.random() < self.out_ready)
+
+        await Timer(100, unit="ps")
+        if self.in_reset:
+            return
+        self.sample(reply)
+
+    def sample(self, reply):
+        dut = self.dut
+        where = f"cycle {self.cycle}"
+
+        if self.command_presented is not None:
+            self.accept_command(self.command_presented)
+
+        if self.notify_presented is not None and int(dut.notify_ready.value):
+            slot, line = self.notify_presented
+            packets, refused = self.model.notify(line, self.memory)
+            region = self.model.lookup(line)
+            owner = region.owner if region else 0
+            for addr in refused:
+                self.errors_expected.append((ERR_COMMAND_REFUSED, addr, err_source(TILE, owner)))
+            assert self.drain_active is None, f"{where}: second drain taken while one runs"
+            self.drain_active = slot
+            self.notify_expected.extend(packets)
+            self.notify_presented = None
+
+        if self.core_presented is not None and int(dut.remote_req_ready.value):
+            self.accept_core(self.core_presented)
+            self.core_presented = None
+
+        if reply is not None:
+            self.reply_arrived(reply)
+
+        # Bank reads
+        if int(dut.bank_req_valid.value) and int(dut.bank_req_ready.value):
+            self.bank_read()
+
+        # Request output
+        valid = int(dut.out_valid.value)
+        ready = int(dut.out_ready.value)
+        if valid:
+            head = int(dut.out_head.value)
+            tail = int(dut.out_tail.value)
+        else:
+            head = tail = 0
+        self.out_log.append((self.cycle, valid and ready, head, tail))
+        if valid and ready:
+            assert int(dut.out_cls.value) == 0, f"{where}: flit of the reply class"
+            flit = (head, tail, int(dut.out_poison.value), int(dut.out_data.value))
+            self.packet.append(flit)
+            if tail:
+                packet, self.packet = self.packet, []
+                self.check_packet(packet)
+
+        if int(dut.xfer_released.value):
+            self.outstanding -= 1
+            self.released_total += 1
+            assert self.outstanding >= 0, f"{where}: slot released with none held"
+
+        if int(dut.notify_done.value):
+            assert self.drain_active is not None, f"{where}: drain done with none taken"
+            assert not self.notify_expected, f"{where}: drain done before its notifications left"
+            assert int(dut.notify_done_slot.value) == self.drain_active, f"{where}: drain done slot"
+            self.drain_active = None
+
+        if int(dut.remote_rsp_valid.value):
+            self.completion(int(dut.remote_rsp_tag.value), int(dut.remote_rsp_error.value),
+                            int(dut.remote_rsp_data.value))
+
+        if int(dut.err_valid.value):
+            self.errors_seen.append((int(dut.err_cls.value), int(dut.err_addr.value), int(dut.err_source.value)))
+
+    # COMMANDS
+    def accept_command(self, command):
+        size, source, dest, ack, owner = command
+        self.outstanding += 1
+        self.commands_total += 1
+        self.command_cycles.append(self.cycle)
+        result = self.model.transfer(size, source, dest, ack, owner, self.memory)
+        if result.refused:
+            self.errors_expected.append((ERR_COMMAND_REFUSED, result.refused_addr, err_source(TILE, owner)))
+            return
+        if result.stopped:
+            self.errors_expected.append((ERR_COMMAND_REFUSED, result.refused_addr, err_source(TILE, owner)))
+        ident = self.next_transfer
+        self.next_transfer += 1
+        self.transfers[ident] = deque(result.packets)
+        self.transfer_order.append(ident)
+        if not result.packets:
+            del self.transfers[ident]
+
+    def check_packet(self, flits):
+        header = Header.unpack(flits[0][3])
+        where = f"cycle {self.cycle}: packet [{header}]"
+        assert flits[0][0] == 1 and all(flit[0] == 0 for flit in flits[1:]), f"{where}: head marks"
+        assert header.pad == 0, f"{where}: header pad"
+        assert not flits[0][2], f"{where}: poisoned header"
+        self.sent_packets.append((self.cycle, header, len(flits)))
+
+        if header.core:
+            guard = (header.core_tag >> 5) & 3
+            entry = self.guards.get(guard)
+            assert entry is not None and not entry["sent"], f"{where}: core packet for no waiting op"
+            self.compare(header, flits, entry["expected"], where)
+            entry["sent"] = True
+            if entry["reply_cycle"] is not None:
+                self.replies[self.cycle + entry["reply_cycle"]] = (
+                    entry["error"], header.core_tag, entry["reply_data"])
+            return
+
+        if self.notify_expected and header == self.notify_expected[0].header:
+            self.compare(header, flits, self.notify_expected.popleft(), where)
+            return
+
+        for ident, packets in self.transfers.items():
+            if packets and packets[0].header == header:
+                self.compare(header, flits, packets.popleft(), where)
+                self.sequence.append(ident)
+                if not packets:
+                    del self.transfers[ident]
+                return
+        heads = [str(packets[0].header) for packets in self.transfers.values() if packets]
+        notes = [str(p.header) for p in self.notify_expected]
+        raise AssertionError(f"{where}: unexpected; transfer heads {heads}; notifications {notes}")
+
+    def compare(self, header, flits, expected, where):
+        assert header == expected.header, f"{where}: expected [{expected.header}]"
+        if header.opcode != OP_WRITE:
+            assert len(flits) == 1, f"{where}: {len(flits) - 1} data flits on a READ"
+            return
+        nbytes = header.nbytes
+        count = (header.target % 32 + nbytes + 31) // 32
+        assert len(flits) == 1 + count, f"{where}: {len(flits) - 1} data flits, expected {count}"
+        data = [type("F", (), {"data": flit[3], "poison": flit[2]}) for flit in flits[1:]]
+        payload, _ = payload_bytes(header.target, nbytes, data)
+        assert payload == expected.payload, (
+            f"{where}: payload {payload.hex()} expected {expected.payload.hex()}")
+        if header.core or nbytes == 8 and not header.ack_addr and expected.stream is None:
+            return
+        # Poison exactly on the flits whose payload comes from a bad source row
+        source = expected.source if hasattr(expected, "source") else None
+        if source is None:
+            return
+        for k, flit in enumerate(flits[1:]):
+            lanes = range(max(0, header.target % 32 - 0) if k == 0 else 0, 32)
+            bad = False
+            for lane in lanes:
+                dest_addr = (header.target // 32 + k) * 32 + lane
+                offset = dest_addr - header.target
+                if 0 <= offset < nbytes and ((source + offset) & ~31) in self.memory.bad_rows:
+                    bad = True
+            assert flit[2] == int(bad), f"{where}: data flit {k} poison {flit[2]} expected {int(bad)}"
+
+    def bank_read(self):
+        dut = self.dut
+        where = f"cycle {self.cycle}: bank read"
+        bank = int(dut.bank_req_bank.value)
+        tag = int(dut.bank_req_tag.value)
+        bank_set = int(dut.bank_req_bank_set.value)
+        row = int(dut.bank_req_row.value)
+        addr = (1 << 39) | (tag << TAG_LSB) | (bank_set << 9) | (bank << 6) | (row << 5)
+        assert int(dut.bank_req_op.value) == 0, f"{where}: op is not a read"
+        assert int(dut.bank_req_cached.value) == 0, f"{where}: cached read"
+        entry = self.model.lookup(addr)
+        assert entry is not None and entry.kind == KIND_SCRATCHPAD, f"{where}: {addr:#x} outside scratchpad"
+        assert int(dut.bank_req_way.value) == entry.way, f"{where}: way of {addr:#x}"
+        assert int(dut.bank_req_owner.value) == entry.owner, f"{where}: owner of {addr:#x}"
+        data = int.from_bytes(self.memory.read(addr, 32), "little")
+        resp = BRSP_ECC if addr in self.memory.bad_rows else BRSP_OKAY
+        self.banks.push(self.cycle, bank, int(dut.bank_req_rtag.value), resp, data)
+
+    # CORE OPS
+    def accept_core(self, op):
+        guard = op["guard"]
+        kind, result = self.model.core_op(op["write"], op["addr"], op["domain"], op["strb"], op["data"],
+                                          op["tag"], self.generation[guard])
+        if kind == "done":
+            self.immediate.append((op["tag"], result))
+            return
+        reply_cycle = None if op["reply_after"] is None else self.rng.randint(*op["reply_after"])
+        self.guards[guard] = dict(op=op, expected=result, sent=False, reply_cycle=reply_cycle,
+                                  error=op["error"], reply_data=self.rng.getrandbits(256),
+                                  accepted=self.cycle, late=op.get("late"))
+        if op.get("late") is not None:
+            # A reply that comes after the timeout is dropped as stale
+            self.guards[guard]["reply_cycle"] = op["late"]
+            self.guards[guard]["late_reply"] = True
+
+    def reply_arrived(self, reply):
+        error, tag, data = reply
+        guard = (tag >> 5) & 3
+        entry = self.guards.get(guard)
+        live = entry is not None and ((entry["expected"].header.core_tag) == tag) and not entry.get("timed_out")
+        if live:
+            self.completions.append((entry["op"]["tag"], error, data if not entry["op"]["write"] else None))
+            del self.guards[guard]
+            self.generation[guard] = (self.generation[guard] + 1) % 32
+        else:
+            self.errors_expected.append((ERR_STALE_REPLY, None, None))
+
+    def timeout(self, guard):
+        entry = self.guards[guard]
+        op = entry["op"]
+        self.errors_expected.append((ERR_TIMEOUT, op["addr"], err_source(TILE, op["domain"])))
+        entry["timed_out"] = True
+
+    def completion(self, tag, error, data):
+        where = f"cycle {self.cycle}: core completion tag {tag:#x}"
+        if self.immediate and self.immediate[0][0] == tag:
+            _, expected_error = self.immediate.popleft()
+            assert error == expected_error, f"{where}: error {error}"
+            return
+        for index, (expected_tag, expected_error, expected_data) in enumerate(self.completions):
+            if expected_tag == tag:
+                del self.completions[index]
+                assert error == expected_error, f"{where}: error {error} expected {expected_error}"
+                if expected_data is not None:
+                    assert data == expected_data, f"{where}: load data"
+                return
+        # A timeout completes with error and advances the generation
+        guard = (tag >> 5) & 3
+        entry = self.guards.get(guard)
+        assert entry is not None and entry["op"]["tag"] == tag, f"{where}: completion of no waiting op"
+        assert error == 1, f"{where}: timeout completion without error"
+        timeout = int(self.dut.remote_timeout_i.value)
+        waited = self.cycle - entry["accepted"]
+        assert timeout and timeout <= waited <= timeout + 8, f"{where}: timed out after {waited} cycles"
+        self.timeout(guard)
+        self.generation[guard] = (self.generation[guard] + 1) % 32
+        late = entry.get("late_reply")
+        del self.guards[guard]
+        if late and entry["sent"]:
+            pass  # its reply is already scheduled and will be dropped as stale
+
+    # RUNNING
+    async def run(self, limit=WATCHDOG):
+        start = self.cycle
+        while self.busy() or self.completions:
+            await self.step()
+            assert self.cycle - start < limit, "watchdog: traffic did not drain"
+        for _ in range(40):
+            await self.step()
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        self.in_reset = True
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(dut.clk_i)
+            await Timer(100, unit="ps")
+            assert int(dut.out_valid.value) == 0, "request output valid in reset"
+            assert int(dut.bank_req_valid.value) == 0, "bank request in reset"
+            assert int(dut.remote_req_ready.value) == 0, "core op taken in reset"
+            assert int(dut.notify_ready.value) == 0, "drain taken in reset"
+            self.cycle += 1
+        pending_commands = list(self.commands)
+        self.clear()
+        self.commands = deque(pending_commands)
+        self.drains = deque()
+        self.core_ops = deque()
+        self.errors_expected = [error for error in self.errors_expected]
+        self.errors_seen_at_reset = len(self.errors_seen)
+        self.outstanding = 0
+        dut.rst_ni.value = 1
+        self.in_reset = False
+
+    def check_errors(self, exact=True):
+        expected = Counter((cls, addr, source) for cls, addr, source in self.errors_expected if addr is not None)
+        stale = sum(1 for cls, addr, _ in self.errors_expected if cls == ERR_STALE_REPLY)
+        seen = Counter((cls, addr, source) for cls, addr, source in self.errors_seen if cls != ERR_STALE_REPLY)
+        seen_stale = sum(1 for cls, _, _ in self.errors_seen if cls == ERR_STALE_REPLY)
+        assert seen == expected, f"error reports {sorted(seen.items())} expected {sorted(expected.items())}"
+        assert seen_stale == stale, f"{seen_stale} stale reports, expected {stale}"
+
+    def check_round_robin(self):
+        """Between two packets of one transfer, every transfer with packets before and after sent one."""
+        positions = {}
+        for index, ident in enumerate(self.sequence):
+            positions.setdefault(ident, []).append(index)
+        spans = {ident: (places[0], places[-1]) for ident, places in positions.items()}
+        for ident, places in positions.items():
+            for first, second in zip(places, places[1:]):
+                between = set(self.sequence[first + 1:second])
+                for other, (start, end) in spans.items():
+                    if other == ident or start > first or end < second:
+                        continue
+                    assert other in between, (
+                        f"transfer {ident} sent packets {first} and {second} while transfer {other} waited")
+
+
+async def start_bench(dut, seed, **kwargs):
+    bench = Bench(dut, seed, **kwargs)
+    await bench.start()
+    return bench
+
+
+def random_command(rng, kind):
+    """A command of one of the argument combinations; returns (size, source, dest, ack)."""
+    size = rng.choice([1, 2, 7, 8, 31, 32, 33, 63, 64, 100, 255, 256, 257, 300, 511, 700, 1024, 1500])
+    local_offset = rng.randrange(0, 0xF000 - size)
+    ack_own = own(0x7F00 + 64 * rng.randrange(4))
+    if kind == "local_to_remote":
+        return size, own(local_offset), remote(REMOTE, rng.randrange(1 << 24)), ack_own
+    if kind == "local_to_local":
+        return size, own(local_offset), own(rng.randrange(0x8000, 0x10000 - size)), ack_own
+    if kind == "local_no_ack":
+        return size, own(local_offset), remote(THIRD, rng.randrange(1 << 24)), 0
+    if kind == "remote_to_own":
+        return size, remote(REMOTE, rng.randrange(1 << 24)), own(local_offset), ack_own
+    if kind == "remote_to_third":
+        return size, remote(REMOTE, rng.randrange(1 << 24)), remote(THIRD, rng.randrange(1 << 24)), \
+            remote(THIRD, 0x40)
+    if kind == "remote_ack_elsewhere":  # refused: R15
+        return size, remote(REMOTE, rng.randrange(1 << 24)), own(local_offset), remote(THIRD, 0x40)
+    if kind == "read_only_dest":
+        return size, own(local_offset), remote(READ_ONLY, 0x100), ack_own
+    if kind == "other_domain":
+        return size, own(0x4000 + rng.randrange(0x200)), remote(REMOTE, 0x100), ack_own
+    if kind == "zero_size":
+        return 0, own(local_offset), remote(REMOTE, 0x100), ack_own
+    if kind == "high_bits":
+        return size | (1 << 40), own(local_offset), remote(REMOTE, 0x100), ack_own
+    if kind == "dram":
+        return size, 0x1000, remote(REMOTE, 0x100), ack_own
+    if kind == "alias":
+        return size, own(local_offset | (1 << 31)), remote(REMOTE, 0x100), ack_own
+    if kind == "ack_dram":
+        return size, own(local_offset), remote(REMOTE, 0x100), 0x4000
+    raise ValueError(kind)
+
+
+KINDS_GOOD = ["local_to_remote", "local_to_local", "local_no_ack", "remote_to_own", "remote_to_third"]
+KINDS_BAD = ["remote_ack_elsewhere", "read_only_dest", "other_domain", "zero_size", "high_bits", "dram", "alias",
+             "ack_dram"]
+
+
+@cocotb.test()
+async def test_transfers_random(dut):
+    """Every argument combination with random sizes and alignments, refusals, backpressure and ECC rows."""
+    bench = await start_bench(dut, 11)
+    rng = bench.rng
+    for _ in range(12):
+        bench.memory.bad_rows.add(own(rng.randrange(0, 0xF000)) & ~31)
+    for _ in range(160):
+        kind = rng.choice(KINDS_GOOD * 3 + KINDS_BAD)
+        bench.command(*random_command(rng, kind))
+    await bench.run()
+    assert bench.released_total == bench.commands_total, "every slot released"
+    assert int(dut.xfer_available.value) == 1
+    bench.check_errors()
+    bench.check_round_robin()
+
+
+@cocotb.test()
+async def test_all_slots(dut):
+    """Sixty-four long transfers hold every slot; round robin between them at packet boundaries."""
+    bench = await start_bench(dut, 12, out_ready=0.9)
+    rng = bench.rng
+    for index in range(NUM_XFER + 6):
+        source = own(rng.randrange(0, 0xE000))
+        bench.command(rng.randrange(600, 1200), source, remote(REMOTE, index << 16), own(0x7F00))
+    saw_full = False
+    while bench.busy():
+        await bench.step()
+        if bench.outstanding == NUM_XFER:
+            saw_full = True
+    assert saw_full, "all transfer slots were never held at once"
+    await bench.run()
+    bench.check_errors()
+    bench.check_round_robin()
+
+
+@cocotb.test()
+async def test_notifications(dut):
+    """Drains with zero to four addresses, refused addresses, mixed with transfers."""
+    bench = await start_bench(dut, 13)
+    rng = bench.rng
+    lines = []
+    for number in range(10):
+        line = own(0x7000 + 64 * number)
+        bench.memory.write(line + 16, rng.getrandbits(64).to_bytes(8, "little"))
+        addresses = []
+        for index in range(4):
+            choice = rng.random()
+            if choice < 0.2:
+                addr = 0
+            elif choice < 0.35:
+                addr = remote(READ_ONLY, 0x80)  # refused: no write permission
+            elif choice < 0.45:
+                addr = remote(REMOTE, 0xFC)  # refused: crosses a 256-byte boundary
+            elif choice < 0.7:
+                addr = remote(REMOTE, rng.randrange(1 << 20))
+            else:
+                addr = own(0x9000 + 8 * rng.randrange(64))
+            addresses.append(addr)
+        bench.memory.write(line + 32, b"".join(addr.to_bytes(8, "little") for addr in addresses))
+        lines.append(line)
+    bench.drain(3, own(0x100000))  # no region: nothing sent, logged
+    for number, line in enumerate(lines):
+        bench.drain(number, line)
+        if number % 3 == 0:
+            bench.command(*random_command(rng, "local_to_remote"))
+    await bench.run()
+    bench.check_errors()
+
+
+@cocotb.test()
+async def test_core_ops(dut):
+    """Core remote stores and loads, strobe cases, timeouts with late replies dropped."""
+    bench = await start_bench(dut, 14)
+    rng = bench.rng
+    dut.remote_timeout_i.value = 60
+    for number in range(60):
+        write = rng.randrange(2)
+        addr = remote(rng.choice([REMOTE, THIRD]), rng.randrange(1 << 24) & ~31)
+        first = rng.randrange(32)
+        last = rng.randrange(first, 32)
+        strb = ((1 << (last - first + 1)) - 1) << first
+        choice = rng.random()
+        if write and choice < 0.08:
+            strb = 0
+        elif write and choice < 0.16 and last - first > 1:
+            strb &= ~(1 << (first + 1))
+        reply_after = (3, 40)
+        late = None
+        if choice > 0.85:
+            late = rng.randrange(80, 120)
+        bench.core(write, addr, strb, rng.getrandbits(256), slot=number % 32, reply_after=reply_after,
+                   error=int(rng.random() < 0.2))
+        if late is not None:
+            bench.core_ops[-1]["late"] = late
+    await bench.run()
+    bench.check_errors()
+
+
+@cocotb.test()
+async def test_incarnation(dut):
+    """Requests carry the incarnation of the tile that receives the reply."""
+    bench = await start_bench(dut, 15)
+    await bench.set_incarnation(TILE, 0x3C)
+    await bench.set_incarnation(REMOTE, 0x51)
+    await bench.set_incarnation(THIRD, 0xA7)
+    rng = bench.rng
+    for kind in KINDS_GOOD * 4:
+        bench.command(*random_command(rng, kind))
+    bench.command(64, own(0x100), remote(REMOTE, 0x200), remote(THIRD, 0x40))  # ack on a third tile
+    bench.core(1, remote(REMOTE, 0x400), 0xFF, 0x1234)
+    await bench.run()
+    bench.check_errors()
+
+
+@cocotb.test()
+async def test_reset_mid_transfer(dut):
+    """Reset cuts transfers in mid-packet; a command in the first cycle after reset is served."""
+    bench = await start_bench(dut, 16)
+    rng = bench.rng
+    for _ in range(6):
+        bench.command(*random_command(rng, "local_to_remote"))
+    bench.command(4096, own(0x1000), remote(REMOTE, 0x10000), own(0x7F00))
+    while len(bench.sent_packets) < 4 or not bench.packet:
+        await bench.step()
+    await bench.reset()
+    assert not bench.packet
+    # First cycle after reset: a command is presented at once
+    bench.commands.appendleft((128, own(0x2000), remote(REMOTE, 0x30000), own(0x7F00), OWNER))
+    saved = bench.rng.random
+    bench.rng.random = lambda: 0.0
+    await bench.step()
+    bench.rng.random = saved
+    assert bench.commands_total > 0
+    await bench.run()
+    bench.errors_seen = bench.errors_seen[bench.errors_seen_at_reset:]
+    bench.errors_expected = [error for error in bench.errors_expected
+                             if error[0] != ERR_COMMAND_REFUSED]
+    bench.check_errors()
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """64 KiB local source with the output always ready and banks at pipeline latency: no idle cycle."""
+    bench = await start_bench(dut, 17, out_ready=1.0, bank_latency=(4, 4), bank_ready=1.0)
+    bench.command(65536, own(0x0000), remote(REMOTE, 0x100000), own(0x7F00))
+    await bench.run()
+    active = [entry for entry in bench.out_log if entry[1]]
+    first = active[0][0]
+    last = active[-1][0]
+    idle = sum(1 for cycle, fired, _, _ in bench.out_log if first <= cycle <= last and not fired)
+    data_cycles = last - first + 1
+    rate = 65536 / data_cycles
+    dut._log.info(f"64 KiB: {len(bench.sent_packets)} packets, {data_cycles} cycles from first to last flit, "
+                  f"{idle} idle, {rate:.2f} B/cycle")
+    assert idle == 0, f"{idle} idle cycles between packets"
+    assert rate >= 28.0
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Cycles from command_valid to the first header and to the last data flit of a 64-byte transfer."""
+    bench = await start_bench(dut, 18, out_ready=1.0, bank_latency=(4, 4), bank_ready=1.0)
+    for _ in range(5):
+        await bench.step()
+    bench.commands.append((64, own(0x1000), remote(REMOTE, 0x2000), own(0x7F00), OWNER))
+    saved = bench.rng.random
+    bench.rng.random = lambda: 0.0
+    await bench.step()
+    bench.rng.random = saved
+    start = bench.command_cycles[0]
+    await bench.run()
+    sent = [entry for entry in bench.out_log if entry[1]]
+    header = sent[0][0] - start
+    last = sent[-1][0] - start
+    dut._log.info(f"64-byte transfer: header at +{header}, last data flit at +{last} cycles after command_valid")
+    assert last <= 20, f"last data flit {last} cycles after the command"

@@ -1,0 +1,119 @@
+// Error log: per-class counts, first-error capture, sticky status and the first class.
+module scn_err_log
+  import scn_pkg::*;
+#(
+    parameter int unsigned CountW = 16
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic        [NumErrReporters-1:0] report_valid_i,
+    input  err_report_t                       report_i      [NumErrReporters],
+    input  logic        [  NumErrClasses-1:0] status_clear_i,
+    input  logic        [  NumErrClasses-1:0] count_clear_i,
+    output logic        [  NumErrClasses-1:0] status_o,
+    output logic        [         CountW-1:0] count_o       [  NumErrClasses],
+    output logic        [         PaddrW-1:0] addr_o        [  NumErrClasses],
+    output logic        [     ErrSourceW-1:0] source_o      [  NumErrClasses],
+    output logic                              first_valid_o,
+    output err_class_e                        first_class_o
+);
+
+  localparam int unsigned HitsW = $clog2(NumErrReporters + 1);
+
+  // CLASS DECODE
+  logic [NumErrReporters-1:0] report_known;
+  logic [NumErrReporters-1:0] class_hit    [NumErrClasses];
+
+  always_comb begin
+    for (int unsigned reporter = 0; reporter < NumErrReporters; reporter++) begin
+      report_known[reporter] = report_valid_i[reporter]
+          && (32'(report_i[reporter].cls) < NumErrClasses);
+    end
+    for (int unsigned cls = 0; cls < NumErrClasses; cls++) begin
+      for (int unsigned reporter = 0; reporter < NumErrReporters; reporter++) begin
+        class_hit[cls][reporter] = report_valid_i[reporter]
+            && (report_i[reporter].cls == err_class_e'(cls));
+      end
+    end
+  end
+
+  // PER CLASS
+  logic [NumErrClasses-1:0] status_cleared;
+
+  assign status_cleared = status_o & ~status_clear_i;
+
+  for (genvar cls = 0; cls < NumErrClasses; cls++) begin : g_class
+
+    logic [     HitsW-1:0] hits;
+    logic [    CountW-1:0] count_base;
+    logic [      CountW:0] count_sum;
+    logic                  capture;
+    logic [    PaddrW-1:0] first_addr;
+    logic [ErrSourceW-1:0] first_source;
+
+    // Reporters of one cycle all count; the lowest-numbered one is captured.
+    always_comb begin
+      hits = '0;
+      first_addr = '0;
+      first_source = '0;
+      for (int reporter = NumErrReporters - 1; reporter >= 0; reporter--) begin
+        hits += HitsW'(class_hit[cls][reporter]);
+        if (class_hit[cls][reporter]) begin
+          first_addr   = report_i[reporter].addr;
+          first_source = report_i[reporter].source;
+        end
+      end
+    end
+
+    assign count_base = count_clear_i[cls] ? '0 : count_o[cls];
+    assign count_sum = {1'b0, count_base} + (CountW + 1)'(hits);
+    assign capture = (hits != '0) && !status_cleared[cls];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        count_o[cls] <= '0;
+      end else if (count_clear_i[cls] || (hits != '0)) begin
+        count_o[cls] <= count_sum[CountW] ? '1 : count_sum[CountW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        status_o[cls] <= 1'b0;
+        addr_o[cls]   <= '0;
+        source_o[cls] <= '0;
+      end else begin
+        status_o[cls] <= status_cleared[cls] || (hits != '0);
+        if (capture) begin
+          addr_o[cls]   <= first_addr;
+          source_o[cls] <= first_source;
+        end
+      end
+    end
+
+  end
+
+  // FIRST CLASS
+  // Restarts once every status bit is clear, counting a clear and a new error of the same cycle.
+  err_class_e first_class_next;
+
+  always_comb begin
+    first_class_next = ErrEccCorrected;
+    for (int reporter = NumErrReporters - 1; reporter >= 0; reporter--) begin
+      if (report_known[reporter]) begin
+        first_class_next = report_i[reporter].cls;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_valid_o <= 1'b0;
+      first_class_o <= ErrEccCorrected;
+    end else if (status_cleared == '0) begin
+      first_valid_o <= |report_known;
+      first_class_o <= first_class_next;
+    end
+  end
+
+endmodule

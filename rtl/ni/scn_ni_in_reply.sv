@@ -1,0 +1,650 @@
+// Network input, reply class: ACK and RDATA landing, counter adds and core completions.
+module scn_ni_in_reply
+  import scn_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [       TileW-1:0] tile_id_i,
+    input logic [IncarnationW-1:0] incarnation_i,
+
+    // Flits in
+    input  logic  flit_valid_i,
+    input  flit_t flit_i,
+    output logic  flit_ready_o,
+
+    // Region lookup
+    output logic                     lookup_request_o,
+    output logic        [PaddrW-1:0] lookup_addr_o,
+    input  logic                     lookup_grant_i,
+    input  region_hit_t              lookup_result_i,
+
+    // Bank ops
+    output logic                  op_valid_o,
+    output logic      [BankW-1:0] op_bank_o,
+    output bank_req_t             op_req_o,
+    input  logic                  op_taken_i,
+
+    // Bank responses of this class
+    input logic      rsp_valid_i,
+    input bank_rsp_t rsp_i,
+
+    // Core completions
+    output logic                core_valid_o,
+    output logic                core_error_o,
+    output logic [CoreTagW-1:0] core_tag_o,
+    output logic [    RowW-1:0] core_data_o,
+
+    // Error reports
+    output logic        head_err_valid_o,
+    output err_report_t head_err_o,
+    input  logic        head_err_ready_i,
+    output logic        land_err_valid_o,
+    output err_report_t land_err_o,
+    input  logic        land_err_ready_i,
+    output logic        add_err_valid_o,
+    output err_report_t add_err_o,
+    input  logic        add_err_ready_i
+);
+
+  localparam int unsigned NumLandings = 4;
+  localparam int unsigned LandW = $clog2(NumLandings);
+  localparam int unsigned NumAdds = 8;
+  localparam int unsigned AddW = $clog2(NumAdds);
+  localparam int unsigned FlitIndexW = 4;
+  localparam int unsigned RowAddrW = PaddrW - RowOffsetW;
+  localparam int unsigned AddTagBit = ReqTagW - 2;  // return tag of a counter add
+
+  // INPUT FRAMING
+  logic  in_packet_q;
+  logic  b_valid_q;
+  flit_t b_flit_q;
+  logic  b_start_q;
+  logic  b_move;
+
+  assign flit_ready_o = !b_valid_q || b_move;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+      b_valid_q   <= 1'b0;
+    end else begin
+      if (flit_valid_i && flit_ready_o) begin
+        in_packet_q <= !flit_i.tail;
+      end
+      if (flit_ready_o) begin
+        b_valid_q <= flit_valid_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flit_valid_i && flit_ready_o) begin
+      b_flit_q  <= flit_i;
+      b_start_q <= !in_packet_q;
+    end
+  end
+
+  // B: DECODE AND REGION LOOKUPS
+  noc_header_t           b_header;
+  logic                  b_malformed;
+  logic                  b_failure;
+  logic [FlitIndexW-1:0] b_flits;
+  logic                  b_stale;
+  logic                  b_drop;
+  err_class_e            b_drop_class;
+  logic                  b_need_target;
+  logic                  b_need_ack;
+  logic                  b_second_q;  // target looked up, ack address next
+  region_hit_t           b_target_q;
+  logic                  c_free;
+
+  scn_ni_in_decode #(
+      .Reply(1'b1)
+  ) u_decode (
+      .tile_id_i  (tile_id_i),
+      .flit_i     (b_flit_q),
+      .header_o   (b_header),
+      .malformed_o(b_malformed),
+      .failure_o  (b_failure),
+      .flits_o    (b_flits)
+  );
+
+  assign b_stale = (b_header.incarnation != incarnation_i);
+  assign b_drop = !b_flit_q.head || b_flit_q.poison || b_malformed || b_stale;
+
+  always_comb begin
+    if (b_flit_q.head && b_flit_q.poison) begin
+      b_drop_class = ErrPoison;
+    end else if (!b_flit_q.head || b_malformed) begin
+      b_drop_class = ErrMalformed;
+    end else begin
+      b_drop_class = ErrStaleReply;
+    end
+  end
+
+  assign b_need_target = b_valid_q && b_start_q && !b_drop && !b_header.flags.core;
+  assign b_need_ack = b_need_target && (b_header.opcode == OpRdata) && (b_header.ack_addr != '0);
+  assign lookup_request_o = b_need_target;
+  assign lookup_addr_o = b_second_q ? b_header.ack_addr : b_header.target;
+
+  // An RDATA with an ack address stays two cycles in B, one lookup each.
+  logic b_lookups_done;
+  assign b_lookups_done = !b_need_target || (lookup_grant_i && (!b_need_ack || b_second_q));
+  assign b_move = b_valid_q && c_free && b_lookups_done;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_second_q <= 1'b0;
+    end else if (b_move) begin
+      b_second_q <= 1'b0;
+    end else if (b_need_ack && lookup_grant_i && !b_second_q) begin
+      b_second_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_need_ack && lookup_grant_i && !b_second_q) begin
+      b_target_q <= lookup_result_i;
+    end
+  end
+
+  // C REGISTERS
+  logic                  c_valid_q;
+  flit_t                 c_flit_q;
+  logic                  c_start_q;
+  logic                  c_drop_q;
+  err_class_e            c_drop_class_q;
+  logic [FlitIndexW-1:0] c_flits_q;
+  logic                  c_failure_q;
+  region_hit_t           c_target_q;
+  region_hit_t           c_ack_q;
+  logic                  c_done;
+
+  assign c_free = !c_valid_q || c_done;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else if (c_free) begin
+      c_valid_q <= b_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_move) begin
+      c_flit_q       <= b_flit_q;
+      c_start_q      <= b_start_q;
+      c_drop_q       <= b_drop;
+      c_drop_class_q <= b_drop_class;
+      c_flits_q      <= b_flits;
+      c_failure_q    <= b_failure;
+      c_target_q     <= b_second_q ? b_target_q : lookup_result_i;
+      c_ack_q        <= lookup_result_i;
+    end
+  end
+
+  // C: HEAD
+  noc_header_t c_header;
+  logic        c_rdata;
+  logic        c_land;
+  logic        c_ack_ok;
+
+  assign c_header = noc_header_t'(c_flit_q.data);
+  assign c_rdata = (c_header.opcode == OpRdata);
+
+  // Replies land only under a scratchpad region the reply's domain may write.
+  function automatic logic region_writable(region_hit_t hit, logic [PaddrW-1:0] addr,
+                                           logic [DomainW-1:0] domain, logic [TileW-1:0] tile);
+    return hit.hit && (hit.region.kind == KindScratchpad) && (hit.region.owner == domain)
+        && hit.region.remote_perm.write && addr[TileBit] && (addr[TileBit-1:TileLsb] == tile)
+        && !addr[AliasBit];
+  endfunction
+
+  assign c_land = region_writable(c_target_q, c_header.target, c_header.domain, tile_id_i);
+  assign c_ack_ok = region_writable(c_ack_q, c_header.ack_addr, c_header.domain, tile_id_i);
+
+  // Packet context
+  logic                  ctx_drain_q;
+  logic                  ctx_core_q;
+  logic                  ctx_land_q;
+  logic [     LandW-1:0] ctx_entry_q;
+  logic [FlitIndexW-1:0] ctx_index_q;
+  logic [FlitIndexW-1:0] ctx_flits_q;
+  logic                  ctx_bad_q;
+  logic                  ctx_poison_q;
+  logic [  RowAddrW-1:0] ctx_row_q;
+  logic [  RowBytes-1:0] ctx_first_strb_q;
+  logic [  RowBytes-1:0] ctx_last_strb_q;
+  logic [      WayW-1:0] ctx_way_q;
+  logic [   DomainW-1:0] ctx_domain_q;
+  logic [      RowW-1:0] ctx_core_data_q;
+
+  logic [  RowBytes-1:0] first_strb;
+  logic [  RowBytes-1:0] last_strb;
+  logic [RowOffsetW-1:0] last_lane;
+
+  assign last_lane = c_header.target[RowOffsetW-1:0] + c_header.length[RowOffsetW-1:0];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < RowBytes; lane++) begin
+      first_strb[lane] = RowOffsetW'(lane) >= c_header.target[RowOffsetW-1:0];
+      last_strb[lane]  = RowOffsetW'(lane) <= last_lane;
+    end
+  end
+
+  // Landing table: RDATAs whose writes are in flight, in arrival order
+  logic             land_full;
+  logic [LandW-1:0] land_push_index;
+  logic             land_push;
+  logic             land_push_closed;
+  logic             land_issue;
+  logic             land_close;
+  logic             land_head_valid;
+  logic [LandW-1:0] land_head;
+  logic             land_head_ready;
+  logic             land_head_error;
+  logic             land_head_ecc;
+  logic             land_pop;
+  logic             land_rsp;
+
+  assign land_rsp = rsp_valid_i && !rsp_i.rtag[AddTagBit];
+
+  scn_ni_in_tracker #(
+      .Depth(NumLandings)
+  ) u_landings (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (land_push),
+      .push_closed_i(land_push_closed),
+      .full_o       (land_full),
+      .push_index_o (land_push_index),
+      .issue_i      (land_issue),
+      .issue_index_i(ctx_entry_q),
+      .close_i      (land_close),
+      .close_index_i(ctx_entry_q),
+      .done_i       (land_rsp),
+      .done_index_i (rsp_i.rtag[LandW-1:0]),
+      .done_resp_i  (rsp_i.resp),
+      .head_valid_o (land_head_valid),
+      .head_index_o (land_head),
+      .head_ready_o (land_head_ready),
+      .head_error_o (land_head_error),
+      .head_ecc_o   (land_head_ecc),
+      .pop_i        (land_pop)
+  );
+
+  noc_header_t land_header   [NumLandings];
+  logic        land_land     [NumLandings];
+  logic        land_ack_ok   [NumLandings];
+  logic        land_failure  [NumLandings];
+  logic        land_poison   [NumLandings];
+  logic        land_malformed[NumLandings];
+  logic [WayW-1:0] land_ack_way[NumLandings];
+
+  // Counter add table: adds in flight, kept for the error log
+  logic [NumAdds-1:0] add_busy_q;
+  logic [NumAdds-1:0] add_failed_q;
+  logic [ PaddrW-1:0] add_addr_q  [NumAdds];
+  logic [  TileW-1:0] add_tile_q  [NumAdds];
+  logic [DomainW-1:0] add_domain_q[NumAdds];
+  logic               add_free;
+  logic [   AddW-1:0] add_pick;
+
+  always_comb begin
+    add_free = 1'b0;
+    add_pick = '0;
+    for (int entry = NumAdds - 1; entry >= 0; entry--) begin
+      if (!add_busy_q[entry]) begin
+        add_free = 1'b1;
+        add_pick = AddW'(entry);
+      end
+    end
+  end
+
+  // C: DATA FLIT
+  logic                data_last;
+  logic                data_mismatch;
+  logic                data_write;
+  logic [RowBytes-1:0] data_strb;
+
+  assign data_last = (ctx_index_q == ctx_flits_q - FlitIndexW'(1));
+  assign data_mismatch = ctx_bad_q || (c_flit_q.tail != data_last)
+      || (ctx_index_q >= ctx_flits_q);
+  assign data_write = !ctx_core_q && ctx_land_q && !c_flit_q.poison && !data_mismatch;
+
+  always_comb begin
+    data_strb = '1;
+    if (ctx_index_q == '0) begin
+      data_strb = data_strb & ctx_first_strb_q;
+    end
+    if (data_last) begin
+      data_strb = data_strb & ctx_last_strb_q;
+    end
+  end
+
+  // LANDING COMPLETION
+  // Writes have all answered: credit the counter, or set its sticky error.
+  noc_header_t done_header;
+  logic        done_credit;
+  logic        done_add;
+  logic        done_report;
+  err_class_e  done_class;
+  logic [PaddrW-1:0] done_addr;
+
+  assign done_header = land_header[land_head];
+  assign done_credit = land_land[land_head] && !land_failure[land_head]
+      && !land_poison[land_head] && !land_head_error && !land_head_ecc;
+  assign done_add = !land_malformed[land_head] && (done_header.ack_addr != '0)
+      && land_ack_ok[land_head];
+
+  always_comb begin
+    done_report = 1'b1;
+    done_class  = ErrReplyDropped;
+    done_addr   = done_header.target;
+    if (land_malformed[land_head]) begin
+      done_class = ErrMalformed;
+    end else if (land_poison[land_head]) begin
+      done_class = ErrPoison;
+    end else if (!land_land[land_head] || land_head_error) begin
+      done_class = ErrReplyDropped;
+    end else if ((done_header.ack_addr != '0) && !land_ack_ok[land_head]) begin
+      done_class = ErrReplyDropped;
+      done_addr  = done_header.ack_addr;
+    end else begin
+      done_report = 1'b0;
+    end
+  end
+
+  assign land_err_o = '{
+          cls: done_class,
+          addr: done_addr,
+          source: {ReqNiIn, done_header.source_tile, done_header.domain}
+      };
+
+  // C: ACTION
+  logic c_head_drop;
+  logic c_head;
+  logic c_data;
+  logic c_core_head;
+  logic c_ack_add;
+  logic land_add;
+  logic land_op;
+  logic c_op;
+  logic add_take;
+  logic [PaddrW-1:0] add_addr;
+  logic [WayW-1:0] add_way;
+  logic [DomainW-1:0] add_domain;
+  logic [TileW-1:0] add_tile;
+  logic add_failure;
+  logic [PacketLenW-1:0] add_length;
+  logic core_fire;
+  logic core_error;
+  logic [RowW-1:0] core_data;
+
+  assign c_head_drop = c_valid_q && c_start_q && c_drop_q;
+  assign c_head = c_valid_q && c_start_q && !c_drop_q;
+  assign c_data = c_valid_q && !c_start_q && !ctx_drain_q;
+  assign c_core_head = c_head && c_header.flags.core;
+  assign c_ack_add = c_head && !c_header.flags.core && !c_rdata && c_land;
+
+  assign head_err_valid_o = c_head_drop
+      || (c_head && !c_header.flags.core && !c_rdata && !c_land);
+  assign head_err_o = '{
+          cls: c_drop_q ? c_drop_class_q : ErrReplyDropped,
+          addr: c_header.target,
+          source: {ReqNiIn, c_header.source_tile, c_header.domain}
+      };
+
+  // One bank op per cycle: a finished landing's add goes first.
+  assign land_add = land_head_ready && done_add;
+  assign land_op = land_add;
+
+  always_comb begin
+    c_done = 1'b0;
+    land_push = 1'b0;
+    land_push_closed = 1'b0;
+    land_close = 1'b0;
+    c_op = 1'b0;
+    core_fire = 1'b0;
+    core_error = c_failure_q;
+    core_data = '0;
+
+    if (c_head_drop) begin
+      c_done = head_err_ready_i;
+    end else if (c_core_head) begin
+      // Core ACK, or a core RDATA that carries no data
+      core_fire = c_flit_q.tail;
+      c_done = 1'b1;
+    end else if (c_head && !c_rdata) begin
+      if (c_land) begin
+        c_op = !land_op;
+        c_done = c_op && op_taken_i;
+      end else begin
+        c_done = head_err_ready_i;
+      end
+    end else if (c_head) begin
+      if (!land_full) begin
+        land_push = 1'b1;
+        land_push_closed = c_flit_q.tail;
+        c_done = 1'b1;
+      end
+    end else if (c_data && ctx_core_q) begin
+      c_done = 1'b1;
+      if (c_flit_q.tail) begin
+        // A malformed core RDATA completes nothing and waits for its timeout.
+        core_fire = ctx_poison_q || c_flit_q.poison || !data_mismatch;
+        core_error = c_failure_q || ctx_poison_q || c_flit_q.poison;
+        core_data = (ctx_index_q == '0) ? c_flit_q.data : ctx_core_data_q;
+      end
+    end else if (c_data) begin
+      if (data_write) begin
+        c_op = !land_op;
+        c_done = c_op && op_taken_i;
+      end else begin
+        c_done = 1'b1;
+      end
+      land_close = c_done && c_flit_q.tail;
+    end else if (c_valid_q) begin
+      c_done = 1'b1;
+    end
+  end
+
+  // Core RDATA reports its own poison or count error.
+  logic core_report;
+  err_class_e core_class;
+
+  assign core_report = c_data && ctx_core_q && c_flit_q.tail
+      && (ctx_poison_q || c_flit_q.poison || data_mismatch);
+  assign core_class = (ctx_poison_q || c_flit_q.poison) ? ErrPoison : ErrMalformed;
+
+  // BANK OP
+  logic [RowAddrW-1:0] op_row;
+  logic op_add;
+
+  assign op_add = land_op || c_ack_add;
+  assign add_take = op_valid_o && op_taken_i && op_add;
+  assign add_failure = land_op ? !done_credit : c_failure_q;
+  assign add_length = land_op ? done_header.length : c_header.length;
+  assign add_addr = land_op ? done_header.ack_addr : c_header.target;
+  assign add_way = land_op ? land_ack_way[land_head] : c_target_q.region.way;
+  assign add_domain = land_op ? done_header.domain : c_header.domain;
+  assign add_tile = land_op ? done_header.source_tile : c_header.source_tile;
+
+  assign op_valid_o = (land_op || c_op) && (!op_add || add_free);
+  assign op_row = op_add ? {add_addr[PaddrW-1:LineOffsetW], 1'b0} : ctx_row_q
+      + RowAddrW'(ctx_index_q);
+  assign op_bank_o = op_row[BankLsb-RowOffsetW+:BankW];
+
+  // A failed acknowledgment adds nothing and raises the counter's sticky error (word 1 bit 0).
+  logic [RowW-1:0] add_data;
+  always_comb begin
+    add_data = '0;
+    if (add_failure) begin
+      add_data[CounterSetWord*WordW] = 1'b1;
+    end else begin
+      add_data[CounterValueWord*WordW+:WordW] = WordW'(add_length) + WordW'(1);
+    end
+  end
+
+  assign op_req_o = '{
+          op: op_add ? BopAckAdd : BopWrite,
+          cached: 1'b0,
+          way: op_add ? add_way : ctx_way_q,
+          tag: op_row[TagLsb-RowOffsetW+:TagW],
+          bank_set: op_row[SetLsb+BankW-RowOffsetW+:BankSetW],
+          row: op_row[0],
+          owner: op_add ? add_domain : ctx_domain_q,
+          strb: op_add ? RowBytes'({(WordW / 8) {1'b1}}) : data_strb,
+          data: op_add ? add_data : c_flit_q.data,
+          rtag: op_add ? {1'b1, 1'b1, (ReqTagW - 2 - AddW)'(0), add_pick}
+                       : {1'b1, 1'b0, (ReqTagW - 2 - LandW)'(0), ctx_entry_q}
+      };
+
+  assign land_issue = op_valid_o && op_taken_i && !op_add;
+
+  // A finished landing leaves once its add is taken and its report accepted.
+  assign land_err_valid_o = land_head_ready && done_report;
+  assign land_pop = land_head_ready && (!done_add || (land_op && add_take))
+      && (!done_report || land_err_ready_i)
+      && !(done_add && done_report && !(land_op && add_take && land_err_ready_i));
+
+  // CONTEXT UPDATE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_drain_q <= 1'b0;
+      ctx_core_q  <= 1'b0;
+    end else if (c_head && c_done) begin
+      ctx_drain_q <= 1'b0;
+      ctx_core_q  <= c_header.flags.core;
+    end else if (c_head_drop && c_done) begin
+      ctx_drain_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_head && c_done) begin
+      ctx_land_q       <= c_land;
+      ctx_entry_q      <= land_push_index;
+      ctx_index_q      <= '0;
+      ctx_flits_q      <= c_flits_q;
+      ctx_bad_q        <= 1'b0;
+      ctx_poison_q     <= 1'b0;
+      ctx_row_q        <= c_header.target[PaddrW-1:RowOffsetW];
+      ctx_first_strb_q <= first_strb;
+      ctx_last_strb_q  <= last_strb;
+      ctx_way_q        <= c_target_q.region.way;
+      ctx_domain_q     <= c_header.domain;
+    end else if (c_data && c_done) begin
+      ctx_index_q  <= ctx_index_q + FlitIndexW'(1);
+      ctx_bad_q    <= data_mismatch;
+      ctx_poison_q <= ctx_poison_q || c_flit_q.poison;
+      if (ctx_index_q == '0) begin
+        ctx_core_data_q <= c_flit_q.data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land_push) begin
+      land_header[land_push_index]    <= c_header;
+      land_land[land_push_index]      <= c_land;
+      land_ack_ok[land_push_index]    <= c_ack_ok;
+      land_ack_way[land_push_index]   <= c_ack_q.region.way;
+      land_failure[land_push_index]   <= c_failure_q;
+      land_poison[land_push_index]    <= 1'b0;
+      land_malformed[land_push_index] <= 1'b0;
+    end else if (c_data && !ctx_core_q && c_done && c_flit_q.tail) begin
+      land_poison[ctx_entry_q] <= ctx_poison_q || c_flit_q.poison;
+      land_malformed[ctx_entry_q] <= data_mismatch && !(ctx_poison_q || c_flit_q.poison);
+    end
+  end
+
+  // ADD TABLE
+  logic           add_rsp;
+  logic [AddW-1:0] add_rsp_index;
+  logic           add_report_any;
+  logic [AddW-1:0] add_report_index;
+
+  assign add_rsp = rsp_valid_i && rsp_i.rtag[AddTagBit];
+  assign add_rsp_index = rsp_i.rtag[AddW-1:0];
+
+  always_comb begin
+    add_report_any   = 1'b0;
+    add_report_index = '0;
+    for (int entry = NumAdds - 1; entry >= 0; entry--) begin
+      if (add_failed_q[entry]) begin
+        add_report_any   = 1'b1;
+        add_report_index = AddW'(entry);
+      end
+    end
+  end
+
+  assign add_err_valid_o = add_report_any;
+  assign add_err_o = '{
+          cls: ErrReplyDropped,
+          addr: add_addr_q[add_report_index],
+          source: {ReqNiIn, add_tile_q[add_report_index], add_domain_q[add_report_index]}
+      };
+
+  // An add that found no counter stays in the table until it is logged.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      add_busy_q   <= '0;
+      add_failed_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NumAdds; entry++) begin
+        if (add_take && (add_pick == AddW'(entry))) begin
+          add_busy_q[entry] <= 1'b1;
+        end else if (add_rsp && (add_rsp_index == AddW'(entry))) begin
+          if (rsp_i.resp == BrspOkay) begin
+            add_busy_q[entry] <= 1'b0;
+          end else begin
+            add_failed_q[entry] <= 1'b1;
+          end
+        end else if (add_err_valid_o && add_err_ready_i && (add_report_index == AddW'(entry))) begin
+          add_busy_q[entry]   <= 1'b0;
+          add_failed_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (add_take) begin
+      add_addr_q[add_pick]   <= add_addr;
+      add_tile_q[add_pick]   <= add_tile;
+      add_domain_q[add_pick] <= add_domain;
+    end
+  end
+
+  // CORE COMPLETION
+  logic                core_valid_q;
+  logic                core_error_q;
+  logic [CoreTagW-1:0] core_tag_q;
+  logic [    RowW-1:0] core_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      core_valid_q <= 1'b0;
+    end else begin
+      core_valid_q <= core_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (core_fire) begin
+      core_error_q <= core_error;
+      core_tag_q   <= c_header.core_tag;
+      core_data_q  <= core_data;
+    end
+  end
+
+  assign core_valid_o = core_valid_q;
+  assign core_error_o = core_error_q;
+  assign core_tag_o   = core_tag_q;
+  assign core_data_o  = core_data_q;
+
+  logic unused;
+  assign unused = ^{land_head_valid, land_close, rsp_i.requester, core_report, core_class};
+
+endmodule

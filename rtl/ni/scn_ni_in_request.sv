@@ -1,0 +1,598 @@
+// Network input, request class: header check, reply reservation, cut-through bank ops and replies.
+module scn_ni_in_request
+  import scn_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+
+    // Flits in
+    input  logic  flit_valid_i,
+    input  flit_t flit_i,
+    output logic  flit_ready_o,
+
+    // Region lookup
+    output logic                     lookup_request_o,
+    output logic        [PaddrW-1:0] lookup_addr_o,
+    input  logic                     lookup_grant_i,
+    input  region_hit_t              lookup_result_i,
+
+    // Bank ops
+    output logic                  op_valid_o,
+    output logic      [BankW-1:0] op_bank_o,
+    output bank_req_t             op_req_o,
+    input  logic                  op_taken_i,
+
+    // Bank responses of this class
+    input logic      rsp_valid_i,
+    input bank_rsp_t rsp_i,
+
+    // Replies out
+    output logic  reply_valid_o,
+    output flit_t reply_flit_o,
+    input  logic  reply_ready_i,
+
+    // Error reports
+    output logic        head_err_valid_o,
+    output err_report_t head_err_o,
+    input  logic        head_err_ready_i,
+    output logic        job_err_valid_o,
+    output err_report_t job_err_o,
+    input  logic        job_err_ready_i
+);
+
+  localparam int unsigned NumJobs = 4;
+  localparam int unsigned JobW = $clog2(NumJobs);
+  localparam int unsigned NumReadSlots = 2;
+  localparam int unsigned FlitIndexW = 4;
+  localparam int unsigned RowIndexW = $clog2(MaxPacketFlits);
+  localparam int unsigned RowAddrW = PaddrW - RowOffsetW;
+
+  // INPUT FRAMING
+  logic  in_packet_q;  // a packet's head was taken and its tail not yet
+  logic  b_valid_q;
+  flit_t b_flit_q;
+  logic  b_start_q;
+  logic  b_move;
+
+  assign flit_ready_o = !b_valid_q || b_move;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+      b_valid_q   <= 1'b0;
+    end else begin
+      if (flit_valid_i && flit_ready_o) begin
+        in_packet_q <= !flit_i.tail;
+      end
+      if (flit_ready_o) begin
+        b_valid_q <= flit_valid_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flit_valid_i && flit_ready_o) begin
+      b_flit_q  <= flit_i;
+      b_start_q <= !in_packet_q;
+    end
+  end
+
+  // B: DECODE AND REGION LOOKUP
+  noc_header_t           b_header;
+  logic                  b_malformed;
+  logic                  b_failure_unused;
+  logic [FlitIndexW-1:0] b_flits;
+  logic                  b_drop;
+  logic                  b_need_lookup;
+  logic                  c_free;
+
+  scn_ni_in_decode #(
+      .Reply(1'b0)
+  ) u_decode (
+      .tile_id_i  (tile_id_i),
+      .flit_i     (b_flit_q),
+      .header_o   (b_header),
+      .malformed_o(b_malformed),
+      .failure_o  (b_failure_unused),
+      .flits_o    (b_flits)
+  );
+
+  assign b_drop = !b_flit_q.head || b_flit_q.poison || b_malformed;
+  assign b_need_lookup = b_valid_q && b_start_q && !b_drop;
+  assign lookup_request_o = b_need_lookup;
+  assign lookup_addr_o = b_header.target;
+  assign b_move = b_valid_q && c_free && (!b_need_lookup || lookup_grant_i);
+
+  // C REGISTERS
+  logic                  c_valid_q;
+  flit_t                 c_flit_q;
+  logic                  c_start_q;
+  logic                  c_drop_q;
+  err_class_e            c_drop_class_q;
+  logic [FlitIndexW-1:0] c_flits_q;
+  region_hit_t           c_region_q;
+  logic                  c_done;
+
+  assign c_free = !c_valid_q || c_done;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else if (c_free) begin
+      c_valid_q <= b_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_move) begin
+      c_flit_q   <= b_flit_q;
+      c_start_q  <= b_start_q;
+      c_drop_q   <= b_drop;
+      c_flits_q  <= b_flits;
+      c_region_q <= lookup_result_i;
+      if (b_flit_q.head && b_flit_q.poison) begin
+        c_drop_class_q <= ErrPoison;
+      end else begin
+        c_drop_class_q <= ErrMalformed;
+      end
+    end
+  end
+
+  // C: HEAD
+  noc_header_t c_header;
+  logic        c_read;
+  logic        c_land;
+  region_t     c_region;
+
+  assign c_header = noc_header_t'(c_flit_q.data);
+  assign c_read = (c_header.opcode == OpRead);
+  assign c_region = c_region_q.region;
+  assign c_land = c_region_q.hit && (c_region.kind == KindScratchpad)
+      && (c_region.owner == c_header.domain)
+      && (c_read ? c_region.remote_perm.read : c_region.remote_perm.write)
+      && c_header.target[TileBit] && !c_header.target[AliasBit];
+
+  // Jobs and read slots
+  logic                         job_full;
+  logic [             JobW-1:0] job_push_index;
+  logic                         job_push;
+  logic                         job_push_closed;
+  logic                         job_issue;
+  logic [             JobW-1:0] job_issue_index;
+  logic                         job_close;
+  logic [             JobW-1:0] job_close_index;
+  logic                         job_head_valid;
+  logic [             JobW-1:0] job_head;
+  logic                         job_head_ready;
+  logic                         job_head_error;
+  logic                         job_head_ecc;
+  logic                         job_pop;
+  logic [     NumReadSlots-1:0] slot_busy_q;
+  logic                         slot_free;
+  logic                         slot_pick;
+  logic                         slot_release;
+  logic                         slot_released;
+
+  assign slot_free = !(&slot_busy_q);
+  assign slot_pick = slot_busy_q[0];
+
+  // Packet context, set by the head
+  logic                  ctx_drain_q;
+  logic                  ctx_land_q;
+  logic [      JobW-1:0] ctx_job_q;
+  logic [FlitIndexW-1:0] ctx_index_q;
+  logic [FlitIndexW-1:0] ctx_flits_q;
+  logic                  ctx_bad_q;
+  logic                  ctx_poison_q;
+  logic [  RowAddrW-1:0] ctx_row_q;
+  logic [  RowBytes-1:0] ctx_first_strb_q;
+  logic [  RowBytes-1:0] ctx_last_strb_q;
+  logic [      WayW-1:0] ctx_way_q;
+  logic [   DomainW-1:0] ctx_domain_q;
+  logic                  ctx_slot_q;
+
+  // READ issue
+  logic                  read_active_q;
+  logic [ RowIndexW-1:0] read_index_q;
+
+  // Row strobes of the head's payload
+  logic [  RowBytes-1:0] first_strb;
+  logic [  RowBytes-1:0] last_strb;
+  logic [RowOffsetW-1:0] last_lane;
+
+  assign last_lane = c_header.target[RowOffsetW-1:0] + c_header.length[RowOffsetW-1:0];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < RowBytes; lane++) begin
+      first_strb[lane] = RowOffsetW'(lane) >= c_header.target[RowOffsetW-1:0];
+      last_strb[lane]  = RowOffsetW'(lane) <= last_lane;
+    end
+  end
+
+  // C: DATA FLIT
+  logic                  data_write;
+  logic                  data_mismatch;
+  logic                  data_last;
+  logic [RowBytes-1:0]   data_strb;
+
+  assign data_last = (ctx_index_q == ctx_flits_q - FlitIndexW'(1));
+  assign data_mismatch = ctx_bad_q || (c_flit_q.tail != data_last)
+      || (ctx_index_q >= ctx_flits_q);
+  assign data_write = ctx_land_q && !c_flit_q.poison && !data_mismatch;
+
+  always_comb begin
+    data_strb = '1;
+    if (ctx_index_q == '0) begin
+      data_strb = data_strb & ctx_first_strb_q;
+    end
+    if (data_last) begin
+      data_strb = data_strb & ctx_last_strb_q;
+    end
+  end
+
+  // C: ACTION
+  logic                c_head_drop;
+  logic                c_head_job;
+  logic                c_data;
+  logic                c_read_issue;
+  logic [RowAddrW-1:0] op_row;
+
+  assign c_head_drop = c_valid_q && c_start_q && c_drop_q;
+  assign c_head_job = c_valid_q && c_start_q && !c_drop_q && !read_active_q;
+  assign c_data = c_valid_q && !c_start_q && !ctx_drain_q;
+  assign c_read_issue = c_valid_q && read_active_q;
+
+  assign head_err_valid_o = c_head_drop;
+  assign head_err_o = '{
+          cls: c_drop_class_q,
+          addr: c_header.target,
+          source: {ReqNiIn, c_header.source_tile, c_header.domain}
+      };
+
+  always_comb begin
+    c_done = 1'b0;
+    job_push = 1'b0;
+    job_push_closed = 1'b0;
+    job_close = 1'b0;
+    job_close_index = ctx_job_q;
+    op_valid_o = 1'b0;
+    op_row = ctx_row_q + RowAddrW'(ctx_index_q);
+
+    if (c_head_drop) begin
+      c_done = head_err_ready_i;
+    end else if (c_head_job) begin
+      if (!job_full && !(c_read && c_land && !slot_free)) begin
+        job_push = 1'b1;
+        job_push_closed = c_read && !c_land;
+        c_done = !(c_read && c_land);
+      end
+    end else if (c_read_issue) begin
+      op_valid_o = 1'b1;
+      op_row = ctx_row_q + RowAddrW'(read_index_q);
+      if (op_taken_i && (FlitIndexW'(read_index_q) == ctx_flits_q - FlitIndexW'(1))) begin
+        c_done = 1'b1;
+        job_close = 1'b1;
+      end
+    end else if (c_data) begin
+      op_valid_o = data_write;
+      c_done = !data_write || op_taken_i;
+      job_close = c_done && c_flit_q.tail;
+    end else if (c_valid_q) begin
+      // Rest of a dropped packet
+      c_done = 1'b1;
+    end
+  end
+
+  assign job_issue = op_valid_o && op_taken_i;
+  assign job_issue_index = ctx_job_q;
+
+  // Bank op of the current row
+  assign op_bank_o = op_row[BankLsb-RowOffsetW+:BankW];
+  assign op_req_o = '{
+          op: read_active_q ? BopRead : BopWrite,
+          cached: 1'b0,
+          way: ctx_way_q,
+          tag: op_row[TagLsb-RowOffsetW+:TagW],
+          bank_set: op_row[SetLsb+BankW-RowOffsetW+:BankSetW],
+          row: op_row[0],
+          owner: ctx_domain_q,
+          strb: read_active_q ? '1 : data_strb,
+          data: read_active_q ? '0 : c_flit_q.data,
+          rtag: {
+            1'b0,
+            ctx_job_q,
+            ctx_slot_q,
+            1'b0,
+            read_active_q ? read_index_q : RowIndexW'(ctx_index_q)
+          }
+      };
+
+  // CONTEXT UPDATE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_drain_q   <= 1'b0;
+      read_active_q <= 1'b0;
+      read_index_q  <= '0;
+    end else begin
+      if (c_head_drop && c_done) begin
+        ctx_drain_q <= !c_flit_q.tail;
+      end else if (job_push) begin
+        ctx_drain_q   <= 1'b0;
+        read_active_q <= c_read && c_land;
+        read_index_q  <= '0;
+      end else if (c_read_issue && op_taken_i) begin
+        read_index_q <= read_index_q + RowIndexW'(1);
+        if (c_done) begin
+          read_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_push) begin
+      ctx_land_q       <= c_land;
+      ctx_job_q        <= job_push_index;
+      ctx_index_q      <= '0;
+      ctx_flits_q      <= c_flits_q;
+      ctx_bad_q        <= 1'b0;
+      ctx_poison_q     <= 1'b0;
+      ctx_row_q        <= c_header.target[PaddrW-1:RowOffsetW];
+      ctx_first_strb_q <= first_strb;
+      ctx_last_strb_q  <= last_strb;
+      ctx_way_q        <= c_region.way;
+      ctx_domain_q     <= c_header.domain;
+      ctx_slot_q       <= slot_pick;
+    end else if (c_data && c_done) begin
+      ctx_index_q  <= ctx_index_q + FlitIndexW'(1);
+      ctx_bad_q    <= data_mismatch;
+      ctx_poison_q <= ctx_poison_q || c_flit_q.poison;
+    end
+  end
+
+  // JOB TABLE
+  scn_ni_in_tracker #(
+      .Depth(NumJobs)
+  ) u_jobs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (job_push),
+      .push_closed_i(job_push_closed),
+      .full_o       (job_full),
+      .push_index_o (job_push_index),
+      .issue_i      (job_issue),
+      .issue_index_i(job_issue_index),
+      .close_i      (job_close),
+      .close_index_i(job_close_index),
+      .done_i       (rsp_valid_i),
+      .done_index_i (rsp_i.rtag[ReqTagW-2-:JobW]),
+      .done_resp_i  (rsp_i.resp),
+      .head_valid_o (job_head_valid),
+      .head_index_o (job_head),
+      .head_ready_o (job_head_ready),
+      .head_error_o (job_head_error),
+      .head_ecc_o   (job_head_ecc),
+      .pop_i        (job_pop)
+  );
+
+  noc_header_t                 job_header     [NumJobs];
+  logic                        job_land       [NumJobs];
+  logic                        job_slot       [NumJobs];
+  logic                        job_poison     [NumJobs];
+  logic                        job_malformed  [NumJobs];
+
+  always_ff @(posedge clk_i) begin
+    if (job_push) begin
+      job_header[job_push_index] <= c_header;
+      job_land[job_push_index]   <= c_land;
+      job_slot[job_push_index]   <= slot_pick;
+    end
+    if (c_data && c_done && c_flit_q.tail) begin
+      job_poison[ctx_job_q] <= ctx_poison_q || c_flit_q.poison;
+      // A packet cut by the network ends early on a poisoned tail: poison, not malformed.
+      job_malformed[ctx_job_q] <= (data_mismatch || ctx_bad_q)
+          && !(ctx_poison_q || c_flit_q.poison);
+    end else if (job_push) begin
+      job_poison[job_push_index]    <= 1'b0;
+      job_malformed[job_push_index] <= 1'b0;
+    end
+  end
+
+  // READ SLOTS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumReadSlots; slot++) begin
+        if (job_push && c_read && c_land && (slot_pick == 1'(slot))) begin
+          slot_busy_q[slot] <= 1'b1;
+        end else if (slot_release && (slot_released == 1'(slot))) begin
+          slot_busy_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // READ BUFFER
+  logic [NumReadSlots-1:0][MaxPacketFlits-1:0][RowW-1:0] read_rows_q;
+  logic [NumReadSlots-1:0][MaxPacketFlits-1:0]           read_bad_q;
+  logic                                                  rsp_read;
+  logic                                                  rsp_slot;
+  logic                  [RowIndexW-1:0]                 rsp_row;
+
+  assign rsp_read = rsp_valid_i && (job_header[rsp_i.rtag[ReqTagW-2-:JobW]].opcode == OpRead);
+  assign rsp_slot = rsp_i.rtag[RowIndexW+1];
+  assign rsp_row = rsp_i.rtag[RowIndexW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_read) begin
+      read_rows_q[rsp_slot][rsp_row] <= rsp_i.data;
+      read_bad_q[rsp_slot][rsp_row]  <= (rsp_i.resp == BrspEcc);
+    end
+  end
+
+  // REPLY BUILD
+  noc_header_t           head_job;
+  logic                  head_read;
+  logic                  head_failure;
+  logic                  head_send;
+  logic                  head_report;
+  err_class_e            head_class;
+  noc_header_t           reply_header;
+  logic                  out_valid_q;
+  flit_t                 out_flit_q;
+  logic                  out_load;
+  logic                  send_data_q;
+  logic [FlitIndexW-1:0] send_index_q;
+  logic [FlitIndexW-1:0] send_flits;
+  logic [    RowW-1:0]   align_data;
+  logic                  align_poison;
+  logic [PaddrW-1:0]     reply_target;
+
+  assign head_job = job_header[job_head];
+  assign head_read = (head_job.opcode == OpRead);
+  assign head_failure = !job_land[job_head] || job_head_error || job_poison[job_head]
+      || (!head_read && job_head_ecc);
+  assign head_send = !job_malformed[job_head]
+      && (head_read || head_job.flags.core || (head_job.ack_addr != '0));
+
+  always_comb begin
+    head_report = 1'b1;
+    head_class  = ErrRemoteAccess;
+    if (job_malformed[job_head]) begin
+      head_class = ErrMalformed;
+    end else if (job_poison[job_head]) begin
+      head_class = ErrPoison;
+    end else if (!job_land[job_head] || job_head_error) begin
+      head_class = ErrRemoteAccess;
+    end else begin
+      head_report = 1'b0;
+    end
+  end
+
+  assign job_err_o = '{
+          cls: head_class,
+          addr: head_job.target,
+          source: {ReqNiIn, head_job.source_tile, head_job.domain}
+      };
+
+  // A core READ answers in the lanes of its own target.
+  assign reply_target = head_job.flags.core ? (head_read ? head_job.target : '0)
+      : (head_read ? head_job.return_addr : head_job.ack_addr);
+
+  always_comb begin
+    reply_header = '0;
+    reply_header.dest_tile = head_job.flags.core ? head_job.source_tile
+        : reply_target[TileBit-1:TileLsb];
+    reply_header.source_tile = tile_id_i;
+    reply_header.opcode = head_read ? OpRdata : OpAck;
+    reply_header.length = head_job.length;
+    reply_header.domain = head_job.domain;
+    reply_header.target = reply_target;
+    reply_header.ack_addr = (head_read && !head_job.flags.core) ? head_job.ack_addr : '0;
+    reply_header.core_tag = head_job.core_tag;
+    reply_header.incarnation = head_job.incarnation;
+    reply_header.flags.core = head_job.flags.core;
+    reply_header.flags.error = head_failure;
+    reply_header.flags.failure = head_failure;
+  end
+
+  assign send_flits = FlitIndexW'(((RowOffsetW + PacketLenW)'(reply_target[RowOffsetW-1:0])
+      + (RowOffsetW + PacketLenW)'(head_job.length)) >> RowOffsetW) + FlitIndexW'(1);
+
+  scn_ni_in_align u_align (
+      .rows_i       (read_rows_q[job_slot[job_head]]),
+      .bad_i        (read_bad_q[job_slot[job_head]]),
+      .source_lane_i(head_job.target[RowOffsetW-1:0]),
+      .dest_lane_i  (reply_target[RowOffsetW-1:0]),
+      .length_i     (head_job.length),
+      .index_i      (send_index_q),
+      .data_o       (align_data),
+      .poison_o     (align_poison)
+  );
+
+  // SEND
+  logic send_head;
+  logic send_step;
+  logic send_last;
+
+  assign out_load = !out_valid_q || reply_ready_i;
+  assign send_last = (send_index_q == send_flits - FlitIndexW'(1));
+
+  always_comb begin
+    send_head = 1'b0;
+    send_step = 1'b0;
+    job_pop = 1'b0;
+    job_err_valid_o = 1'b0;
+    slot_release = 1'b0;
+    slot_released = job_slot[job_head];
+
+    if (send_data_q) begin
+      if (out_load) begin
+        send_step = 1'b1;
+        if (send_last) begin
+          job_pop = 1'b1;
+          slot_release = 1'b1;
+        end
+      end
+    end else if (job_head_ready) begin
+      job_err_valid_o = head_report && (!head_send || out_load);
+      if ((!head_send || out_load) && (!head_report || job_err_ready_i)) begin
+        send_head = head_send;
+        job_pop = !(head_send && head_read && !head_failure);
+        slot_release = job_pop && head_read && job_land[job_head];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      send_data_q  <= 1'b0;
+      send_index_q <= '0;
+    end else begin
+      if (send_head) begin
+        out_valid_q <= 1'b1;
+        send_data_q <= head_read && !head_failure;
+        send_index_q <= '0;
+      end else if (send_step) begin
+        out_valid_q  <= 1'b1;
+        send_index_q <= send_index_q + FlitIndexW'(1);
+        if (send_last) begin
+          send_data_q <= 1'b0;
+        end
+      end else if (reply_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_head) begin
+      out_flit_q <= '{
+          cls: ClassReply,
+          head: 1'b1,
+          tail: !(head_read && !head_failure),
+          poison: 1'b0,
+          data: FlitW'(reply_header)
+      };
+    end else if (send_step) begin
+      out_flit_q <= '{
+          cls: ClassReply,
+          head: 1'b0,
+          tail: send_last,
+          poison: align_poison,
+          data: align_data
+      };
+    end
+  end
+
+  assign reply_valid_o = out_valid_q;
+  assign reply_flit_o  = out_flit_q;
+
+  // Only the job index, slot and row of the return tag are used here
+  logic unused;
+  assign unused = ^{job_head_valid, b_failure_unused, rsp_i.requester};
+
+endmodule
