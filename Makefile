@@ -1,7 +1,7 @@
 # Stralsund-CNI build, lint, test and sign-off targets.
 
 PYTHON ?= python3
-BUILDS ?= cache
+BUILDS ?= cache spm
 TOP_cache := scn_cache_top
 TOP_spm := scn_spm_top
 BUILD_DIR := build
@@ -12,7 +12,7 @@ export TMPDIR ?= /tmp
 all: lint test elab
 
 # LINT
-SOURCES = -F rtl/$(1).f -F rtl/sim.f
+SOURCES = -F rtl/$(1).f -F rtl/sim.f -F rtl/$(1)_check.f
 
 lint: lint-verilator lint-slang
 

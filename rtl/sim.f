@@ -12,5 +12,3 @@ check/scn_xbar_queue_checker.sv
 check/scn_tag_pipe_checker.sv
 check/scn_data_bank_checker.sv
 check/scn_event_checker.sv
-check/scn_reconfig_checker.sv
-check/scn_reconfig_walk_checker.sv

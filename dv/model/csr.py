@@ -195,7 +195,7 @@ class CsrModel:
         return {
             "ID": ID_VALUE,
             "TILE": inputs.tile_id,
-            "STATUS": inputs.init_done | (inputs.reconf_busy << 1),
+            "STATUS": inputs.init_done | (inputs.reconf_busy << 1) | (1 << 3),  # cache build: reconfiguration present
             "ART_BASE_LO": (shadow.base << REGION_MIN_LOG2) & 0xFFFFFFFF,
             "ART_BASE_HI": shadow.base >> (32 - REGION_MIN_LOG2),
             "ART_CONTROL": control_word(shadow),

@@ -61,7 +61,7 @@ module scn_event_checker
   else $error("event: slot %0d granted while in use", free_slot);
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && claim_any) begin
+    if (checks_on && claim_any) begin
       for (int slot = 0; slot < NumCounterSlots; slot++) begin
         a_one_line :
         assert (!(in_use[slot] && (line[slot] == granted_line)))
@@ -90,7 +90,7 @@ module scn_event_checker
   else $error("event: drain done for slot %0d without a pending fire", notify_done_slot);
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (checks_on) begin
       for (int slot = 0; slot < NumCounterSlots; slot++) begin
         a_pending_owned :
         assert ((pending[slot] == '0 && !draining[slot]) || in_use[slot])

@@ -1,7 +1,11 @@
 // APB4 register block: region table access, reconfiguration, maintenance, error log and tile settings.
 module scn_csr
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'b0,
+    parameter bit ReconfPresent = 1'b1,
+    parameter bit MaintPresent = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -234,6 +238,9 @@ module scn_csr
         RegStatus: begin
           read_value[0] = init_done_i;
           read_value[1] = reconf_busy_i;
+          read_value[2] = Spm;
+          read_value[3] = ReconfPresent;
+          read_value[4] = MaintPresent;
           read_only     = 1'b1;
         end
         RegArtIndex:      read_value[RegionIdxW-1:0] = art_index_q;

@@ -2,14 +2,14 @@
 module scn_ni_in_align
   import scn_pkg::*;
 (
-    input  logic [MaxPacketFlits-1:0][      RowW-1:0] rows_i,
-    input  logic [MaxPacketFlits-1:0]                 bad_i,          // uncorrectable row
-    input  logic [    RowOffsetW-1:0]                 source_lane_i,
-    input  logic [    RowOffsetW-1:0]                 dest_lane_i,
-    input  logic [    PacketLenW-1:0]                 length_i,
-    input  logic [               3:0]                 index_i,        // data flit sent
-    output logic [          RowW-1:0]                 data_o,
-    output logic                                      poison_o
+    input  logic [MaxPacketFlits-1:0][RowW-1:0] rows_i,
+    input  logic [MaxPacketFlits-1:0]           bad_i,          // uncorrectable row
+    input  logic [    RowOffsetW-1:0]           source_lane_i,
+    input  logic [    RowOffsetW-1:0]           dest_lane_i,
+    input  logic [    PacketLenW-1:0]           length_i,
+    input  logic [               3:0]           index_i,        // data flit sent
+    output logic [          RowW-1:0]           data_o,
+    output logic                                poison_o
 );
 
   localparam int unsigned IndexW = 5;
@@ -60,8 +60,14 @@ module scn_ni_in_align
   end
 
   // FUNNEL SHIFT
+  // The upper half of each funnel is shifted out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [2*RowW-1:0] pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The upper half of each funnel is shifted out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [2*RowBytes-1:0] bad_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RowBytes-1:0] payload;
   logic [RowOffsetW-1:0] first_lane;
   logic [RowOffsetW-1:0] last_lane;

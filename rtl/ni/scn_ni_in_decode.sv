@@ -4,30 +4,33 @@ module scn_ni_in_decode
 #(
     parameter bit Reply = 1'b0
 ) (
-    input  logic        [        TileW-1:0] tile_id_i,
-    input  flit_t                           flit_i,
-    output noc_header_t                     header_o,
-    output logic                            malformed_o,
-    output logic                            failure_o,   // reply: failure or error flag
-    output logic        [              3:0] flits_o      // data flits the length asks for
+    input  logic        [TileW-1:0] tile_id_i,
+    // Class and poison are the caller's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  flit_t                   flit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output noc_header_t             header_o,
+    output logic                    malformed_o,
+    output logic                    failure_o,    // reply: failure or error flag
+    output logic        [      3:0] flits_o       // data flits the length asks for
 );
 
   localparam int unsigned BlockOffsetW = $clog2(MaxPacketBytes);
 
-  noc_header_t header;
-  logic        opcode_ok;
-  logic        uses_payload;
-  logic        zero_flits;
-  logic        length_ok;
-  logic        target_crosses;
-  logic        return_crosses;
-  logic        target_window_ok;
-  logic        ack_used;
-  logic        ack_window_ok;
-  logic        read_ack_ok;
-  logic        return_ok;
-  logic        count_ok;
-  logic [RowOffsetW+PacketLenW-1:0] lane_sum;
+  noc_header_t                             header;
+  logic                                    opcode_ok;
+  logic                                    uses_payload;
+  logic                                    zero_flits;
+  logic                                    length_ok;
+  logic                                    target_crosses;
+  logic                                    return_crosses;
+  logic                                    target_window_ok;
+  logic                                    ack_used;
+  logic                                    ack_window_ok;
+  logic                                    read_ack_ok;
+  logic                                    return_ok;
+  logic                                    count_ok;
+  logic        [RowOffsetW+PacketLenW-1:0] lane_sum;
 
   assign header = noc_header_t'(flit_i.data);
   assign header_o = header;

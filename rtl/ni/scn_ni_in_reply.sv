@@ -26,7 +26,10 @@ module scn_ni_in_reply
 
     // Bank responses of this class
     input logic      rsp_valid_i,
+    // Replies read only the return tag and response of a row
+    /* verilator lint_off UNUSEDSIGNAL */
     input bank_rsp_t rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Core completions
     output logic                core_valid_o,
@@ -61,7 +64,8 @@ module scn_ni_in_reply
   logic  b_start_q;
   logic  b_move;
 
-  assign flit_ready_o = !b_valid_q || b_move;
+  // Nothing is taken while in reset
+  assign flit_ready_o = rst_ni && (!b_valid_q || b_move);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -85,18 +89,21 @@ module scn_ni_in_reply
   end
 
   // B: DECODE AND REGION LOOKUPS
-  noc_header_t           b_header;
-  logic                  b_malformed;
-  logic                  b_failure;
-  logic [FlitIndexW-1:0] b_flits;
-  logic                  b_stale;
-  logic                  b_drop;
-  err_class_e            b_drop_class;
-  logic                  b_need_target;
-  logic                  b_need_ack;
-  logic                  b_second_q;  // target looked up, ack address next
-  region_hit_t           b_target_q;
-  logic                  c_free;
+  // Only the fields checked at the head are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t                  b_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         b_malformed;
+  logic                         b_failure;
+  logic        [FlitIndexW-1:0] b_flits;
+  logic                         b_stale;
+  logic                         b_drop;
+  err_class_e                   b_drop_class;
+  logic                         b_need_target;
+  logic                         b_need_ack;
+  logic                         b_second_q;  // target looked up, ack address next
+  region_hit_t                  b_target_q;
+  logic                         c_free;
 
   scn_ni_in_decode #(
       .Reply(1'b1)
@@ -110,7 +117,7 @@ module scn_ni_in_reply
   );
 
   assign b_stale = (b_header.incarnation != incarnation_i);
-  assign b_drop = !b_flit_q.head || b_flit_q.poison || b_malformed || b_stale;
+  assign b_drop  = !b_flit_q.head || b_flit_q.poison || b_malformed || b_stale;
 
   always_comb begin
     if (b_flit_q.head && b_flit_q.poison) begin
@@ -149,16 +156,19 @@ module scn_ni_in_reply
   end
 
   // C REGISTERS
-  logic                  c_valid_q;
-  flit_t                 c_flit_q;
-  logic                  c_start_q;
-  logic                  c_drop_q;
-  err_class_e            c_drop_class_q;
-  logic [FlitIndexW-1:0] c_flits_q;
-  logic                  c_failure_q;
-  region_hit_t           c_target_q;
-  region_hit_t           c_ack_q;
-  logic                  c_done;
+  logic                         c_valid_q;
+  // Class and head bits are settled in B
+  /* verilator lint_off UNUSEDSIGNAL */
+  flit_t                        c_flit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         c_start_q;
+  logic                         c_drop_q;
+  err_class_e                   c_drop_class_q;
+  logic        [FlitIndexW-1:0] c_flits_q;
+  logic                         c_failure_q;
+  region_hit_t                  c_target_q;
+  region_hit_t                  c_ack_q;
+  logic                         c_done;
 
   assign c_free = !c_valid_q || c_done;
 
@@ -190,17 +200,20 @@ module scn_ni_in_reply
   logic        c_ack_ok;
 
   assign c_header = noc_header_t'(c_flit_q.data);
-  assign c_rdata = (c_header.opcode == OpRdata);
+  assign c_rdata  = (c_header.opcode == OpRdata);
 
   // Replies land only under a scratchpad region the reply's domain may write.
+  // Only kind, owner and remote write of the entry matter here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic region_writable(region_hit_t hit, logic [PaddrW-1:0] addr,
+                                           /* verilator lint_on UNUSEDSIGNAL */
                                            logic [DomainW-1:0] domain, logic [TileW-1:0] tile);
     return hit.hit && (hit.region.kind == KindScratchpad) && (hit.region.owner == domain)
         && hit.region.remote_perm.write && addr[TileBit] && (addr[TileBit-1:TileLsb] == tile)
         && !addr[AliasBit];
   endfunction
 
-  assign c_land = region_writable(c_target_q, c_header.target, c_header.domain, tile_id_i);
+  assign c_land   = region_writable(c_target_q, c_header.target, c_header.domain, tile_id_i);
   assign c_ack_ok = region_writable(c_ack_q, c_header.ack_addr, c_header.domain, tile_id_i);
 
   // Packet context
@@ -218,6 +231,10 @@ module scn_ni_in_reply
   logic [      WayW-1:0] ctx_way_q;
   logic [   DomainW-1:0] ctx_domain_q;
   logic [      RowW-1:0] ctx_core_data_q;
+  logic                  ctx_failure_q;
+  logic [  CoreTagW-1:0] ctx_core_tag_q;
+  logic [     TileW-1:0] core_tile_q;
+  logic [    PaddrW-1:0] core_addr_q;
 
   logic [  RowBytes-1:0] first_strb;
   logic [  RowBytes-1:0] last_strb;
@@ -273,43 +290,26 @@ module scn_ni_in_reply
       .pop_i        (land_pop)
   );
 
-  noc_header_t land_header   [NumLandings];
-  logic        land_land     [NumLandings];
-  logic        land_ack_ok   [NumLandings];
-  logic        land_failure  [NumLandings];
-  logic        land_poison   [NumLandings];
-  logic        land_malformed[NumLandings];
-  logic [WayW-1:0] land_ack_way[NumLandings];
+  noc_header_t                land_header   [NumLandings];
+  logic                       land_land     [NumLandings];
+  logic                       land_ack_ok   [NumLandings];
+  logic                       land_failure  [NumLandings];
+  logic                       land_poison   [NumLandings];
+  logic                       land_malformed[NumLandings];
+  logic        [    WayW-1:0] land_ack_way  [NumLandings];
 
-  // Counter add table: adds in flight, kept for the error log
-  logic [NumAdds-1:0] add_busy_q;
-  logic [NumAdds-1:0] add_failed_q;
-  logic [ PaddrW-1:0] add_addr_q  [NumAdds];
-  logic [  TileW-1:0] add_tile_q  [NumAdds];
-  logic [DomainW-1:0] add_domain_q[NumAdds];
-  logic               add_free;
-  logic [   AddW-1:0] add_pick;
-
-  always_comb begin
-    add_free = 1'b0;
-    add_pick = '0;
-    for (int entry = NumAdds - 1; entry >= 0; entry--) begin
-      if (!add_busy_q[entry]) begin
-        add_free = 1'b1;
-        add_pick = AddW'(entry);
-      end
-    end
-  end
+  // Counter adds in flight
+  logic                       add_free;
+  logic        [    AddW-1:0] add_pick;
 
   // C: DATA FLIT
-  logic                data_last;
-  logic                data_mismatch;
-  logic                data_write;
-  logic [RowBytes-1:0] data_strb;
+  logic                       data_last;
+  logic                       data_mismatch;
+  logic                       data_write;
+  logic        [RowBytes-1:0] data_strb;
 
   assign data_last = (ctx_index_q == ctx_flits_q - FlitIndexW'(1));
-  assign data_mismatch = ctx_bad_q || (c_flit_q.tail != data_last)
-      || (ctx_index_q >= ctx_flits_q);
+  assign data_mismatch = ctx_bad_q || (c_flit_q.tail != data_last) || (ctx_index_q >= ctx_flits_q);
   assign data_write = !ctx_core_q && ctx_land_q && !c_flit_q.poison && !data_mismatch;
 
   always_comb begin
@@ -324,12 +324,15 @@ module scn_ni_in_reply
 
   // LANDING COMPLETION
   // Writes have all answered: credit the counter, or set its sticky error.
-  noc_header_t done_header;
-  logic        done_credit;
-  logic        done_add;
-  logic        done_report;
-  err_class_e  done_class;
-  logic [PaddrW-1:0] done_addr;
+  // A finished landing needs its ack address, length and source
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t              done_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     done_credit;
+  logic                     done_add;
+  logic                     done_report;
+  err_class_e               done_class;
+  logic        [PaddrW-1:0] done_addr;
 
   assign done_header = land_header[land_head];
   assign done_credit = land_land[land_head] && !land_failure[land_head]
@@ -367,7 +370,6 @@ module scn_ni_in_reply
   logic c_data;
   logic c_core_head;
   logic c_ack_add;
-  logic land_add;
   logic land_op;
   logic c_op;
   logic add_take;
@@ -387,17 +389,36 @@ module scn_ni_in_reply
   assign c_core_head = c_head && c_header.flags.core;
   assign c_ack_add = c_head && !c_header.flags.core && !c_rdata && c_land;
 
+  // Core RDATA reports its own poison or count error at its tail.
+  logic       core_report;
+  err_class_e core_class;
+
+  assign core_report = c_data && ctx_core_q && c_flit_q.tail
+      && (ctx_poison_q || c_flit_q.poison || data_mismatch);
+  assign core_class = (ctx_poison_q || c_flit_q.poison) ? ErrPoison : ErrMalformed;
+
   assign head_err_valid_o = c_head_drop
-      || (c_head && !c_header.flags.core && !c_rdata && !c_land);
-  assign head_err_o = '{
-          cls: c_drop_q ? c_drop_class_q : ErrReplyDropped,
-          addr: c_header.target,
-          source: {ReqNiIn, c_header.source_tile, c_header.domain}
-      };
+      || (c_head && !c_header.flags.core && !c_rdata && !c_land) || core_report;
+
+  always_comb begin
+    head_err_o.source = {ReqNiIn, c_header.source_tile, c_header.domain};
+    head_err_o.addr   = c_header.target;
+    if (c_head_drop) begin
+      head_err_o.cls = c_drop_class_q;
+    end else if (core_report) begin
+      head_err_o.cls = core_class;
+      head_err_o.source = {ReqNiIn, core_tile_q, ctx_domain_q};
+      head_err_o.addr = core_addr_q;
+    end else begin
+      head_err_o.cls = ErrReplyDropped;
+    end
+  end
 
   // One bank op per cycle: a finished landing's add goes first.
-  assign land_add = land_head_ready && done_add;
-  assign land_op = land_add;
+  logic land_go;
+
+  assign land_go = land_head_ready && (!done_report || land_err_ready_i);
+  assign land_op = land_go && done_add;
 
   always_comb begin
     c_done = 1'b0;
@@ -417,7 +438,7 @@ module scn_ni_in_reply
       c_done = 1'b1;
     end else if (c_head && !c_rdata) begin
       if (c_land) begin
-        c_op = !land_op;
+        c_op   = !land_op;
         c_done = c_op && op_taken_i;
       end else begin
         c_done = head_err_ready_i;
@@ -429,16 +450,16 @@ module scn_ni_in_reply
         c_done = 1'b1;
       end
     end else if (c_data && ctx_core_q) begin
-      c_done = 1'b1;
-      if (c_flit_q.tail) begin
+      c_done = !core_report || head_err_ready_i;
+      if (c_flit_q.tail && c_done) begin
         // A malformed core RDATA completes nothing and waits for its timeout.
-        core_fire = ctx_poison_q || c_flit_q.poison || !data_mismatch;
-        core_error = c_failure_q || ctx_poison_q || c_flit_q.poison;
-        core_data = (ctx_index_q == '0) ? c_flit_q.data : ctx_core_data_q;
+        core_fire  = ctx_poison_q || c_flit_q.poison || !data_mismatch;
+        core_error = ctx_failure_q || ctx_poison_q || c_flit_q.poison;
+        core_data  = (ctx_index_q == '0) ? c_flit_q.data : ctx_core_data_q;
       end
     end else if (c_data) begin
       if (data_write) begin
-        c_op = !land_op;
+        c_op   = !land_op;
         c_done = c_op && op_taken_i;
       end else begin
         c_done = 1'b1;
@@ -449,16 +470,11 @@ module scn_ni_in_reply
     end
   end
 
-  // Core RDATA reports its own poison or count error.
-  logic core_report;
-  err_class_e core_class;
-
-  assign core_report = c_data && ctx_core_q && c_flit_q.tail
-      && (ctx_poison_q || c_flit_q.poison || data_mismatch);
-  assign core_class = (ctx_poison_q || c_flit_q.poison) ? ErrPoison : ErrMalformed;
-
   // BANK OP
+  // Bit 39 is never part of a bank op
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [RowAddrW-1:0] op_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic op_add;
 
   assign op_add = land_op || c_ack_add;
@@ -496,17 +512,26 @@ module scn_ni_in_reply
           owner: op_add ? add_domain : ctx_domain_q,
           strb: op_add ? RowBytes'({(WordW / 8) {1'b1}}) : data_strb,
           data: op_add ? add_data : c_flit_q.data,
-          rtag: op_add ? {1'b1, 1'b1, (ReqTagW - 2 - AddW)'(0), add_pick}
-                       : {1'b1, 1'b0, (ReqTagW - 2 - LandW)'(0), ctx_entry_q}
+          rtag:
+          op_add
+          ?
+          {1'b1, 1'b1, (ReqTagW - 2 - AddW)'(0), add_pick}
+          : {
+          1'b1
+          ,
+          1'b0
+          ,
+          (ReqTagW - 2 - LandW)'(0)
+          ,
+          ctx_entry_q
+          }
       };
 
   assign land_issue = op_valid_o && op_taken_i && !op_add;
 
-  // A finished landing leaves once its add is taken and its report accepted.
-  assign land_err_valid_o = land_head_ready && done_report;
-  assign land_pop = land_head_ready && (!done_add || (land_op && add_take))
-      && (!done_report || land_err_ready_i)
-      && !(done_add && done_report && !(land_op && add_take && land_err_ready_i));
+  // A finished landing leaves once its add is taken, with its report.
+  assign land_pop = land_go && (!done_add || add_take);
+  assign land_err_valid_o = land_pop && done_report;
 
   // CONTEXT UPDATE
   always_ff @(posedge clk_i) begin
@@ -534,6 +559,10 @@ module scn_ni_in_reply
       ctx_last_strb_q  <= last_strb;
       ctx_way_q        <= c_target_q.region.way;
       ctx_domain_q     <= c_header.domain;
+      ctx_failure_q    <= c_failure_q;
+      ctx_core_tag_q   <= c_header.core_tag;
+      core_tile_q      <= c_header.source_tile;
+      core_addr_q      <= c_header.target;
     end else if (c_data && c_done) begin
       ctx_index_q  <= ctx_index_q + FlitIndexW'(1);
       ctx_bad_q    <= data_mismatch;
@@ -560,62 +589,24 @@ module scn_ni_in_reply
   end
 
   // ADD TABLE
-  logic           add_rsp;
-  logic [AddW-1:0] add_rsp_index;
-  logic           add_report_any;
-  logic [AddW-1:0] add_report_index;
-
-  assign add_rsp = rsp_valid_i && rsp_i.rtag[AddTagBit];
-  assign add_rsp_index = rsp_i.rtag[AddW-1:0];
-
-  always_comb begin
-    add_report_any   = 1'b0;
-    add_report_index = '0;
-    for (int entry = NumAdds - 1; entry >= 0; entry--) begin
-      if (add_failed_q[entry]) begin
-        add_report_any   = 1'b1;
-        add_report_index = AddW'(entry);
-      end
-    end
-  end
-
-  assign add_err_valid_o = add_report_any;
-  assign add_err_o = '{
-          cls: ErrReplyDropped,
-          addr: add_addr_q[add_report_index],
-          source: {ReqNiIn, add_tile_q[add_report_index], add_domain_q[add_report_index]}
-      };
-
-  // An add that found no counter stays in the table until it is logged.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      add_busy_q   <= '0;
-      add_failed_q <= '0;
-    end else begin
-      for (int entry = 0; entry < NumAdds; entry++) begin
-        if (add_take && (add_pick == AddW'(entry))) begin
-          add_busy_q[entry] <= 1'b1;
-        end else if (add_rsp && (add_rsp_index == AddW'(entry))) begin
-          if (rsp_i.resp == BrspOkay) begin
-            add_busy_q[entry] <= 1'b0;
-          end else begin
-            add_failed_q[entry] <= 1'b1;
-          end
-        end else if (add_err_valid_o && add_err_ready_i && (add_report_index == AddW'(entry))) begin
-          add_busy_q[entry]   <= 1'b0;
-          add_failed_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (add_take) begin
-      add_addr_q[add_pick]   <= add_addr;
-      add_tile_q[add_pick]   <= add_tile;
-      add_domain_q[add_pick] <= add_domain;
-    end
-  end
+  scn_ni_in_adds #(
+      .NumAdds(NumAdds)
+  ) u_adds (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .free_o     (add_free),
+      .pick_o     (add_pick),
+      .take_i     (add_take),
+      .addr_i     (add_addr),
+      .tile_i     (add_tile),
+      .domain_i   (add_domain),
+      .rsp_valid_i(rsp_valid_i && rsp_i.rtag[AddTagBit]),
+      .rsp_index_i(rsp_i.rtag[AddW-1:0]),
+      .rsp_resp_i (rsp_i.resp),
+      .err_valid_o(add_err_valid_o),
+      .err_o      (add_err_o),
+      .err_ready_i(add_err_ready_i)
+  );
 
   // CORE COMPLETION
   logic                core_valid_q;
@@ -634,7 +625,7 @@ module scn_ni_in_reply
   always_ff @(posedge clk_i) begin
     if (core_fire) begin
       core_error_q <= core_error;
-      core_tag_q   <= c_header.core_tag;
+      core_tag_q   <= c_start_q ? c_header.core_tag : ctx_core_tag_q;
       core_data_q  <= core_data;
     end
   end
@@ -645,6 +636,6 @@ module scn_ni_in_reply
   assign core_data_o  = core_data_q;
 
   logic unused;
-  assign unused = ^{land_head_valid, land_close, rsp_i.requester, core_report, core_class};
+  assign unused = ^{land_head_valid, rsp_i.requester};
 
 endmodule

@@ -55,7 +55,8 @@ module scn_ni_in_request
   logic  b_start_q;
   logic  b_move;
 
-  assign flit_ready_o = !b_valid_q || b_move;
+  // Nothing is taken while in reset
+  assign flit_ready_o = rst_ni && (!b_valid_q || b_move);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -79,13 +80,16 @@ module scn_ni_in_request
   end
 
   // B: DECODE AND REGION LOOKUP
-  noc_header_t           b_header;
-  logic                  b_malformed;
-  logic                  b_failure_unused;
-  logic [FlitIndexW-1:0] b_flits;
-  logic                  b_drop;
-  logic                  b_need_lookup;
-  logic                  c_free;
+  // Only the target is read in B
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t                  b_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         b_malformed;
+  logic                         b_failure_unused;
+  logic        [FlitIndexW-1:0] b_flits;
+  logic                         b_drop;
+  logic                         b_need_lookup;
+  logic                         c_free;
 
   scn_ni_in_decode #(
       .Reply(1'b0)
@@ -105,14 +109,20 @@ module scn_ni_in_request
   assign b_move = b_valid_q && c_free && (!b_need_lookup || lookup_grant_i);
 
   // C REGISTERS
-  logic                  c_valid_q;
-  flit_t                 c_flit_q;
-  logic                  c_start_q;
-  logic                  c_drop_q;
-  err_class_e            c_drop_class_q;
-  logic [FlitIndexW-1:0] c_flits_q;
-  region_hit_t           c_region_q;
-  logic                  c_done;
+  logic                         c_valid_q;
+  // Class and head bits are settled in B
+  /* verilator lint_off UNUSEDSIGNAL */
+  flit_t                        c_flit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         c_start_q;
+  logic                         c_drop_q;
+  err_class_e                   c_drop_class_q;
+  logic        [FlitIndexW-1:0] c_flits_q;
+  // Index of the winning entry is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  region_hit_t                  c_region_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         c_done;
 
   assign c_free = !c_valid_q || c_done;
 
@@ -143,7 +153,10 @@ module scn_ni_in_request
   noc_header_t c_header;
   logic        c_read;
   logic        c_land;
+  // Only kind, way, owner and remote permissions matter here
+  /* verilator lint_off UNUSEDSIGNAL */
   region_t     c_region;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign c_header = noc_header_t'(c_flit_q.data);
   assign c_read = (c_header.opcode == OpRead);
@@ -154,25 +167,25 @@ module scn_ni_in_request
       && c_header.target[TileBit] && !c_header.target[AliasBit];
 
   // Jobs and read slots
-  logic                         job_full;
-  logic [             JobW-1:0] job_push_index;
-  logic                         job_push;
-  logic                         job_push_closed;
-  logic                         job_issue;
-  logic [             JobW-1:0] job_issue_index;
-  logic                         job_close;
-  logic [             JobW-1:0] job_close_index;
-  logic                         job_head_valid;
-  logic [             JobW-1:0] job_head;
-  logic                         job_head_ready;
-  logic                         job_head_error;
-  logic                         job_head_ecc;
-  logic                         job_pop;
-  logic [     NumReadSlots-1:0] slot_busy_q;
-  logic                         slot_free;
-  logic                         slot_pick;
-  logic                         slot_release;
-  logic                         slot_released;
+  logic                    job_full;
+  logic [        JobW-1:0] job_push_index;
+  logic                    job_push;
+  logic                    job_push_closed;
+  logic                    job_issue;
+  logic [        JobW-1:0] job_issue_index;
+  logic                    job_close;
+  logic [        JobW-1:0] job_close_index;
+  logic                    job_head_valid;
+  logic [        JobW-1:0] job_head;
+  logic                    job_head_ready;
+  logic                    job_head_error;
+  logic                    job_head_ecc;
+  logic                    job_pop;
+  logic [NumReadSlots-1:0] slot_busy_q;
+  logic                    slot_free;
+  logic                    slot_pick;
+  logic                    slot_release;
+  logic                    slot_released;
 
   assign slot_free = !(&slot_busy_q);
   assign slot_pick = slot_busy_q[0];
@@ -211,14 +224,13 @@ module scn_ni_in_request
   end
 
   // C: DATA FLIT
-  logic                  data_write;
-  logic                  data_mismatch;
-  logic                  data_last;
-  logic [RowBytes-1:0]   data_strb;
+  logic                data_write;
+  logic                data_mismatch;
+  logic                data_last;
+  logic [RowBytes-1:0] data_strb;
 
   assign data_last = (ctx_index_q == ctx_flits_q - FlitIndexW'(1));
-  assign data_mismatch = ctx_bad_q || (c_flit_q.tail != data_last)
-      || (ctx_index_q >= ctx_flits_q);
+  assign data_mismatch = ctx_bad_q || (c_flit_q.tail != data_last) || (ctx_index_q >= ctx_flits_q);
   assign data_write = ctx_land_q && !c_flit_q.poison && !data_mismatch;
 
   always_comb begin
@@ -236,7 +248,10 @@ module scn_ni_in_request
   logic                c_head_job;
   logic                c_data;
   logic                c_read_issue;
+  // Bit 39 is never part of a bank op
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [RowAddrW-1:0] op_row;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign c_head_drop = c_valid_q && c_start_q && c_drop_q;
   assign c_head_job = c_valid_q && c_start_q && !c_drop_q && !read_active_q;
@@ -376,11 +391,11 @@ module scn_ni_in_request
       .pop_i        (job_pop)
   );
 
-  noc_header_t                 job_header     [NumJobs];
-  logic                        job_land       [NumJobs];
-  logic                        job_slot       [NumJobs];
-  logic                        job_poison     [NumJobs];
-  logic                        job_malformed  [NumJobs];
+  noc_header_t job_header   [NumJobs];
+  logic        job_land     [NumJobs];
+  logic        job_slot     [NumJobs];
+  logic        job_poison   [NumJobs];
+  logic        job_malformed[NumJobs];
 
   always_ff @(posedge clk_i) begin
     if (job_push) begin
@@ -419,11 +434,11 @@ module scn_ni_in_request
   logic [NumReadSlots-1:0][MaxPacketFlits-1:0]           read_bad_q;
   logic                                                  rsp_read;
   logic                                                  rsp_slot;
-  logic                  [RowIndexW-1:0]                 rsp_row;
+  logic [   RowIndexW-1:0]                               rsp_row;
 
   assign rsp_read = rsp_valid_i && (job_header[rsp_i.rtag[ReqTagW-2-:JobW]].opcode == OpRead);
   assign rsp_slot = rsp_i.rtag[RowIndexW+1];
-  assign rsp_row = rsp_i.rtag[RowIndexW-1:0];
+  assign rsp_row  = rsp_i.rtag[RowIndexW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (rsp_read) begin
@@ -433,22 +448,25 @@ module scn_ni_in_request
   end
 
   // REPLY BUILD
-  noc_header_t           head_job;
-  logic                  head_read;
-  logic                  head_failure;
-  logic                  head_send;
-  logic                  head_report;
-  err_class_e            head_class;
-  noc_header_t           reply_header;
-  logic                  out_valid_q;
-  flit_t                 out_flit_q;
-  logic                  out_load;
-  logic                  send_data_q;
-  logic [FlitIndexW-1:0] send_index_q;
-  logic [FlitIndexW-1:0] send_flits;
-  logic [    RowW-1:0]   align_data;
-  logic                  align_poison;
-  logic [PaddrW-1:0]     reply_target;
+  // Destination tile and pad are not echoed
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t                  head_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         head_read;
+  logic                         head_failure;
+  logic                         head_send;
+  logic                         head_report;
+  err_class_e                   head_class;
+  noc_header_t                  reply_header;
+  logic                         out_valid_q;
+  flit_t                        out_flit_q;
+  logic                         out_load;
+  logic                         send_data_q;
+  logic        [FlitIndexW-1:0] send_index_q;
+  logic        [FlitIndexW-1:0] send_flits;
+  logic        [      RowW-1:0] align_data;
+  logic                         align_poison;
+  logic        [    PaddrW-1:0] reply_target;
 
   assign head_job = job_header[job_head];
   assign head_read = (head_job.opcode == OpRead);
@@ -517,7 +535,7 @@ module scn_ni_in_request
   logic send_step;
   logic send_last;
 
-  assign out_load = !out_valid_q || reply_ready_i;
+  assign out_load  = !out_valid_q || reply_ready_i;
   assign send_last = (send_index_q == send_flits - FlitIndexW'(1));
 
   always_comb begin
@@ -553,8 +571,8 @@ module scn_ni_in_request
       send_index_q <= '0;
     end else begin
       if (send_head) begin
-        out_valid_q <= 1'b1;
-        send_data_q <= head_read && !head_failure;
+        out_valid_q  <= 1'b1;
+        send_data_q  <= head_read && !head_failure;
         send_index_q <= '0;
       end else if (send_step) begin
         out_valid_q  <= 1'b1;

@@ -21,9 +21,9 @@ module scn_ni_in_tracker
     input logic [IndexW-1:0] close_index_i,
 
     // Responses
-    input logic              done_i,
-    input logic [IndexW-1:0] done_index_i,
-    input bank_resp_e        done_resp_i,
+    input logic                    done_i,
+    input logic       [IndexW-1:0] done_index_i,
+    input bank_resp_e              done_resp_i,
 
     // Oldest packet
     output logic              head_valid_o,
@@ -40,7 +40,7 @@ module scn_ni_in_tracker
   logic [ Depth-1:0] closed_q;
   logic [ Depth-1:0] error_q;
   logic [ Depth-1:0] ecc_q;
-  logic [CountW-1:0] count_q [Depth];
+  logic [CountW-1:0] count_q  [Depth];
   logic [IndexW-1:0] head_q;
   logic [IndexW-1:0] tail_q;
 

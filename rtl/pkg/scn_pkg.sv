@@ -12,6 +12,7 @@ package scn_pkg;
   localparam int unsigned NumWays = 16;
   localparam int unsigned NumBanks = 8;
   localparam int unsigned NumRequesters = 4;
+  localparam int unsigned NumSpmRequesters = 3;  // no refill and write-back requester
   localparam int unsigned NumRegions = 64;
   localparam int unsigned NumDomains = 16;
   localparam int unsigned NumXferSlots = 64;

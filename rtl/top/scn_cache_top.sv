@@ -139,6 +139,9 @@ module scn_cache_top
 
   // REGISTERS
   logic reconf_start;
+  logic reconf_busy;
+  logic reconf_done;
+  logic reconf_refused;
   logic reconf_unlock;
   logic [RegionIdxW-1:0] reconf_index;
   logic maint_start;
@@ -190,9 +193,6 @@ module scn_cache_top
   );
 
   // RECONFIGURATION
-  logic reconf_busy;
-  logic reconf_done;
-  logic reconf_refused;
   logic block_valid;
   logic [WayW-1:0] block_way;
   logic [SetW-1:0] block_set;

@@ -294,7 +294,7 @@ class Bench:
 
 
 def reset_value(name):
-    return {"ID": ID_VALUE, "TILE": TILE_ID, "STATUS": 1}.get(name, 0)
+    return {"ID": ID_VALUE, "TILE": TILE_ID, "STATUS": 0x9}.get(name, 0)
 
 
 async def check_reset_values(bench):

@@ -1,0 +1,3 @@
+// Bound checkers of units only in the cache build
+check/scn_reconfig_checker.sv
+check/scn_reconfig_walk_checker.sv

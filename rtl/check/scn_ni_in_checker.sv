@@ -1,0 +1,110 @@
+// Assertions on the network input ports: handshakes, reply framing and reset.
+module scn_ni_in_checker
+  import scn_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    request_ready,
+    input logic                    reply_ready,
+    input logic                    out_valid,
+    input logic                    out_ready,
+    input flit_t                   out_flit,
+    input logic                    bank_valid,
+    input logic                    bank_ready,
+    input logic        [BankW-1:0] bank,
+    input bank_req_t               bank_req,
+    input logic                    rsp_ready,
+    input logic                    err_valid,
+    // Class and requester are checked, address and tile are the log's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input err_report_t             err_report,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    core_valid
+);
+
+  // Checks start at the first reset, as state is random before it. The flag's initial value
+  // is testbench state, never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || !armed_q);
+
+  // RESET
+  a_closed_in_reset :
+  assert property (@(posedge clk_i) disable iff (!armed_q)
+      !rst_ni |-> !request_ready && !reply_ready);
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk_i) disable iff (!armed_q)
+      !rst_ni |=> !out_valid && !bank_valid && !err_valid && !core_valid);
+
+  // HANDSHAKES
+  a_reply_held :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_flit));
+
+  a_bank_held :
+  assert property (bank_valid && !bank_ready |=> bank_valid && $stable(bank) && $stable(bank_req));
+
+  a_responses_sink :
+  assert property (rsp_ready);
+
+  // REPLY FRAMING
+  logic out_in_packet_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_in_packet_q <= 1'b0;
+    end else if (out_valid && out_ready) begin
+      out_in_packet_q <= !out_flit.tail;
+    end
+  end
+
+  a_reply_class :
+  assert property (out_valid |-> out_flit.cls == ClassReply);
+
+  a_reply_head_first :
+  assert property (out_valid |-> out_flit.head == !out_in_packet_q);
+
+  // OPS AND REPORTS
+  a_locked_ops :
+  assert property (bank_valid |-> !bank_req.cached
+      && (bank_req.op inside {BopRead, BopWrite, BopAckAdd}));
+
+  a_add_row :
+  assert property (bank_valid && bank_req.op == BopAckAdd |-> !bank_req.row);
+
+  a_report_class :
+  assert property (err_valid |-> err_report.cls inside {ErrRemoteAccess, ErrReplyDropped,
+      ErrStaleReply, ErrPoison, ErrMalformed});
+
+  a_report_source :
+  assert property (err_valid |-> err_report.source[ErrSourceW-1-:2] == ReqNiIn);
+
+endmodule
+
+bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .request_ready(request_in.ready),
+    .reply_ready  (reply_in.ready),
+    .out_valid    (reply_out.valid),
+    .out_ready    (reply_out.ready),
+    .out_flit     (reply_out.flit),
+    .bank_valid   (bank_req.valid),
+    .bank_ready   (bank_req.ready),
+    .bank         (bank_req.bank),
+    .bank_req     (bank_req.req),
+    .rsp_ready    (bank_rsp.ready),
+    .err_valid    (err.valid),
+    .err_report   (err.report),
+    .core_valid   (core_reply.valid)
+);

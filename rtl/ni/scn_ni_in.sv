@@ -1,0 +1,193 @@
+// Network input: executes received requests and replies and sends every reply.
+module scn_ni_in
+  import scn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+    input csr_config_t config_i,
+
+    scn_flit_if.sink          request_in,
+    scn_flit_if.sink          reply_in,
+    scn_flit_if.source        reply_out,
+    scn_bank_req_if.requester bank_req,
+    scn_bank_rsp_if.requester bank_rsp,
+    scn_art_lookup_if.client  art_lookup,
+    scn_core_reply_if.ni_in   core_reply,
+    scn_err_if.reporter       err
+);
+
+  localparam int unsigned NumReports = 5;
+
+  // REGION LOOKUP PORT
+  logic              request_lookup;
+  logic [PaddrW-1:0] request_lookup_addr;
+  logic              request_grant;
+  logic              reply_lookup;
+  logic [PaddrW-1:0] reply_lookup_addr;
+  logic              reply_grant;
+  logic              lookup_turn_q;  // 1: the reply side wins a conflict
+
+  assign request_grant = request_lookup && (!reply_lookup || !lookup_turn_q);
+  assign reply_grant = reply_lookup && !request_grant;
+  assign art_lookup.addr = reply_grant ? reply_lookup_addr : request_lookup_addr;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lookup_turn_q <= 1'b1;
+    end else if (request_lookup && reply_lookup) begin
+      lookup_turn_q <= request_grant;
+    end
+  end
+
+  // BANK PORT
+  logic                  request_op_valid;
+  logic      [BankW-1:0] request_op_bank;
+  bank_req_t             request_op;
+  logic                  request_op_taken;
+  logic                  reply_op_valid;
+  logic      [BankW-1:0] reply_op_bank;
+  bank_req_t             reply_op;
+  logic                  reply_op_taken;
+  logic                  bank_turn_q;  // 1: the reply side wins a conflict
+  logic                  port_take;
+  logic                  port_pop;
+  logic      [      1:0] port_count_q;
+  logic      [BankW-1:0] port_bank_q                                       [2];
+  bank_req_t             port_req_q                                        [2];
+  logic      [BankW-1:0] take_bank;
+  bank_req_t             take_req;
+
+  // Two entries, so taking an op never waits on the crossbar's ready in the same cycle.
+  assign port_take = port_count_q != 2'd2;
+  assign reply_op_taken = port_take && reply_op_valid && (!request_op_valid || bank_turn_q);
+  assign request_op_taken = port_take && request_op_valid && !reply_op_taken;
+  assign take_bank = reply_op_taken ? reply_op_bank : request_op_bank;
+  assign take_req = reply_op_taken ? reply_op : request_op;
+  assign port_pop = bank_req.valid && bank_req.ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      port_count_q <= '0;
+      bank_turn_q  <= 1'b1;
+    end else begin
+      port_count_q <= port_count_q + 2'(reply_op_taken || request_op_taken) - 2'(port_pop);
+      if (port_take && request_op_valid && reply_op_valid) begin
+        bank_turn_q <= request_op_taken;
+      end
+    end
+  end
+
+  // The head entry stays on the port until the crossbar queue of its bank takes it.
+  always_ff @(posedge clk_i) begin
+    if (port_pop) begin
+      port_bank_q[0] <= port_bank_q[1];
+      port_req_q[0]  <= port_req_q[1];
+    end
+    if (reply_op_taken || request_op_taken) begin
+      if (port_count_q == 2'(port_pop)) begin
+        port_bank_q[0] <= take_bank;
+        port_req_q[0]  <= take_req;
+      end else begin
+        port_bank_q[1] <= take_bank;
+        port_req_q[1]  <= take_req;
+      end
+    end
+  end
+
+  assign bank_req.valid = port_count_q != '0;
+  assign bank_req.bank  = port_bank_q[0];
+  assign bank_req.req   = port_req_q[0];
+
+  // Responses go back by the class bit of the return tag.
+  logic request_rsp;
+  logic reply_rsp;
+
+  assign bank_rsp.ready = 1'b1;
+  assign request_rsp = bank_rsp.valid && !bank_rsp.rsp.rtag[ReqTagW-1];
+  assign reply_rsp = bank_rsp.valid && bank_rsp.rsp.rtag[ReqTagW-1];
+
+  // ERROR REPORTS
+  logic        [NumReports-1:0] report_valid;
+  err_report_t                  report       [NumReports];
+  logic        [NumReports-1:0] report_ready;
+
+  scn_ni_in_err #(
+      .NumSources(NumReports)
+  ) u_err (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (report_valid),
+      .report_i(report),
+      .ready_o (report_ready),
+      .valid_o (err.valid),
+      .report_o(err.report)
+  );
+
+  // REQUEST CLASS
+  scn_ni_in_request u_request (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_id_i       (tile_id_i),
+      .flit_valid_i    (request_in.valid),
+      .flit_i          (request_in.flit),
+      .flit_ready_o    (request_in.ready),
+      .lookup_request_o(request_lookup),
+      .lookup_addr_o   (request_lookup_addr),
+      .lookup_grant_i  (request_grant),
+      .lookup_result_i (art_lookup.result),
+      .op_valid_o      (request_op_valid),
+      .op_bank_o       (request_op_bank),
+      .op_req_o        (request_op),
+      .op_taken_i      (request_op_taken),
+      .rsp_valid_i     (request_rsp),
+      .rsp_i           (bank_rsp.rsp),
+      .reply_valid_o   (reply_out.valid),
+      .reply_flit_o    (reply_out.flit),
+      .reply_ready_i   (reply_out.ready),
+      .head_err_valid_o(report_valid[0]),
+      .head_err_o      (report[0]),
+      .head_err_ready_i(report_ready[0]),
+      .job_err_valid_o (report_valid[1]),
+      .job_err_o       (report[1]),
+      .job_err_ready_i (report_ready[1])
+  );
+
+  // REPLY CLASS
+  scn_ni_in_reply u_reply (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_id_i       (tile_id_i),
+      .incarnation_i   (config_i.incarnation),
+      .flit_valid_i    (reply_in.valid),
+      .flit_i          (reply_in.flit),
+      .flit_ready_o    (reply_in.ready),
+      .lookup_request_o(reply_lookup),
+      .lookup_addr_o   (reply_lookup_addr),
+      .lookup_grant_i  (reply_grant),
+      .lookup_result_i (art_lookup.result),
+      .op_valid_o      (reply_op_valid),
+      .op_bank_o       (reply_op_bank),
+      .op_req_o        (reply_op),
+      .op_taken_i      (reply_op_taken),
+      .rsp_valid_i     (reply_rsp),
+      .rsp_i           (bank_rsp.rsp),
+      .core_valid_o    (core_reply.valid),
+      .core_error_o    (core_reply.error),
+      .core_tag_o      (core_reply.tag),
+      .core_data_o     (core_reply.data),
+      .head_err_valid_o(report_valid[2]),
+      .head_err_o      (report[2]),
+      .head_err_ready_i(report_ready[2]),
+      .land_err_valid_o(report_valid[3]),
+      .land_err_o      (report[3]),
+      .land_err_ready_i(report_ready[3]),
+      .add_err_valid_o (report_valid[4]),
+      .add_err_o       (report[4]),
+      .add_err_ready_i (report_ready[4])
+  );
+
+  logic unused;
+  assign unused = ^{config_i.remote_timeout, config_i.memory_tile};
+
+endmodule

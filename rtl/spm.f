@@ -1,0 +1,40 @@
+// Scratchpad build of the tile, shipped sources in compile order
+pkg/scn_pkg.sv
+if/scn_art_lookup_if.sv
+if/scn_art_config_if.sv
+if/scn_bank_req_if.sv
+if/scn_bank_rsp_if.sv
+if/scn_bank_port_if.sv
+if/scn_data_pipe_if.sv
+if/scn_event_if.sv
+if/scn_bank_event_if.sv
+if/scn_ni_command_if.sv
+if/scn_remote_if.sv
+if/scn_err_if.sv
+if/scn_flit_if.sv
+ecc/scn_secded_encode.sv
+ecc/scn_secded_decode.sv
+ram/scn_ram_1p.sv
+ram/scn_ram_1r1w.sv
+art/scn_art.sv
+csr/scn_err_log.sv
+csr/scn_csr.sv
+core_port/scn_core_burst.sv
+core_port/scn_core_decode.sv
+core_port/scn_core_rob.sv
+core_port/scn_core_write.sv
+core_port/scn_core_port.sv
+xbar/scn_xbar_queue.sv
+xbar/scn_xbar_bank_arbiter.sv
+xbar/scn_xbar_return.sv
+xbar/scn_bank_xbar.sv
+bank/scn_row_encode.sv
+bank/scn_row_decode.sv
+bank/scn_bank_fifo.sv
+bank/scn_tag_decode.sv
+bank/scn_tag_pipe.sv
+bank/scn_data_bank.sv
+event/scn_event_arbiter.sv
+event/scn_counter_slots.sv
+event/scn_event.sv
+top/scn_spm_top.sv

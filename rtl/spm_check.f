@@ -1,0 +1,1 @@
+// Bound checkers of units only in the spm build (none yet)

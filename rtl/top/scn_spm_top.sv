@@ -1,0 +1,336 @@
+// Scratchpad build of the tile L2: all ways scratchpad and event lines, DRAM reached over the network.
+module scn_spm_top
+  import scn_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+
+    // CORE PORT, AXI4 SLAVE
+    input  logic [ CoreIdW-1:0] s_axi_awid,
+    input  logic [  PaddrW-1:0] s_axi_awaddr,
+    input  logic [         7:0] s_axi_awlen,
+    input  logic [         2:0] s_axi_awsize,
+    input  logic [         1:0] s_axi_awburst,
+    input  logic                s_axi_awlock,
+    input  logic [         3:0] s_axi_awcache,
+    input  logic [         2:0] s_axi_awprot,
+    input  logic [AxiUserW-1:0] s_axi_awuser,
+    input  logic                s_axi_awvalid,
+    output logic                s_axi_awready,
+    input  logic [AxiDataW-1:0] s_axi_wdata,
+    input  logic [AxiStrbW-1:0] s_axi_wstrb,
+    input  logic                s_axi_wlast,
+    input  logic                s_axi_wvalid,
+    output logic                s_axi_wready,
+    output logic [ CoreIdW-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+    input  logic [ CoreIdW-1:0] s_axi_arid,
+    input  logic [  PaddrW-1:0] s_axi_araddr,
+    input  logic [         7:0] s_axi_arlen,
+    input  logic [         2:0] s_axi_arsize,
+    input  logic [         1:0] s_axi_arburst,
+    input  logic                s_axi_arlock,
+    input  logic [         3:0] s_axi_arcache,
+    input  logic [         2:0] s_axi_arprot,
+    input  logic [AxiUserW-1:0] s_axi_aruser,
+    input  logic                s_axi_arvalid,
+    output logic                s_axi_arready,
+    output logic [ CoreIdW-1:0] s_axi_rid,
+    output logic [AxiDataW-1:0] s_axi_rdata,
+    output logic [         1:0] s_axi_rresp,
+    output logic                s_axi_rlast,
+    output logic                s_axi_rvalid,
+    input  logic                s_axi_rready,
+
+    // NETWORK LINK, OUTPUT
+    output logic                  noc_out_valid,
+    output logic                  noc_out_class,
+    output logic                  noc_out_head,
+    output logic                  noc_out_tail,
+    output logic                  noc_out_poison,
+    output logic [     FlitW-1:0] noc_out_data,
+    input  logic [NumClasses-1:0] noc_out_credit,
+
+    // NETWORK LINK, INPUT
+    input  logic                  noc_in_valid,
+    input  logic                  noc_in_class,
+    input  logic                  noc_in_head,
+    input  logic                  noc_in_tail,
+    input  logic                  noc_in_poison,
+    input  logic [     FlitW-1:0] noc_in_data,
+    output logic [NumClasses-1:0] noc_in_credit,
+
+    // REGISTERS, APB4
+    input  logic                apb_psel,
+    input  logic                apb_penable,
+    input  logic                apb_pwrite,
+    input  logic [ApbAddrW-1:0] apb_paddr,
+    input  logic [ApbDataW-1:0] apb_pwdata,
+    input  logic [         3:0] apb_pstrb,
+    input  logic [         2:0] apb_pprot,
+    output logic [ApbDataW-1:0] apb_prdata,
+    output logic                apb_pready,
+    output logic                apb_pslverr,
+
+    output logic irq_o
+);
+
+  // INTERFACES
+  scn_art_lookup_if core_lookup ();
+  scn_art_lookup_if ni_in_lookup ();
+  scn_art_lookup_if ni_out_lookup ();
+  scn_art_config_if art_config ();
+  scn_bank_req_if bank_req[NumSpmRequesters] ();
+  scn_bank_rsp_if bank_rsp[NumSpmRequesters] ();
+  scn_bank_port_if bank_port[NumBanks] ();
+  scn_data_pipe_if data_pipe[NumBanks] ();
+  scn_event_if event_port[NumBanks] ();
+  scn_bank_event_if bank_events[NumBanks] ();
+  scn_ni_command_if ni_command ();
+  scn_remote_if remote ();
+  scn_err_if err_reports[NumErrReporters] ();
+
+  logic [NumBanks-1:0] bank_ready;
+  logic [NumBanks-1:0] data_ready;
+  logic                init_done;
+
+  assign init_done = &bank_ready;
+
+  // REGISTERS
+  logic reconf_start;
+  logic reconf_unlock;
+  logic [RegionIdxW-1:0] reconf_index;
+  logic maint_start;
+  logic maint_clean;
+  logic maint_invalidate;
+  logic maint_set_way;
+  logic [WayW-1:0] maint_way;
+  logic [PaddrW-1:0] maint_addr;
+  logic [IncarnationW-1:0] inc_read_data;
+  csr_config_t csr_config;
+
+  scn_csr #(
+      .Spm          (1'b1),
+      .ReconfPresent(1'b0),
+      .MaintPresent (1'b0)
+  ) u_csr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .psel              (apb_psel),
+      .penable           (apb_penable),
+      .pwrite            (apb_pwrite),
+      .paddr             (apb_paddr),
+      .pwdata            (apb_pwdata),
+      .pstrb             (apb_pstrb),
+      .pprot             (apb_pprot),
+      .prdata            (apb_prdata),
+      .pready            (apb_pready),
+      .pslverr           (apb_pslverr),
+      .tile_id_i         (tile_id_i),
+      .init_done_i       (init_done),
+      .art_config        (art_config),
+      .reconf_start_o    (reconf_start),
+      .reconf_unlock_o   (reconf_unlock),
+      .reconf_index_o    (reconf_index),
+      .reconf_busy_i     (1'b0),
+      .reconf_done_i     (1'b0),
+      .reconf_refused_i  (reconf_start),
+      .maint_start_o     (maint_start),
+      .maint_clean_o     (maint_clean),
+      .maint_invalidate_o(maint_invalidate),
+      .maint_set_way_o   (maint_set_way),
+      .maint_way_o       (maint_way),
+      .maint_addr_o      (maint_addr),
+      .maint_busy_i      (1'b0),
+      .maint_done_i      (1'b0),
+      .maint_refused_i   (maint_start),
+      .err_reports       (err_reports),
+      .irq_o             (irq_o),
+      .inc_read_i        (1'b0),
+      .inc_read_tile_i   ('0),
+      .inc_read_data_o   (inc_read_data),
+      .config_o          (csr_config)
+  );
+
+  // REGION TABLE
+  scn_art u_art (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .core_lookup  (core_lookup),
+      .ni_in_lookup (ni_in_lookup),
+      .ni_out_lookup(ni_out_lookup),
+      .art_config   (art_config)
+  );
+
+  // CORE PORT
+  scn_core_port u_core_port (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_id_i    (tile_id_i),
+      .init_done_i  (init_done),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awuser (s_axi_awuser),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_aruser (s_axi_aruser),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .lookup       (core_lookup),
+      .bank_req     (bank_req[ReqCore]),
+      .bank_rsp     (bank_rsp[ReqCore]),
+      .remote       (remote),
+      .err          (err_reports[ErrCore])
+  );
+
+  // CROSSBAR
+  scn_bank_xbar #(
+      .NumReq(NumSpmRequesters)
+  ) u_xbar (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_if (bank_req),
+      .rsp_if (bank_rsp),
+      .bank_if(bank_port)
+  );
+
+  // BANK PIPELINES
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    assign bank_ready[bank] = bank_port[bank].ready;
+
+    scn_tag_pipe #(
+        .Spm (1'b1),
+        .Bank(bank)
+    ) u_tag_pipe (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .tile_id_i   (tile_id_i),
+        .data_ready_i(data_ready[bank]),
+        .port        (bank_port[bank]),
+        .data_pipe   (data_pipe[bank]),
+        .event_port  (event_port[bank]),
+        .err         (err_reports[ErrTagBase+bank])
+    );
+
+    scn_data_bank #(
+        .Spm (1'b1),
+        .Bank(bank)
+    ) u_data_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .pipe   (data_pipe[bank]),
+        .port   (bank_port[bank]),
+        .events (bank_events[bank]),
+        .err    (err_reports[ErrDataBase+bank]),
+        .ready_o(data_ready[bank])
+    );
+  end
+
+  // EVENT UNIT
+  scn_event u_event (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .pipes (event_port),
+      .banks (bank_events),
+      .ni    (ni_command),
+      .err   (err_reports[ErrEvent])
+  );
+
+  // NETWORK INTERFACE NOT BUILT YET
+  // The NI-in and NI-out requesters stay idle, commands keep their transfer slot and no credit is given.
+  for (
+      genvar requester = int'(ReqNiIn); requester < NumSpmRequesters; requester++
+  ) begin : g_idle_requester
+    assign bank_req[requester].valid = 1'b0;
+    assign bank_req[requester].bank  = '0;
+    assign bank_req[requester].req   = '0;
+    assign bank_rsp[requester].ready = 1'b1;
+  end
+
+  for (genvar reporter = ErrNiIn; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
+    assign err_reports[reporter].valid  = 1'b0;
+    assign err_reports[reporter].report = '0;
+  end
+
+  assign ni_in_lookup.addr = '0;
+  assign ni_out_lookup.addr = '0;
+  assign remote.req_ready = 1'b0;
+  assign remote.rsp_valid = 1'b0;
+  assign remote.rsp = '0;
+  assign ni_command.xfer_available = 1'b1;
+  assign ni_command.xfer_released = 1'b0;
+  assign ni_command.notify_ready = 1'b0;
+  assign ni_command.notify_done = 1'b0;
+  assign ni_command.notify_done_slot = '0;
+
+  assign noc_out_valid = 1'b0;
+  assign noc_out_class = 1'b0;
+  assign noc_out_head = 1'b0;
+  assign noc_out_tail = 1'b0;
+  assign noc_out_poison = 1'b0;
+  assign noc_out_data = '0;
+  assign noc_in_credit = '0;
+
+  // Inputs of the parts not built yet
+  logic unused_inputs;
+  assign unused_inputs = ^{
+      noc_out_credit,
+      noc_in_valid,
+      noc_in_class,
+      noc_in_head,
+      noc_in_tail,
+      noc_in_poison,
+      noc_in_data,
+      remote.req,
+      remote.req_valid,
+      ni_in_lookup.result,
+      ni_out_lookup.result,
+      ni_command.command_valid,
+      ni_command.command,
+      ni_command.xfer_claimed,
+      ni_command.notify_valid,
+      ni_command.notify,
+      inc_read_data,
+      csr_config,
+      maint_clean,
+      maint_invalidate,
+      maint_set_way,
+      maint_way,
+      maint_addr,
+      reconf_unlock,
+      reconf_index
+  };
+
+endmodule
