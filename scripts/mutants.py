@@ -90,7 +90,8 @@ def draw(unit, files, count, test, seed):
         name, number = entry.rsplit(":", 1)
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
         kind = "control" if CONTROL.search(text) else "data"
-        if len(picked[kind]) < (count + 1) // 2 if kind == "control" else len(picked[kind]) < count // 2:
+        quota = {"control": (count + 1) // 2, "data": count // 2}
+        if len(picked[kind]) < quota[kind]:
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, text):
                     new = re.sub(pattern, replacement, text, count=1)
