@@ -39,7 +39,7 @@ elab:
 	$(foreach build,$(BUILDS),yosys -q -l $(BUILD_DIR)/elab/$(build).log -p '$(call ELAB,$(build))' &&) true
 
 # PROTOCOL MODELS (outside CI)
--include model/model.mk
+include model/model.mk
 
 # PLANTED FAULTS
 mutants-ci:

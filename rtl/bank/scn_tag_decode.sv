@@ -286,6 +286,12 @@ module scn_tag_decode
           if ((current.state == StCounter) && !req_i.row) begin
             op   = DopAdd;
             strb = RowBytes'({WordBytes{1'b1}}) << (CounterValueWord * WordBytes);
+            // A failure acknowledgment adds zero and marks the counter
+            if (req_i.data[CounterSetWord*WordW]) begin
+              next.tag = TagW'(counter_meta_t
+'{unused: counter_meta.unused, sticky_error: 1'b1, slot: counter_meta.slot}
+              );
+            end
           end else begin
             resp = BrspError;
           end

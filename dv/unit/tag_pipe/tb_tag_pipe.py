@@ -297,6 +297,9 @@ class TagModel:
                     exp.dop = D_ADD
                     exp.strb = 0xFF
                     exp.slot = slot
+                    if (op.data >> 64) & 1:
+                        # failure acknowledgment: sticky error bit above the slot
+                        new = (COUNTER, meta | SLOTS)
                 else:
                     exp.resp = ERROR
             elif op.op == B_CTRL_READ:
