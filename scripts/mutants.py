@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
+TIME_LIMIT = 900  # seconds of wall clock per mutant run
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 HEADER = (
     "# Deliberate test bugs: each row is a one-line fault applied to a copy of the tree, never to the product.\n"
@@ -127,16 +128,23 @@ def run_one(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
-    result = subprocess.run(
-        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
-        cwd=copy,
-        capture_output=True,
-        text=True,
-    )
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+            cwd=copy,
+            capture_output=True,
+            text=True,
+            timeout=TIME_LIMIT,
+        )
+    except subprocess.TimeoutExpired as expired:
+        (WORK / f"{row['id']}.log").write_text(str(expired.stdout or ""))
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "time-out"
     output = result.stdout + result.stderr
     if result.returncode == 0:
         verdict = "survived"
-    elif "Command failed" in output and "verilator" in output.lower() and "passed" not in output:
+    elif "+verilator+rand+reset" not in output:
+        # The simulation never started, so the fault broke the build
         verdict = "build error"
     else:
         verdict = "killed"

@@ -20,22 +20,36 @@ module scn_ni_in
   localparam int unsigned NumReports = 5;
 
   // REGION LOOKUP PORT
+  // An RDATA's ack lookup holds its reply stage, so it goes first; heads take turns.
   logic              request_lookup;
   logic [PaddrW-1:0] request_lookup_addr;
   logic              request_grant;
   logic              reply_lookup;
   logic [PaddrW-1:0] reply_lookup_addr;
   logic              reply_grant;
+  logic              ack_lookup;
+  logic [PaddrW-1:0] ack_lookup_addr;
+  logic              ack_grant;
   logic              lookup_turn_q;  // 1: the reply side wins a conflict
 
-  assign request_grant = request_lookup && (!reply_lookup || !lookup_turn_q);
-  assign reply_grant = reply_lookup && !request_grant;
-  assign art_lookup.addr = reply_grant ? reply_lookup_addr : request_lookup_addr;
+  assign ack_grant = ack_lookup;
+  assign request_grant = !ack_lookup && request_lookup && (!reply_lookup || !lookup_turn_q);
+  assign reply_grant = !ack_lookup && reply_lookup && !request_grant;
+
+  always_comb begin
+    if (ack_lookup) begin
+      art_lookup.addr = ack_lookup_addr;
+    end else if (reply_grant) begin
+      art_lookup.addr = reply_lookup_addr;
+    end else begin
+      art_lookup.addr = request_lookup_addr;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lookup_turn_q <= 1'b1;
-    end else if (request_lookup && reply_lookup) begin
+    end else if (!ack_lookup && request_lookup && reply_lookup) begin
       lookup_turn_q <= request_grant;
     end
   end
@@ -155,36 +169,39 @@ module scn_ni_in
 
   // REPLY CLASS
   scn_ni_in_reply u_reply (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tile_id_i       (tile_id_i),
-      .incarnation_i   (config_i.incarnation),
-      .flit_valid_i    (reply_in.valid),
-      .flit_i          (reply_in.flit),
-      .flit_ready_o    (reply_in.ready),
-      .lookup_request_o(reply_lookup),
-      .lookup_addr_o   (reply_lookup_addr),
-      .lookup_grant_i  (reply_grant),
-      .lookup_result_i (art_lookup.result),
-      .op_valid_o      (reply_op_valid),
-      .op_bank_o       (reply_op_bank),
-      .op_req_o        (reply_op),
-      .op_taken_i      (reply_op_taken),
-      .rsp_valid_i     (reply_rsp),
-      .rsp_i           (bank_rsp.rsp),
-      .core_valid_o    (core_reply.valid),
-      .core_error_o    (core_reply.error),
-      .core_tag_o      (core_reply.tag),
-      .core_data_o     (core_reply.data),
-      .head_err_valid_o(report_valid[2]),
-      .head_err_o      (report[2]),
-      .head_err_ready_i(report_ready[2]),
-      .land_err_valid_o(report_valid[3]),
-      .land_err_o      (report[3]),
-      .land_err_ready_i(report_ready[3]),
-      .add_err_valid_o (report_valid[4]),
-      .add_err_o       (report[4]),
-      .add_err_ready_i (report_ready[4])
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .tile_id_i           (tile_id_i),
+      .incarnation_i       (config_i.incarnation),
+      .flit_valid_i        (reply_in.valid),
+      .flit_i              (reply_in.flit),
+      .flit_ready_o        (reply_in.ready),
+      .lookup_request_o    (reply_lookup),
+      .lookup_addr_o       (reply_lookup_addr),
+      .lookup_grant_i      (reply_grant),
+      .ack_lookup_request_o(ack_lookup),
+      .ack_lookup_addr_o   (ack_lookup_addr),
+      .ack_lookup_grant_i  (ack_grant),
+      .lookup_result_i     (art_lookup.result),
+      .op_valid_o          (reply_op_valid),
+      .op_bank_o           (reply_op_bank),
+      .op_req_o            (reply_op),
+      .op_taken_i          (reply_op_taken),
+      .rsp_valid_i         (reply_rsp),
+      .rsp_i               (bank_rsp.rsp),
+      .core_valid_o        (core_reply.valid),
+      .core_error_o        (core_reply.error),
+      .core_tag_o          (core_reply.tag),
+      .core_data_o         (core_reply.data),
+      .head_err_valid_o    (report_valid[2]),
+      .head_err_o          (report[2]),
+      .head_err_ready_i    (report_ready[2]),
+      .land_err_valid_o    (report_valid[3]),
+      .land_err_o          (report[3]),
+      .land_err_ready_i    (report_ready[3]),
+      .add_err_valid_o     (report_valid[4]),
+      .add_err_o           (report[4]),
+      .add_err_ready_i     (report_ready[4])
   );
 
   logic unused;

@@ -12,10 +12,13 @@ module scn_ni_in_reply
     input  flit_t flit_i,
     output logic  flit_ready_o,
 
-    // Region lookup
+    // Region lookups: the target as a head is taken, the ack address of an RDATA in C
     output logic                     lookup_request_o,
     output logic        [PaddrW-1:0] lookup_addr_o,
     input  logic                     lookup_grant_i,
+    output logic                     ack_lookup_request_o,
+    output logic        [PaddrW-1:0] ack_lookup_addr_o,
+    input  logic                     ack_lookup_grant_i,
     input  region_hit_t              lookup_result_i,
 
     // Bank ops
@@ -57,139 +60,118 @@ module scn_ni_in_reply
   localparam int unsigned RowAddrW = PaddrW - RowOffsetW;
   localparam int unsigned AddTagBit = ReqTagW - 2;  // return tag of a counter add
 
-  // INPUT FRAMING
-  logic  in_packet_q;
-  logic  b_valid_q;
-  flit_t b_flit_q;
-  logic  b_start_q;
-  logic  b_move;
+  // INPUT AND REGION LOOKUP
+  // The target is looked up as the head is taken, so a head acts in the next cycle.
+  logic        in_packet_q;  // a packet's head was taken and its tail not yet
+  logic        in_lookup;
+  logic        c_free;
+  // Only the target and the core flag are read at the input
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t in_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_header = noc_header_t'(flit_i.data);
+  assign in_lookup = flit_valid_i && !in_packet_q && flit_i.head && !in_header.flags.core;
+  assign lookup_request_o = in_lookup;
+  assign lookup_addr_o = in_header.target;
 
   // Nothing is taken while in reset
-  assign flit_ready_o = rst_ni && (!b_valid_q || b_move);
+  assign flit_ready_o = rst_ni && c_free && (!in_lookup || lookup_grant_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       in_packet_q <= 1'b0;
-      b_valid_q   <= 1'b0;
-    end else begin
-      if (flit_valid_i && flit_ready_o) begin
-        in_packet_q <= !flit_i.tail;
-      end
-      if (flit_ready_o) begin
-        b_valid_q <= flit_valid_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (flit_valid_i && flit_ready_o) begin
-      b_flit_q  <= flit_i;
-      b_start_q <= !in_packet_q;
-    end
-  end
-
-  // B: DECODE AND REGION LOOKUPS
-  // Only the fields checked at the head are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  noc_header_t                  b_header;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         b_malformed;
-  logic                         b_failure;
-  logic        [FlitIndexW-1:0] b_flits;
-  logic                         b_stale;
-  logic                         b_drop;
-  err_class_e                   b_drop_class;
-  logic                         b_need_target;
-  logic                         b_need_ack;
-  logic                         b_second_q;  // target looked up, ack address next
-  region_hit_t                  b_target_q;
-  logic                         c_free;
-
-  scn_ni_in_decode #(
-      .Reply(1'b1)
-  ) u_decode (
-      .tile_id_i  (tile_id_i),
-      .flit_i     (b_flit_q),
-      .header_o   (b_header),
-      .malformed_o(b_malformed),
-      .failure_o  (b_failure),
-      .flits_o    (b_flits)
-  );
-
-  assign b_stale = (b_header.incarnation != incarnation_i);
-  assign b_drop  = !b_flit_q.head || b_flit_q.poison || b_malformed || b_stale;
-
-  always_comb begin
-    if (b_flit_q.head && b_flit_q.poison) begin
-      b_drop_class = ErrPoison;
-    end else if (!b_flit_q.head || b_malformed) begin
-      b_drop_class = ErrMalformed;
-    end else begin
-      b_drop_class = ErrStaleReply;
-    end
-  end
-
-  assign b_need_target = b_valid_q && b_start_q && !b_drop && !b_header.flags.core;
-  assign b_need_ack = b_need_target && (b_header.opcode == OpRdata) && (b_header.ack_addr != '0);
-  assign lookup_request_o = b_need_target;
-  assign lookup_addr_o = b_second_q ? b_header.ack_addr : b_header.target;
-
-  // An RDATA with an ack address stays two cycles in B, one lookup each.
-  logic b_lookups_done;
-  assign b_lookups_done = !b_need_target || (lookup_grant_i && (!b_need_ack || b_second_q));
-  assign b_move = b_valid_q && c_free && b_lookups_done;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      b_second_q <= 1'b0;
-    end else if (b_move) begin
-      b_second_q <= 1'b0;
-    end else if (b_need_ack && lookup_grant_i && !b_second_q) begin
-      b_second_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_need_ack && lookup_grant_i && !b_second_q) begin
-      b_target_q <= lookup_result_i;
+    end else if (flit_valid_i && flit_ready_o) begin
+      in_packet_q <= !flit_i.tail;
     end
   end
 
   // C REGISTERS
-  logic                         c_valid_q;
-  // Class and head bits are settled in B
+  logic        c_valid_q;
+  // Class bit is the input's own
   /* verilator lint_off UNUSEDSIGNAL */
-  flit_t                        c_flit_q;
+  flit_t       c_flit_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         c_start_q;
-  logic                         c_drop_q;
-  err_class_e                   c_drop_class_q;
-  logic        [FlitIndexW-1:0] c_flits_q;
-  logic                         c_failure_q;
-  region_hit_t                  c_target_q;
-  region_hit_t                  c_ack_q;
-  logic                         c_done;
+  logic        c_start_q;
+  region_hit_t c_target_q;
+  region_hit_t c_ack_q;
+  logic        c_ack_done_q;  // ack address looked up
+  logic        c_done;
+  logic        c_take;
 
   assign c_free = !c_valid_q || c_done;
+  assign c_take = flit_valid_i && flit_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
     end else if (c_free) begin
-      c_valid_q <= b_move;
+      c_valid_q <= c_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_move) begin
-      c_flit_q       <= b_flit_q;
-      c_start_q      <= b_start_q;
-      c_drop_q       <= b_drop;
-      c_drop_class_q <= b_drop_class;
-      c_flits_q      <= b_flits;
-      c_failure_q    <= b_failure;
-      c_target_q     <= b_second_q ? b_target_q : lookup_result_i;
-      c_ack_q        <= lookup_result_i;
+    if (c_take) begin
+      c_flit_q   <= flit_i;
+      c_start_q  <= !in_packet_q;
+      c_target_q <= lookup_result_i;
+    end
+    if (ack_lookup_request_o && ack_lookup_grant_i) begin
+      c_ack_q <= lookup_result_i;
+    end
+  end
+
+  // C: DECODE
+  logic                         c_malformed;
+  logic                         c_failure;
+  logic        [FlitIndexW-1:0] c_flits;
+  logic                         c_stale;
+  logic                         c_drop;
+  err_class_e                   c_drop_class;
+  logic                         c_need_ack;
+  // Incarnation, core flag, opcode and ack address are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t                  c_decoded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scn_ni_in_decode #(
+      .Reply(1'b1)
+  ) u_decode (
+      .tile_id_i  (tile_id_i),
+      .flit_i     (c_flit_q),
+      .header_o   (c_decoded),
+      .malformed_o(c_malformed),
+      .failure_o  (c_failure),
+      .flits_o    (c_flits)
+  );
+
+  assign c_stale = (c_decoded.incarnation != incarnation_i);
+  assign c_drop  = !c_flit_q.head || c_flit_q.poison || c_malformed || c_stale;
+
+  always_comb begin
+    if (c_flit_q.head && c_flit_q.poison) begin
+      c_drop_class = ErrPoison;
+    end else if (!c_flit_q.head || c_malformed) begin
+      c_drop_class = ErrMalformed;
+    end else begin
+      c_drop_class = ErrStaleReply;
+    end
+  end
+
+  // An RDATA with an ack address waits in C for its second lookup.
+  assign c_need_ack = c_valid_q && c_start_q && !c_drop && !c_decoded.flags.core
+      && (c_decoded.opcode == OpRdata)
+      && (c_decoded.ack_addr != '0);
+  assign ack_lookup_request_o = c_need_ack && !c_ack_done_q;
+  assign ack_lookup_addr_o = c_decoded.ack_addr;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_ack_done_q <= 1'b0;
+    end else if (c_free) begin
+      c_ack_done_q <= 1'b0;
+    end else if (ack_lookup_request_o && ack_lookup_grant_i) begin
+      c_ack_done_q <= 1'b1;
     end
   end
 
@@ -202,16 +184,16 @@ module scn_ni_in_reply
   assign c_header = noc_header_t'(c_flit_q.data);
   assign c_rdata  = (c_header.opcode == OpRdata);
 
-  // Replies land only under a scratchpad region the reply's domain may write.
-  // Only kind, owner and remote write of the entry matter here
+  // Replies land only under a scratchpad region the reply's domain may write. Only kind, owner
+  // and remote write of the entry matter here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic region_writable(region_hit_t hit, logic [PaddrW-1:0] addr,
-                                           /* verilator lint_on UNUSEDSIGNAL */
                                            logic [DomainW-1:0] domain, logic [TileW-1:0] tile);
     return hit.hit && (hit.region.kind == KindScratchpad) && (hit.region.owner == domain)
         && hit.region.remote_perm.write && addr[TileBit] && (addr[TileBit-1:TileLsb] == tile)
         && !addr[AliasBit];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign c_land   = region_writable(c_target_q, c_header.target, c_header.domain, tile_id_i);
   assign c_ack_ok = region_writable(c_ack_q, c_header.ack_addr, c_header.domain, tile_id_i);
@@ -383,8 +365,8 @@ module scn_ni_in_reply
   logic core_error;
   logic [RowW-1:0] core_data;
 
-  assign c_head_drop = c_valid_q && c_start_q && c_drop_q;
-  assign c_head = c_valid_q && c_start_q && !c_drop_q;
+  assign c_head_drop = c_valid_q && c_start_q && c_drop;
+  assign c_head = c_valid_q && c_start_q && !c_drop;
   assign c_data = c_valid_q && !c_start_q && !ctx_drain_q;
   assign c_core_head = c_head && c_header.flags.core;
   assign c_ack_add = c_head && !c_header.flags.core && !c_rdata && c_land;
@@ -404,7 +386,7 @@ module scn_ni_in_reply
     head_err_o.source = {ReqNiIn, c_header.source_tile, c_header.domain};
     head_err_o.addr   = c_header.target;
     if (c_head_drop) begin
-      head_err_o.cls = c_drop_class_q;
+      head_err_o.cls = c_drop_class;
     end else if (core_report) begin
       head_err_o.cls = core_class;
       head_err_o.source = {ReqNiIn, core_tile_q, ctx_domain_q};
@@ -427,7 +409,7 @@ module scn_ni_in_reply
     land_close = 1'b0;
     c_op = 1'b0;
     core_fire = 1'b0;
-    core_error = c_failure_q;
+    core_error = c_failure;
     core_data = '0;
 
     if (c_head_drop) begin
@@ -444,7 +426,7 @@ module scn_ni_in_reply
         c_done = head_err_ready_i;
       end
     end else if (c_head) begin
-      if (!land_full) begin
+      if (!land_full && (!c_need_ack || c_ack_done_q)) begin
         land_push = 1'b1;
         land_push_closed = c_flit_q.tail;
         c_done = 1'b1;
@@ -479,7 +461,7 @@ module scn_ni_in_reply
 
   assign op_add = land_op || c_ack_add;
   assign add_take = op_valid_o && op_taken_i && op_add;
-  assign add_failure = land_op ? !done_credit : c_failure_q;
+  assign add_failure = land_op ? !done_credit : c_failure;
   assign add_length = land_op ? done_header.length : c_header.length;
   assign add_addr = land_op ? done_header.ack_addr : c_header.target;
   assign add_way = land_op ? land_ack_way[land_head] : c_target_q.region.way;
@@ -551,7 +533,7 @@ module scn_ni_in_reply
       ctx_land_q       <= c_land;
       ctx_entry_q      <= land_push_index;
       ctx_index_q      <= '0;
-      ctx_flits_q      <= c_flits_q;
+      ctx_flits_q      <= c_flits;
       ctx_bad_q        <= 1'b0;
       ctx_poison_q     <= 1'b0;
       ctx_row_q        <= c_header.target[PaddrW-1:RowOffsetW];
@@ -559,7 +541,7 @@ module scn_ni_in_reply
       ctx_last_strb_q  <= last_strb;
       ctx_way_q        <= c_target_q.region.way;
       ctx_domain_q     <= c_header.domain;
-      ctx_failure_q    <= c_failure_q;
+      ctx_failure_q    <= c_failure;
       ctx_core_tag_q   <= c_header.core_tag;
       core_tile_q      <= c_header.source_tile;
       core_addr_q      <= c_header.target;
@@ -579,7 +561,7 @@ module scn_ni_in_reply
       land_land[land_push_index]      <= c_land;
       land_ack_ok[land_push_index]    <= c_ack_ok;
       land_ack_way[land_push_index]   <= c_ack_q.region.way;
-      land_failure[land_push_index]   <= c_failure_q;
+      land_failure[land_push_index]   <= c_failure;
       land_poison[land_push_index]    <= 1'b0;
       land_malformed[land_push_index] <= 1'b0;
     end else if (c_data && !ctx_core_q && c_done && c_flit_q.tail) begin

@@ -48,81 +48,44 @@ module scn_ni_in_request
   localparam int unsigned RowIndexW = $clog2(MaxPacketFlits);
   localparam int unsigned RowAddrW = PaddrW - RowOffsetW;
 
-  // INPUT FRAMING
-  logic  in_packet_q;  // a packet's head was taken and its tail not yet
-  logic  b_valid_q;
-  flit_t b_flit_q;
-  logic  b_start_q;
-  logic  b_move;
+  // INPUT AND REGION LOOKUP
+  // The lookup is made on the flit as it is taken, so a head acts in the next cycle.
+  logic        in_packet_q;  // a packet's head was taken and its tail not yet
+  logic        in_lookup;
+  logic        c_free;
+  // Only the target is read at the input
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t in_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_header = noc_header_t'(flit_i.data);
+  assign in_lookup = flit_valid_i && !in_packet_q && flit_i.head;
+  assign lookup_request_o = in_lookup;
+  assign lookup_addr_o = in_header.target;
 
   // Nothing is taken while in reset
-  assign flit_ready_o = rst_ni && (!b_valid_q || b_move);
+  assign flit_ready_o = rst_ni && c_free && (!in_lookup || lookup_grant_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       in_packet_q <= 1'b0;
-      b_valid_q   <= 1'b0;
-    end else begin
-      if (flit_valid_i && flit_ready_o) begin
-        in_packet_q <= !flit_i.tail;
-      end
-      if (flit_ready_o) begin
-        b_valid_q <= flit_valid_i;
-      end
+    end else if (flit_valid_i && flit_ready_o) begin
+      in_packet_q <= !flit_i.tail;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (flit_valid_i && flit_ready_o) begin
-      b_flit_q  <= flit_i;
-      b_start_q <= !in_packet_q;
-    end
-  end
-
-  // B: DECODE AND REGION LOOKUP
-  // Only the target is read in B
-  /* verilator lint_off UNUSEDSIGNAL */
-  noc_header_t                  b_header;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         b_malformed;
-  logic                         b_failure_unused;
-  logic        [FlitIndexW-1:0] b_flits;
-  logic                         b_drop;
-  logic                         b_need_lookup;
-  logic                         c_free;
-
-  scn_ni_in_decode #(
-      .Reply(1'b0)
-  ) u_decode (
-      .tile_id_i  (tile_id_i),
-      .flit_i     (b_flit_q),
-      .header_o   (b_header),
-      .malformed_o(b_malformed),
-      .failure_o  (b_failure_unused),
-      .flits_o    (b_flits)
-  );
-
-  assign b_drop = !b_flit_q.head || b_flit_q.poison || b_malformed;
-  assign b_need_lookup = b_valid_q && b_start_q && !b_drop;
-  assign lookup_request_o = b_need_lookup;
-  assign lookup_addr_o = b_header.target;
-  assign b_move = b_valid_q && c_free && (!b_need_lookup || lookup_grant_i);
 
   // C REGISTERS
-  logic                         c_valid_q;
-  // Class and head bits are settled in B
+  logic        c_valid_q;
+  // Class bit is the input's own
   /* verilator lint_off UNUSEDSIGNAL */
-  flit_t                        c_flit_q;
+  flit_t       c_flit_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         c_start_q;
-  logic                         c_drop_q;
-  err_class_e                   c_drop_class_q;
-  logic        [FlitIndexW-1:0] c_flits_q;
+  logic        c_start_q;
   // Index of the winning entry is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  region_hit_t                  c_region_q;
+  region_hit_t c_region_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         c_done;
+  logic        c_done;
 
   assign c_free = !c_valid_q || c_done;
 
@@ -130,24 +93,42 @@ module scn_ni_in_request
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
     end else if (c_free) begin
-      c_valid_q <= b_move;
+      c_valid_q <= flit_valid_i && flit_ready_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_move) begin
-      c_flit_q   <= b_flit_q;
-      c_start_q  <= b_start_q;
-      c_drop_q   <= b_drop;
-      c_flits_q  <= b_flits;
+    if (flit_valid_i && flit_ready_o) begin
+      c_flit_q   <= flit_i;
+      c_start_q  <= !in_packet_q;
       c_region_q <= lookup_result_i;
-      if (b_flit_q.head && b_flit_q.poison) begin
-        c_drop_class_q <= ErrPoison;
-      end else begin
-        c_drop_class_q <= ErrMalformed;
-      end
     end
   end
+
+  // C: DECODE
+  logic                         c_malformed;
+  logic                         c_failure_unused;
+  logic        [FlitIndexW-1:0] c_flits;
+  logic                         c_drop;
+  err_class_e                   c_drop_class;
+  // The decode returns the whole header, read below
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t                  c_decoded_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scn_ni_in_decode #(
+      .Reply(1'b0)
+  ) u_decode (
+      .tile_id_i  (tile_id_i),
+      .flit_i     (c_flit_q),
+      .header_o   (c_decoded_unused),
+      .malformed_o(c_malformed),
+      .failure_o  (c_failure_unused),
+      .flits_o    (c_flits)
+  );
+
+  assign c_drop = !c_flit_q.head || c_flit_q.poison || c_malformed;
+  assign c_drop_class = (c_flit_q.head && c_flit_q.poison) ? ErrPoison : ErrMalformed;
 
   // C: HEAD
   noc_header_t c_header;
@@ -253,14 +234,14 @@ module scn_ni_in_request
   logic [RowAddrW-1:0] op_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign c_head_drop = c_valid_q && c_start_q && c_drop_q;
-  assign c_head_job = c_valid_q && c_start_q && !c_drop_q && !read_active_q;
+  assign c_head_drop = c_valid_q && c_start_q && c_drop;
+  assign c_head_job = c_valid_q && c_start_q && !c_drop && !read_active_q;
   assign c_data = c_valid_q && !c_start_q && !ctx_drain_q;
   assign c_read_issue = c_valid_q && read_active_q;
 
   assign head_err_valid_o = c_head_drop;
   assign head_err_o = '{
-          cls: c_drop_class_q,
+          cls: c_drop_class,
           addr: c_header.target,
           source: {ReqNiIn, c_header.source_tile, c_header.domain}
       };
@@ -350,7 +331,7 @@ module scn_ni_in_request
       ctx_land_q       <= c_land;
       ctx_job_q        <= job_push_index;
       ctx_index_q      <= '0;
-      ctx_flits_q      <= c_flits_q;
+      ctx_flits_q      <= c_flits;
       ctx_bad_q        <= 1'b0;
       ctx_poison_q     <= 1'b0;
       ctx_row_q        <= c_header.target[PaddrW-1:RowOffsetW];
@@ -611,6 +592,6 @@ module scn_ni_in_request
 
   // Only the job index, slot and row of the return tag are used here
   logic unused;
-  assign unused = ^{job_head_valid, b_failure_unused, rsp_i.requester};
+  assign unused = ^{job_head_valid, c_failure_unused, rsp_i.requester};
 
 endmodule
