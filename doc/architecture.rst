@@ -84,7 +84,11 @@ Four requesters feed the crossbar: core (0), network input (1), network output (
 build only). A requester has already looked up the region and checked permission, so the op it pushes
 carries everything the bank needs: whether to compare, the way of a locked access, the tag, the bank set and
 row, the region owner, strobes, data and a return tag. Each requester pushes at most one op per cycle into
-its queue for the op's bank; each queue holds four ops.
+its queue for the op's bank; each queue holds four ops (BankQueueDepth).
+
+The core port issues bursts in the order of their address handshakes, AR and AW counted together and a
+write first when both handshake in one cycle, and issues every beat of a burst before the next burst. This
+one order gives per-ID and same-line ordering across both channels at once.
 
 Stages
 ------
@@ -148,7 +152,9 @@ Grant
 -----
 
 A bank grants at most one op per cycle, the oldest among its queue heads by arrival, with the fixed order
-core, network input, network output, miss unit breaking ties. A head is eligible only if:
+core, network input, network output, miss unit breaking ties. A core op replayed after a nack is aged from
+the nack, so it counts as younger than every op of the other requesters already queued. A head is eligible
+only if:
 
 - the slot rule allows it: an op that reads half h in D1 is not granted in cycle g when the op granted in
   g-2 writes half h in D3 (an op that touches both rows counts for both halves);
@@ -156,21 +162,24 @@ core, network input, network output, miss unit breaking ties. A head is eligible
 - the bank is ready, that is, its initialisation walk is over.
 
 The slot rule keeps the one-port halves from being asked for a read and a write in one cycle. To bound
-waiting, when the oldest head is held only by the slot rule, the bank grants in that cycle no younger op
-that writes the held half in D3. The oldest head is then granted within three cycles of becoming oldest, and
-any head within four such turns, while the bank is ready and has credit.
+waiting we add a hold-off: while an older head is held only by the slot rule, no younger op that writes
+the half it reads is granted. Counting only cycles in which the bank is ready and has a free credit, a
+queue head is then granted within 3 x NumReq x BankQueueDepth + 2 cycles, which is 50 with four requesters
+and 38 with three. The crossbar checker asserts the bound.
 
 Nack and replay
 ---------------
 
 Only core ops are ever nacked. The tag pipe nacks a core op in T2 when it cannot proceed now: a firing
-command finds no free transfer slot, a line leaving COUNTER finds its slot busy, a line is EVICTING, or (with
-the miss unit) no MSHR, no follow-on entry or allocation blocked by reconfiguration. In the same cycle the
-pipe drops every core op of that bank in T1 and X. This covers more than the ops to the nacked line, and it
-keeps the core's order with no bookkeeping: the crossbar keeps each core op in its per-bank queue until it
-leaves T2 without nack, and on a nack it rewinds the bank's core issue pointer to the nacked op. Ops of the
-other requesters are popped at grant and never nacked. They touch only scratchpad lines or lines reserved
-for them, and they reserve any reply space before they issue.
+command finds no free transfer slot, a line leaving COUNTER finds its slot busy, a line entering COUNTER
+loses the counter slot allocator to another bank while slots are free, a line is EVICTING, or (with the
+miss unit) no MSHR, no follow-on entry or allocation blocked by reconfiguration. In the same cycle the pipe
+drops every core op of that bank in T1 and X. The protocol models need only the younger ops to the nacked
+line dropped, so this is a superset, and it keeps the core's order with no bookkeeping: the crossbar keeps
+each core op in its per-bank queue until it leaves T2 without nack, and on a nack it rewinds the bank's
+core issue pointer to the nacked op. While the pointer rewinds, the bank grants no core op, so each nack
+costs one core grant slot. Ops of the other requesters are popped at grant and never nacked. They touch
+only scratchpad lines or lines reserved for them, and they reserve any reply space before they issue.
 
 Responses, credits and return
 -----------------------------
@@ -212,30 +221,44 @@ Core hit timing
 Event rules in the pipeline
 ---------------------------
 
-State changes through the control alias are decided in T2 and written in D1. Entering SCRATCHPAD issues a
-zero op for both rows, entering COMMAND clears the flags, entering COUNTER claims a counter slot from the
-event unit in T2 (none free: error), and leaving COUNTER asks the event unit whether the slot is busy (busy:
-nack) and frees it in D1. A slot counts as busy while it has pending fires, a drain in progress, or a
-counter op in D1 or D2, so a state change can never free a slot whose zero test is still to come.
+State changes through the control alias are decided in T2 and written in D1. A control alias store must
+strobe exactly one whole 8-byte word. Entering SCRATCHPAD issues a zero op for both rows, also from
+SCRATCHPAD. Entering COMMAND clears the flags, also from COMMAND. COUNTER to COUNTER changes nothing and
+answers okay. Entering COUNTER from another state claims a counter slot from the event unit in T2: a claim
+denied while slots are free is a nack, and only a claim with no slot free is an error. Entering QUEUE sets
+head 0, count 0 and the size code; the core port has already checked that the queue fits its region and
+refused size code 7. Leaving COUNTER asks the event unit whether the slot is busy (busy: nack) and frees it
+in D1. A slot counts as busy while it has pending fires, a drain in progress, or a counter op in D1 or D2,
+so a state change can never free a slot whose zero test is still to come.
 
 A command argument word sets its flag when all eight of its bytes are written. The store that completes the
 four flags claims a transfer slot in T2, becomes a command op, and clears the flags in its own tag write. The
-merged row is captured in D2 and sent to the event unit. A counter's value word store becomes an add op and
-an acknowledgment an add of its byte count; the zero test in D2 bumps the slot's pending fires. Queue rules
-run in the same place once the queue follow-on path lands; until then the tag pipe answers error for queue
-ops.
+merged row is captured in D2 and sent to the event unit. Command lines take no write from any requester but
+the core. A counter's value word store becomes an add op, and an acknowledgment an add of its byte count
+(``BopAckAdd``). A failure acknowledgment is the same op adding zero, which sets the counter's sticky error.
+The zero test in D2 bumps the slot's pending fires. Queue rules run in the same place once the queue
+follow-on path lands; until then the tag pipe answers error for queue ops.
 
 Errors in the pipeline
 ----------------------
 
-A correctable tag entry is used corrected and written back by the op's own tag write. A correctable data
-word is used corrected and the row written back; an uncorrectable word in a read answers uncorrectable. In a
-read-modify-write (merge, add, command) an uncorrectable old word makes the op answer uncorrectable, and the
-word is written back with a fresh code of which two check bits are inverted, so it stays uncorrectable,
-unless the op overwrote all eight of its bytes. An add over such a word does not fire, and a command whose
-row still holds one is dropped. Every error is reported to the error log.
+A correctable tag entry is used corrected and written back by the op's own tag write. A plain read that
+finds a correctable data word returns it corrected and logs it, but does not write it back, because an op
+that does not write at grant time has no D3 slot of its own. A read-modify-write (merge, add, command)
+writes the corrected row back through its own D3 write.
 
-A patrol scrubber reads rows in cycles where its bank grants nothing and writes back any it corrects.
+An op answers uncorrectable whenever its row holds an uncorrectable word that the op does not rewrite in
+full. Such a word is written back with a fresh code of which two check bits are inverted, so it stays
+uncorrectable. An add never rewrites the value word, and its strobes on words 1 to 3 merge like a store.
+An add on a poisoned value word neither adds nor fires, and a command whose row still holds one is
+dropped.
+
+The data bank makes at most one report per op, the uncorrectable one before the correctable one, and none
+when its row was forwarded rather than read. Its report address is the RAM location {way, set, row, word,
+3'b0} of the lowest bad word.
+
+A patrol scrubber will read rows in cycles where its bank grants nothing and write back any it corrects.
+It is not built yet.
 
 
 Event unit
@@ -243,7 +266,8 @@ Event unit
 
 The event unit holds the 64 counter slots, each with the line address of its counter and a saturating
 pending-fire count, and the claim logic for counter and transfer slots. All eight tag pipes may claim in
-one cycle. The unit grants at most as many claims as slots are free, so two pipes never take the last slot.
+one cycle. The allocator grants one claim of each kind per cycle, rotating among the banks, and only
+while a slot is free, so two pipes never take the last slot.
 Captured commands go to the network output in reserved transfer slots and never wait. For each pending fire
 the unit asks the network output to drain the slot: it reads the notification word and addresses and sends
 the notifications, then reports the drain done.
@@ -269,10 +293,12 @@ Network input
 - an ACK as a counter add, or the completion of a core remote store;
 - an RDATA as bank writes and a counter add, or the completion of a core remote load.
 
-Requests wait only for reply output space, which NI-in reserves before it issues the bank ops of a request,
-so a request never blocks a reply. Replies need nothing but the banks, which never nack NI-in, so they
-always sink. A reply lands only on SCRATCHPAD or COUNTER lines and is otherwise dropped. Replies whose
-incarnation is not the tile's own are dropped. A poisoned or malformed packet is drained to its tail.
+Before it issues any bank op of a request, NI-in reserves one of four job entries, a reply slot when the
+request will be answered, and for a READ one of two read buffers of eight rows. Requests wait only for
+these, so a request never blocks a reply. Replies need nothing but the banks, which never nack NI-in, so
+they always sink. A reply lands only on SCRATCHPAD or COUNTER lines and is otherwise dropped. Replies whose
+incarnation is not the tile's own are dropped before any bank op. A poisoned or malformed packet is drained
+to its tail, and each packet makes at most one error report.
 
 Network output
 --------------
@@ -316,11 +342,18 @@ in. The top-level testbench places it between the tile and its memory model.
 Reconfiguration
 ---------------
 
-To lock a way for a region, ``scn_reconfig`` blocks allocation into that way for the region's sets, waits
-until no MSHR targets it there, walks the sets (write back dirty lines, invalidate, zero, set SCRATCHPAD),
-then commits the region's shadow entry. To unlock, it removes the entry first, so later accesses fault, then
-walks the sets (free counter slots once idle, invalidate) and unblocks allocation. Way 0 is never locked,
-and only one reconfiguration runs at a time.
+To lock a way for a region, ``scn_reconfig`` checks the shadow entry, blocks allocation into that way for
+the region's sets, waits until no MSHR targets it there, walks the sets and then commits the entry as it
+was checked. To unlock, it checks the active entry, removes it first, so later accesses fault, then walks
+the sets and unblocks allocation. Either start is refused when the entry breaks the kind, size, alignment
+or window rules of a scratchpad entry or names way 0, and only one reconfiguration runs at a time.
+
+The walk issues one maintenance op by set and way per line through the miss unit's requester, one per
+cycle when the bank keeps up. A lock op makes the line a zeroed SCRATCHPAD line. An unlock op makes a
+locked line INVALID. A COUNTER line's slot is freed by either op once the slot is idle. The tag pipe
+answers error for a lock op on a DIRTY or EVICTING line and for either op on a busy counter, and the walk
+keeps the line and retries it after a short delay. There is no abort, so a line refused forever keeps
+BUSY high. A register commit in the same cycle as the walk's own commit is held for one cycle.
 
 
 RAMs
@@ -366,7 +399,9 @@ Budgets
 
 A 256-byte packet is nine flits, so the link carries at most 28.4 payload bytes per cycle and the RDMA target
 leaves about 36 idle flit slots in 64 KiB. The bank throughput figure holds at 0.375 grants per bank per cycle
-with output FIFOs of at least four entries.
+with output FIFOs of at least four entries. The crossbar unit test measured 87.4% of the offered accesses
+completed (131,066 of 150,000 over 50,000 cycles, three requesters, banks never stalling) against the 85%
+target; it runs under ``make test-slow``.
 
 Planned split of the 48-cycle remote write (cycles): last argument store through lookup, crossbar and
 read-modify-write to the captured command 7; transfer start, header, two source reads and data flits onto the
@@ -382,8 +417,10 @@ registers with the reconfiguration unit. The full-size design is synthesized and
 Protocol models
 ===============
 
-Two Murphi models, run with rumur outside CI, check what the RTL depends on most. The message model covers
-the two classes between three tiles with a queue on one of them, parked reads, bounded request buffers, a
-tile reset and the incarnation table, and checks notifications against zero crossings, queue deliveries and
-freedom from deadlock. The pipeline model, cycle by cycle with the tag bypass, data forwarding,
-slot rule and nack rule, is still to be written. Each counterexample they find becomes a test.
+Two Murphi models, run with rumur outside CI by ``make model``, check what the RTL depends on most. The
+message model covers the two classes between three tiles with a queue on one of them, parked reads, bounded
+request buffers, a tile reset and the incarnation table, and checks notifications against zero crossings,
+queue deliveries and freedom from deadlock. The pipeline model runs one bank cycle by cycle with the tag
+bypass, data forwarding, slot rule and nack rule against a sequential reference. The protocol models note
+gives their sizes, results, what they leave out and the rules they decided, and lists each counterexample
+with the directed test it calls for.

@@ -5,8 +5,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it. Concrete cases were
 worked through it (ops meeting on one line, full buffers, errors and resets in mid-operation) and its
 budgets were recomputed. Each row below is a fault that could be shown, with its failing case, the fix now
-in the architecture and the specification, and the test or run that covers it. Test names refer to the test plan;
-"not yet written" marks a test that the plan holds but the suite does not yet contain.
+in the architecture and the specification, and the test or run that covers it. A test is named by its unit
+testbench and test function, its top-level test class, its protocol model or its make target. An identifier
+such as MS-1 names a test of the test plan, and "not yet written" marks a test that the suite does not yet
+contain.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +26,8 @@ in the architecture and the specification, and the test or run that covers it. T
      - data corruption
      - All data writes, full or partial, happen in D3, so they retire in grant order. Reads of rows with a
        write in flight are forwarded.
-     - BP-1 (not yet written); rumur pipeline model (not yet written)
+     - crossbar ``slot_rule_store_then_full_write``; data bank ``test_partial_then_full_write``; cache top
+       ``PartialThenFullRow``; ``scn_pipe`` model
    * - R2
      - Two enqueues with one AXI ID go to one queue. The first is nacked at T2 because the follow-on FIFO is
        full, while the second, already in T1, takes the entry freed in that cycle. Consumers see the items
@@ -32,35 +35,37 @@ in the architecture and the specification, and the test or run that covers it. T
      - wrong result
      - A T2 nack drops every core op of that bank in X and T1 as well, and the core queue is replayed from
        the nacked op.
-     - BP-3 (not yet written); TOP-QUEUE-ORDER (not yet written)
+     - tag pipe ``counter_leave_busy``; crossbar ``nack_keeps_core_order``; ``scn_pipe`` model;
+       TOP-QUEUE-ORDER not yet written
    * - R3
      - A stream of stores to one missing line fills an MSHR's merge slots. The next store is nacked and,
        under the old rule, blocks the younger refill of that line, which then never lands.
      - hang
      - A nack blocks only younger core ops. Missing stores merge into a 64-byte line buffer with a byte mask,
        so no merge slot can run out.
-     - MS-1 (not yet written)
+     - MS-1 not yet written
    * - R4
      - A hit read that corrected its data in D2 and returned in D3 reached RVALID at cycle 8 or later
        instead of 6.
      - target missed
      - The tag RAM address comes from the X grant, tags are corrected in T1, data is read and corrected in
        D1, and the output FIFO flows through into the R register.
-     - TOP-HIT (not yet written); ``make synth`` timing
+     - core port ``hit_latency``; cache top ``HitLatency`` (scratchpad line); cached line not yet
+       written; ``make synth`` timing
    * - R5
      - A missing store waits in its MSHR for replay. The refill makes the line valid, a younger store with
        the same ID to the same bytes hits, and then the old store replays over it.
      - data corruption
      - Missing stores merge into the MSHR line buffer, and the refill writes memory data only under bytes no
        store wrote, so the line is valid already holding the older store.
-     - MS-2 (not yet written)
+     - MS-2 not yet written
    * - R6
      - A 512-entry queue holding 512 items has a 10-bit signed count that wraps to -512, so the next enqueue
        is sent to a stale parked-read address. A queue placed near the end of a 1 KiB region has its body in
        another domain's lines.
      - data corruption
      - The count has 11 bits. Entering QUEUE is refused unless descriptor and body lie in its region.
-     - TOP-QUEUE-FULL, CA-QUEUE-END (not yet written)
+     - core port ``control_alias`` (queue past its region's end); TOP-QUEUE-FULL not yet written
    * - R7
      - Each of two tiles has a queue whose parked read answers to the other's enqueue word. Replies landing
        on enqueue words must send replies, both reply inputs fill, and replies stop sinking. An RDATA dropped
@@ -68,7 +73,8 @@ in the architecture and the specification, and the test or run that covers it. T
      - hang, lost data
      - Replies land only on SCRATCHPAD and COUNTER lines. Anything else is dropped, logged and credits
        nothing.
-     - rumur message-class model; TOP-REPLY-QUEUE (not yet written)
+     - ``scn_msg`` model; NI-in ``stale_poison_and_malformed`` (RDATA to command and enqueue words);
+       TOP-REPLY-QUEUE not yet written
    * - R8
      - A sender resets after the head and three data flits of a WRITE, and the receiver waits forever for the
        tail, blocking its request input. A source row with an uncorrectable word is sent in a packet whose
@@ -76,7 +82,8 @@ in the architecture and the specification, and the test or run that covers it. T
      - hang, bad data acknowledged
      - Every flit has a poison bit. The network closes a cut packet with a poisoned tail. A poisoned packet is
        consumed, with a failure ACK or no bytes credited.
-     - TOP-RESET-PACKET, TOP-ECC-RDMA (not yet written)
+     - NI-in ``reset_mid_packet``, ``stale_poison_and_malformed``, ``read_of_uncorrectable_rows``;
+       TOP-RESET-PACKET and TOP-ECC-RDMA not yet written
    * - R9
      - A counter crosses zero and has a pending fire. Software makes the line SCRATCHPAD before the
        notification is drained, another line takes the slot, and a notification is sent for a crossing that
@@ -84,7 +91,8 @@ in the architecture and the specification, and the test or run that covers it. T
      - wrong result
      - Leaving COUNTER waits, and so does the reconfiguration walk, while the slot has pending fires or a
        drain in progress.
-     - TOP-COUNTER-LEAVE (not yet written)
+     - tag pipe ``counter_leave_busy``; event ``test_busy_adds_in_flight``; reconfiguration
+       ``unlock_order_and_retry``; cache top ``CounterLeaveAfterCrossing``; TOP-COUNTER-LEAVE not yet written
    * - R10
      - A tile resets with a remote load outstanding. Its READ survives in another tile's input, and after the
        reset a new load with the same tag receives the old data. Parked reads and late ACKs land on the new
@@ -92,7 +100,8 @@ in the architecture and the specification, and the test or run that covers it. T
      - data corruption
      - Requests carry an incarnation that software sets after each reset, replies echo it, and a stale reply
        is dropped and logged.
-     - rumur message-class model; TOP-RESET-TRAFFIC (not yet written)
+     - ``scn_msg`` model; NI-in ``stale_poison_and_malformed``; NI-out ``test_incarnation``;
+       TOP-RESET-TRAFFIC not yet written
    * - R11
      - A D2 stage that corrects, adds and re-encodes in series needs about 3.5 ns against a 2.78 ns cycle.
      - timing fails
@@ -108,7 +117,8 @@ in the architecture and the specification, and the test or run that covers it. T
        packet costs 128 link slots in 64 KiB, giving 26.96 bytes per cycle.
      - target missed
      - The network output reads three packets ahead and frees its source buffer row by row.
-     - TOP-RDMA with acknowledgments on the source banks (not yet written)
+     - NI-out ``test_throughput``; four-tile ``Rdma64KiB`` written, marked as expected to fail until the
+       network interface is in the top
    * - R14
      - At 128 KiB a whole tile is still about 110,000 to 130,000 cells with 104 macros, far past what the
        layout flow takes.
@@ -120,19 +130,19 @@ in the architecture and the specification, and the test or run that covers it. T
        because an RDATA may credit only on the tile that receives it.
      - wrong result (minor)
      - Such a command is refused and logged unless destination and ack address share a tile.
-     - NI-REFUSE (not yet written)
+     - NI-out ``test_transfers_random`` (refusals, remote source to a third tile)
    * - R16
      - All eight bank pipelines claim the last free transfer or follow-on slot in one cycle.
      - lost command (minor)
      - Shared pools are claimed through one allocator per cycle or split per bank.
-     - EV-CLAIM (not yet written)
+     - event ``test_eight_banks_claim``, ``test_transfer_slots_and_commands``
    * - R17
      - A remote store times out and frees its line guard. A newer store to that line overtakes it while the
        old one is still in the network.
      - wrong order (minor)
      - The specification states that after a timeout the line's remote order is no longer guaranteed, and
        the error log reports the timeout.
-     - specification; TOP-TIMEOUT checks the log (not yet written)
+     - NI-out ``test_core_ops`` (timeouts, late replies dropped); TOP-TIMEOUT not yet written
    * - R18
      - A line is not cached and memory holds 0. The core issues a load of a word and then a store of 1 to it.
        The load misses and waits for its MSHR; the store merges into the same MSHR and completes. The refill
@@ -140,7 +150,7 @@ in the architecture and the specification, and the test or run that covers it. T
      - data corruption
      - Until a missing load has replayed, younger core stores to its line are held, including those already
        in X and T1. Specified; the miss unit is not built yet.
-     - MS-3 (not yet written)
+     - MS-3 not yet written
    * - R19
      - A dirty victim is copied out in two row reads. Between them a core store to row 0 still finds DIRTY,
        hits and completes; the tag is then replaced and memory receives the old row. A clean and the
@@ -148,7 +158,7 @@ in the architecture and the specification, and the test or run that covers it. T
      - data corruption
      - The first row read also sets the EVICTING state, and core ops that find an EVICTING line are nacked
        until it is replaced, invalidated or cleaned. Specified; the miss unit is not built yet.
-     - MS-4 (not yet written)
+     - MS-4 not yet written
    * - R20
      - Tile A pulls data from B into C, with the ack address on C. The READ carried A's own incarnation, B
        echoes it, and C drops every RDATA because its incarnation differs. If the two happen to match after
@@ -156,7 +166,7 @@ in the architecture and the specification, and the test or run that covers it. T
      - lost data
      - A request carries the incarnation of the tile that receives its reply, from a per-tile table software
        writes after resets; replies echo it and parked reads keep it.
-     - rumur message-class model; TOP-THIRD-TILE (not yet written)
+     - ``scn_msg`` model; NI-out ``test_incarnation``; TOP-THIRD-TILE not yet written
    * - R21
      - A tile resets with a refill read outstanding on the memory port. Memory still returns those beats, and
        a new miss that reuses the ID takes them as its line. A write burst cut after its address makes memory
@@ -165,7 +175,7 @@ in the architecture and the specification, and the test or run that covers it. T
      - A tile reset also resets its memory link. An isolator on the memory side completes cut write bursts
        with zero strobes and drains and discards old responses before a new address passes. Specified; the
        memory port is not built yet.
-     - MS-5 (not yet written)
+     - MS-5 not yet written
    * - R22
      - A counter holds -64. An ACK of 64 bytes is granted, and one cycle later a control alias store that
        makes the line SCRATCHPAD. The store is in T2 while the add is in D1, sees no pending fire and frees the
@@ -173,7 +183,7 @@ in the architecture and the specification, and the test or run that covers it. T
      - wrong result
      - A counter op in D1 or D2 counts as busy for its slot, so a store or walk leaving COUNTER waits until the
        zero test is done.
-     - BP-4 (not yet written)
+     - ``scn_pipe`` model; event ``test_busy_adds_in_flight``; tag pipe ``counter_leave_busy``
    * - R23
      - A scratchpad word has two flipped bits. A core store of one byte of it merges with the seven bad bytes
        and is written back with valid check bits, so later loads return wrong data with OKAY and no scrub can
@@ -181,4 +191,4 @@ in the architecture and the specification, and the test or run that covers it. T
      - data corruption
      - A read-modify-write that meets an uncorrectable word answers an error and writes the word back with
        check bits that stay uncorrectable, unless the op overwrites all eight bytes. It is logged.
-     - BP-5 (not yet written)
+     - data bank ``test_ecc_double``; ``scn_pipe`` model

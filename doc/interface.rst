@@ -2,10 +2,11 @@
 Stralsund-CNI interface
 ==============================
 
-Stralsund-CNI is the L2 memory of one tile. One banked SRAM array serves at the same time as write-back cache, as scratchpad, and as the state of a network interface:
-command buffers that start RDMA transfers, counters that notify at zero, and multi-reader queues. The
-local core reaches it through an AXI4 slave, the network through one credit-based link each way, DRAM
-through an AXI4 master (cache build only), and software configures it through APB4 registers.
+Stralsund-CNI is the L2 memory of one tile. One banked SRAM array serves at the same time as write-back cache,
+as scratchpad, and as the state of a network interface: command buffers that start RDMA transfers, counters
+that notify at zero, and multi-reader queues. The local core reaches it through an AXI4 slave, the network
+through one credit-based link each way, DRAM through an AXI4 master (cache build only), and software
+configures it through APB4 registers.
 
 This note specifies what is seen at those ports: the address map, the region table, the line states and
 their event rules, the packets, the ordering of requests that meet, the errors, the reset, and the
@@ -381,7 +382,8 @@ Tests wait for ``STATUS.INIT_DONE`` or for the ports to open and do not count cy
 in the first cycle the port opens is served normally.
 
 After the walk the tile returns on ``noc_in_credit`` one credit for every slot of its input buffer in each
-class, and its output counts no credit until the network returns some on ``noc_out_credit``. The network may return at most 31 credits per class.
+class, and its output counts no credit until the network returns some on ``noc_out_credit``. The network may
+return at most 31 credits per class.
 
 Every register takes its reset value, every region table entry is invalid, every counter slot, transfer
 slot, MSHR and write-back line is free, and the error log is empty. Contents of the data RAM are kept in
@@ -408,9 +410,13 @@ A tile may be reset while the rest of the system runs. Its reset is also a reset
   below once software has advanced the tile's incarnation.
 
 Software brings a reset tile back by writing its region table and registers, giving it a new incarnation
-(``INCARNATION``), and writing that value into the incarnation table of every tile that will send it
-requests. Until the other tiles' tables are updated, replies to the reset tile that carry the old value are
-dropped.
+(``INCARNATION``), and writing that value into the incarnation table of every other tile. A tile's entry
+must be refreshed after the reset and before that tile next names the reset tile as a reply target. Until
+then its requests are stamped with the old value, and their replies are dropped at the reset tile.
+
+Requests are not checked against the receiver's incarnation. A request that left its sender before the
+receiver's reset can still land after it, so software stops sending requests to a tile, and lets those in
+flight land, before it resets that tile.
 
 
 Address map and geometry
@@ -532,7 +538,8 @@ The table does not check overlap between entries either. In the cache build a sc
 made by a reconfiguration command, which locks the lines before the entry becomes active. In the spm build a
 cacheable entry is served as non-cacheable.
 
-A commit takes effect for lookups in the cycle after the APB access. An access uses the entry it matched at
+A commit takes effect for lookups in the cycle after the APB access, or one cycle later when it meets a
+commit of the reconfiguration walk in the same cycle. An access uses the entry it matched at
 its own lookup, so an access already past its lookup completes under the old entry.
 
 Permissions and domains
@@ -615,9 +622,10 @@ Ordering
 
 - Per ID and channel, responses return in the order the addresses were accepted, as AXI requires. Beats of
   one burst execute in order.
-- Two core beats to the same line execute in the order the core port took them: a read beat at its AR
-  handshake (beats of a burst in burst order) and a write beat at the later of its AW handshake and its own
-  W handshake. A read and a write beat to one line taken in the same cycle execute in a free order.
+- Bursts are issued in the order of their address handshakes, AR and AW counted together, and a write
+  burst goes first when both handshake in one cycle. Every beat of a burst is issued, in burst order,
+  before any beat of the next burst, so a write burst whose data has not arrived holds the bursts behind
+  it. Two core beats to the same line execute in the order they are issued.
 - Beats to different lines, with different IDs or on different channels, execute in a free order.
 - A store answers B only after it took effect in its bank, at the memory port (BRESP received) or, for a
   remote store, at its destination (ACK received). A later read therefore sees it.
@@ -746,8 +754,9 @@ layout size). A store must write all eight bytes of its word; the control word w
      - ignored
 
 Any alias access to a line that is not locked, an alias beat of another size or alignment, a store that
-does not write all eight bytes of its word, and a store naming a state below 4 answer SLVERR and change nothing. Otherwise the store changes the line's state from
-any locked state to any locked state:
+does not strobe exactly one whole 8-byte word, and a store naming a state below 4 answer SLVERR and change
+nothing. Otherwise the store
+changes the line's state from any locked state to any locked state:
 
 .. list-table::
    :header-rows: 1
@@ -761,11 +770,13 @@ any locked state to any locked state:
      - the four flags clear; data kept; also when the line already was COMMAND
    * - COUNTER
      - a free counter slot is taken and the sticky error cleared; data kept. With no free slot the store
-       answers SLVERR, nothing changes, and the exhaustion is logged. A line that already is COUNTER keeps
-       its slot and nothing changes.
+       answers SLVERR, nothing changes, and the exhaustion is logged. A store that loses the slot to a claim
+       of another bank in the same cycle while slots are still free waits and is retried. A line that
+       already is COUNTER keeps its slot, and the store answers OKAY and changes nothing.
    * - QUEUE
      - head and count are set to 0 and the size code recorded; data kept. Refused with SLVERR unless the
-       size code is at most 6 and the descriptor line and its whole body lie inside the descriptor's region.
+       size code is at most 6 and the descriptor line and its whole body lie inside the
+       descriptor's region.
        A line that already is QUEUE is set up again the same way, and its waiting items and parked reads
        are forgotten.
 
@@ -854,12 +865,13 @@ error bit.
 
 A counter fires when an update takes its value from nonzero to zero. Each such update fires exactly once,
 and no other update fires. A fire increments the pending count of the counter's slot and never waits. The
-pending count saturates at 255; a fire that would overflow it is lost and logged.
+pending count saturates at 63; a fire that would overflow it is lost and logged.
 
 While a slot has pending fires the tile drains them one at a time: for each fire it reads the counter's
 notification word and four notification addresses as they are at that time, and sends the notification word
 as an 8-byte WRITE, with no acknowledgment and the line owner's domain, to each nonzero address. An address
-that fails the local check is skipped and logged as a refused command.
+that fails the local check is skipped and logged as a refused command. A notification that its target
+discards because the target is in reset is not sent again.
 
 Queue
 -----
@@ -893,8 +905,8 @@ them as data without applying any event rule, and software must not access them 
      - plain data
 
 A write that touches the enqueue or dequeue word must write exactly the eight bytes of one of them and no
-other byte of row 0, else it answers SLVERR (core) or fails (packet) and changes nothing. They do not store their data in the descriptor.
-Reads return the stored words. With N entries, head h and count c:
+other byte of row 0, else it answers SLVERR (core) or fails (packet) and changes nothing. They do not store
+their data in the descriptor. Reads return the stored words. With N entries, head h and count c:
 
 .. list-table::
    :header-rows: 1
@@ -927,12 +939,16 @@ in [51:48]. A delivery is an 8-byte RDATA reply to the response address, with no
 the dequeue's domain and incarnation (for a parked read, the ones stored with it). The delivery of the
 failure value is a failure reply: it has the failure flag set and the error flag clear, and its data lands
 like any delivery, so software finds the failure value it chose at the response address. Queues therefore match
-items and reads in FIFO order on both sides. The response address of a dequeue sent as a packet must lie on
-the tile its incarnation stands for (the packet's ack tile, or its source tile when it asks for no
-acknowledgment), or its delivery is dropped as stale whenever the two tiles' incarnations differ.
+items and reads in FIFO order on both sides.
 
-A dequeue stored by the local core is stamped with the incarnation for the response address's tile from the
-incarnation table (the own ``INCARNATION`` if the tile is its own).
+An enqueue is answered by an ACK to its ack address when it has one (8 bytes, or a failure ACK when the
+queue is full) and, when it meets a parked read, also by the delivery to that read. A dequeue is answered by
+exactly one reply, the item or the failure value at its response address. It carries no ack address, and a
+dequeue packet with a nonzero ack address is malformed.
+
+A dequeue is stamped with the incarnation of its response address's tile, taken from the sender's
+incarnation table (the own ``INCARNATION`` when that tile is the sender itself), so its delivery is dropped
+as stale if that tile was reset after the entry was written.
 
 
 Network
@@ -949,8 +965,9 @@ independent: a full request buffer never blocks replies.
 Flits of one packet are sent in order and, within their class, are not interleaved with flits of another
 packet. Flits of the two classes may alternate, and a packet's flits may have idle cycles between them.
 
-A packet is a head flit with the header, followed for WRITE and RDATA by one to eight data flits. READ, ACK
-and a failure RDATA are one flit with head and tail both set.
+A packet is a head flit with the header, followed for WRITE and RDATA by one to eight data flits. READ and
+ACK are one flit with head and tail both set. A failure RDATA carries either no data flit or exactly the
+number its length and target call for.
 
 Data flits carry the payload aligned to the packet's target address: flit k holds the 32-byte aligned row
 at floor(target / 32) + k, byte lane i for address bit [4:0] = i. The payload covers the bytes from target to
@@ -1033,36 +1050,46 @@ Opcodes and classes
    * - WRITE
      - request
      - write the payload to target under the line rules; then, if flags.core is set, send an ACK to
-       source_tile with the core tag; else if ack_addr is nonzero, send an ACK of length bytes to ack_addr
+       source_tile with the core tag and target 0; else if ack_addr is nonzero, send an ACK to ack_addr. The
+       ACK carries the WRITE's length, a failure ACK included.
    * - READ
      - request
-     - read length bytes at target; send them as RDATA to source_tile with the core tag if flags.core is
-       set, else to return_addr with this READ's ack_addr
+     - read length bytes at target; if flags.core is set, send them as RDATA to source_tile with the core
+       tag, the READ's target as target and ack address 0; else send them to return_addr with this READ's
+       ack_addr
    * - ACK
      - reply
      - core flag: complete the core remote store; else add length + 1 to the counter at target (its offset
        bits [5:0] are ignored); a failure ACK adds nothing and sets the counter's sticky error
    * - RDATA
      - reply
-     - core flag: complete the core remote load; else write the payload to target, then add length + 1 to
-       the counter at ack_addr if nonzero; a failure or poisoned RDATA credits nothing and sets that
-       counter's sticky error. A failure RDATA writes only the data flits it carries (a queue's failure
-       delivery carries one, an error reply none).
+     - core flag: complete the core remote load (SLVERR if the RDATA is a failure or poisoned); else write
+       the payload to target, then add length + 1 to the counter at ack_addr if nonzero. An RDATA that
+       credits nothing (a failure, poison, an error in any of its rows, or a target it may not land on)
+       still adds zero to a valid ack counter and sets its sticky error. A failure RDATA writes only the
+       data flits it carries (a queue's failure delivery carries them, an error reply none).
 
 Replies echo the request's domain, core tag and incarnation. A request's reply goes to exactly one tile: the
 source tile for a core op, else the ack tile of a WRITE (none if the ack address is 0) or the return tile of
-a READ.
+a READ. Every failure reply to a request that failed through an error has both flags.error and
+flags.failure set. Only a full queue's failure ACK and failure delivery have flags.failure alone.
 
 The classes make the network free of deadlock with bounded buffers:
 
 - Replies always sink. Handling a reply never waits on a network output.
 - A reply lands only on a SCRATCHPAD or COUNTER line (an ACK only on a COUNTER line) in a region whose
-  remote write permission the reply's domain holds. Anything else is dropped, logged, and credits nothing,
-  so a reply never causes another packet.
-- A request may wait only for reply-class output, which is reserved before its bank ops start.
+  remote write permission the reply's domain holds. Anything else, such as an RDATA to a queue or command
+  word, is dropped, logged, and credits nothing, so a reply never causes another packet.
+- A request may wait only for reply-class output and follow-on space. Before it issues the request's bank
+  ops, NI-in reserves a reply slot for a READ or any request that will be acknowledged, and a follow-on
+  entry for any write to a queue word, whether or not that write will match a parked read.
 - The tile's request-class output carries WRITEs and READs of transfers, notifications and core remote ops.
   Its reply-class output carries ACKs, RDATAs and queue deliveries.
 - A parked queue read is a finished request. The later match sends a reply.
+
+These rules, and the incarnation rules below, were model-checked before the network interface was built.
+The protocol models note describes the two models, what they leave out, and the counterexample behind each
+rule that came out of them.
 
 Incarnation
 -----------
@@ -1070,32 +1097,48 @@ Incarnation
 Each tile has an incarnation (``INCARNATION``) that software advances after resetting the tile, and a table
 of 128 entries (``INC_TABLE_*``) with the incarnation software believes every tile has. A request is stamped
 with the incarnation of the tile that will receive its reply: the own ``INCARNATION`` when that tile is the
-sender itself, else the sender's table entry for it. A request that expects no reply carries its source
-tile's stamp, as does a WRITE without an ack address. Replies, queue deliveries included, carry the stamp
-of the request they answer, and a parked read keeps it in its entry.
+sender itself, else the sender's table entry for it. A request that expects no reply (a notification, or a
+WRITE without an ack address that is not a dequeue) carries its source tile's stamp. Replies, queue
+deliveries included, carry the stamp of the request they answer, and a parked read keeps it in its entry.
 
 A tile that receives a reply compares its incarnation with its ``INCARNATION`` and drops and logs the reply
-as stale when they differ. A core remote op's reply also carries a generation in its core tag, so a reply
-that arrives after its op timed out is dropped and logged as stale.
+as stale when they differ. A stale reply touches nothing: no row is written and no counter is added to or
+marked. A core remote op's reply also carries a generation in its core tag, so a reply that arrives after
+its op timed out is dropped and logged as stale. Replies to core remote ops skip the region check but not
+the stale check.
 
 Receiving errors
 ----------------
 
-A packet is checked once, at its head flit. Network-side errors never stop the input: the packet is always
-consumed to its tail.
+A packet's header is checked at its head flit. Network-side errors never stop the input: the packet is
+always consumed to its tail. Within an open packet a flit with the head bit set is data. A flit without
+the head bit where a head is expected is drained up to its tail and logged as malformed once.
 
 - Malformed: an unknown opcode, an opcode in the wrong class, dest_tile not this tile, a length over 256
-  bytes, a payload that crosses a 256-byte boundary, a data flit count that does not match the length, a
-  target outside dest_tile's window, a nonzero ack address outside a tile window, or a non-core READ whose
-  ack address is on another tile than its return address. The packet is drained, dropped, logged, and
-  answered by nothing.
-- Poison: a poisoned head flit makes the packet malformed. A poisoned data flit is not written; the other
-  flits of the packet may land. The destination bytes of a poisoned packet are therefore unspecified. A
-  poisoned WRITE gets a failure ACK and a poisoned RDATA credits nothing. Logged as poison.
-- A request that is denied, meets no region, writes a command line, or breaks a line rule writes nothing in
-  that row and gets a failure reply (failure and error flags set); a READ gets a failure RDATA with no data.
-  A WRITE that spans several rows may have landed in the rows that passed. Logged as a remote access error.
-- A READ whose source data holds an uncorrectable word sends the affected flits with poison set.
+  bytes, a payload that crosses a 256-byte boundary, a target outside dest_tile's window, a nonzero ack
+  address outside a tile window, a non-core READ whose return address is not in a tile window or whose ack
+  address is on another tile than its return address, or a failure RDATA whose data flit count is neither
+  zero nor the count its length calls for. The packet is drained, dropped, logged, and answered by nothing.
+- Flit count: data flits are written only while their count and tail bits agree with the length. A packet
+  whose tail comes early or late gets no reply and is logged as malformed, unless one of its flits is
+  poisoned. It is then a poisoned packet, so a packet cut by a sender's reset and closed by the network
+  gets a failure ACK.
+- Poison: a packet whose head flit is poisoned is dropped with no reply. A poisoned data flit is not
+  written; the other flits of the packet may land. The destination bytes of a poisoned packet are
+  therefore unspecified. A poisoned WRITE gets a failure ACK and a poisoned RDATA credits nothing. Logged
+  as poison.
+- A request that is denied, meets no region, writes a command line, targets a control alias address, or
+  breaks a line rule writes nothing in that row and gets a failure reply; a READ gets a failure RDATA with
+  no data. An error in any row makes the reply a failure. A WRITE that spans several rows may have landed
+  in the rows that passed. Logged as a remote access error. A reply that targets a control alias address
+  is dropped and logged as a dropped reply.
+- A WRITE that meets an uncorrectable word it does not fully rewrite gets a failure ACK, and the bank logs
+  the error. A READ whose source row holds an uncorrectable word sends with poison set exactly the flits
+  that hold bytes of that row.
+
+Each packet makes at most one error report. When several errors meet in one packet, the class reported is
+the first of malformed, poison, access error (remote access or dropped reply), and a bad ack address of an
+RDATA (logged as a dropped reply with the ack address). Uncorrectable words are reported by the bank.
 
 A memory tile (a cache-build tile that receives packets for DRAM space) serves them on its memory port
 without its cache, under its DRAM-space regions' remote permissions, and acknowledges a WRITE after BRESP.
@@ -1163,7 +1206,7 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - executed in bank grant order, which no port controls: the order is free. Each op sees the effects of
        every op executed before it.
    * - core beats on one line
-     - executed in the order the core port took them (see Ordering); a retried beat keeps its place
+     - executed in the order the core port issued them (see Ordering); a retried beat keeps its place
    * - an ACK and a core store on one counter in the same cycle
      - the order is free. Both add, and the value ends as the sum either way. Each step that takes the value
        from nonzero to zero fires once. When the value was minus the sum of both adds and both are of one
@@ -1182,7 +1225,7 @@ it touches. A packet of several rows is not atomic against other ops: each of it
    * - leaving COUNTER while the counter has pending fires, a drain, or an add in its zero test
      - the store waits until the slot is idle, so every crossing fires and notifies with the line's addresses
    * - counter slot claims from several banks in one cycle
-     - never more claims succeed than slots are free; which one fails is free
+     - one claim succeeds per cycle, and which one is free; the others are retried (see Control alias)
    * - a remote op after an earlier one to its line timed out
      - the order of the two is no longer guaranteed; the timeout is logged
    * - reconfiguration or a commit against in-flight ops
@@ -1199,17 +1242,26 @@ Reconfiguration and maintenance
 
 These are cache-build commands started from registers. In the spm build they are refused.
 
-Cache to scratchpad: software writes the shadow entry (kind scratchpad, its way, owner and permissions) and
-starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets stops, the walk waits
-until no MSHR targets it, then writes back each dirty line, invalidates, zeroes the line and sets it
-SCRATCHPAD, and finally commits the shadow entry. Accesses to the region fault until the commit.
+Cache to scratchpad (lock): software writes the shadow entry (kind scratchpad, its way, owner and
+permissions) and starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets
+stops, and the walk waits until no MSHR targets it. It then issues one maintenance op by set and way for
+each line of the way in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds
+the line DIRTY or EVICTING, or a COUNTER line whose slot is busy, is refused and retried until the line is
+clean or the slot idle (a COUNTER line's slot is freed). Finally the walk commits the shadow entry as it
+was checked at the start. A shadow write to that index while the walk runs does not reach the commit.
+Accesses to the region fault until the commit.
 
-Scratchpad to cache: the active entry at the index is removed first (shadow and active become invalid), so
-later accesses fault. The walk then waits for each COUNTER line's slot to be idle, frees it, invalidates the
-lines, and lets allocation into the way resume.
+Scratchpad to cache (unlock): the active entry at the index is removed first (shadow and active become
+invalid), so later accesses fault. The walk then issues one op by set and way per line, which makes a
+locked line INVALID. An op on a COUNTER line is refused and retried until its slot is idle, and then frees
+the slot. When every line is done, allocation into the way resumes.
 
-A request to lock way 0, to start while another reconfiguration runs, or to convert an invalid or
-non-scratchpad shadow entry is refused. Maintenance cleans, invalidates, or cleans and invalidates one line
+A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
+refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
+scratchpad, or breaks the size, alignment or window rules of a scratchpad entry (see Size and placement
+rules). A walk cannot be aborted: while one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high.
+
+Maintenance cleans, invalidates, or cleans and invalidates one line
 by address or by set and way. Locked lines are never touched by maintenance, and an invalidate without clean
 drops dirty data.
 
@@ -1227,19 +1279,24 @@ Outcomes
    * - Case
      - Outcome
      - Class logged
-   * - data word with one flipped bit (read, modify, scrub)
-     - corrected data used and written back
+   * - data word with one flipped bit met by a read
+     - corrected data returned; the RAM keeps the flipped bit, so a later read finds it again
+     - ECC_CORRECTED
+   * - data word with one flipped bit met by a read-modify-write
+     - corrected data used; the op's own write stores the corrected row
      - ECC_CORRECTED
    * - tag entry with one flipped bit
      - op uses the corrected entry, which its tag write stores back
      - ECC_CORRECTED
-   * - uncorrectable data word on a read
-     - SLVERR for that beat; poison on a sent flit
+   * - uncorrectable data word in a row that a read reads, whichever bytes it asks for
+     - SLVERR for that beat; poison on the sent flits that hold bytes of the row
      - ECC_UNCORRECTED
    * - uncorrectable data word in a read-modify-write (partial store, counter add, command argument)
-     - SLVERR (a packet: failure ACK); the word keeps its bad check bits unless the op wrote all its eight
-       bytes, in which case it is written good; a counter add does not fire; a firing command whose
-       captured row still holds a bad word is dropped (flags cleared, nothing sent)
+     - SLVERR (a packet: failure ACK) unless the op rewrites all eight bytes of every such word of the row,
+       in which case it is written good and the op answers OKAY. A word not rewritten keeps bad check bits.
+       A counter add never rewrites the value word: on a bad value word it neither adds nor fires, and the
+       plain words stored with it merge like a store. A firing command whose captured row still holds a bad
+       word is dropped (flags cleared, nothing sent)
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
@@ -1251,10 +1308,10 @@ Outcomes
    * - memory port response other than OKAY
      - SLVERR to the waiting beats, nothing installed
      - LOCAL_ACCESS
-   * - request denied, unmapped, to a command line, or breaking a line rule
+   * - request denied, unmapped, to a command line or a control alias address, or breaking a line rule
      - row not written; failure reply
      - REMOTE_ACCESS
-   * - reply to a line other than SCRATCHPAD or COUNTER, no region, or denied
+   * - reply to a line other than SCRATCHPAD or COUNTER, to a control alias address, no region, or denied
      - dropped, no bytes credited
      - REPLY_DROPPED
    * - reply with a stale incarnation or a late core reply
@@ -1287,9 +1344,15 @@ Error log
 The log keeps, per class, a sticky status bit, a count of errors (saturating at 65,535) and the address and
 source of the first error since the status bit was last cleared. The source is {requester[1:0], tile[6:0],
 domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the packet's source
-tile or the own tile; domain is the access's domain. The address is that of the 8-byte word for data errors,
-of the line for tag errors, and of the access otherwise. ``ERR_FIRST_CLASS`` keeps the class of the first
+tile or the own tile; domain is the access's domain. The address is that of the line for tag errors and of
+the access otherwise, except for data errors. A data error is reported by its bank with the RAM location
+{way, set, row, word, 3'b0} of the word as its address: word in bits [4:3], row in bit 5, the set in bits
+[14:6] ([12:6] at the layout size) and the way above it. ``ERR_FIRST_CLASS`` keeps the class of the first
 error logged while no status bit was set.
+
+A bank op makes at most one data error report. When its row holds both kinds, the uncorrectable error is
+reported and the correctable one is not, and the word reported is the lowest word of that kind. A read
+whose row was forwarded from an op ahead of it reports nothing.
 
 Errors reported in the same cycle are all counted. Which of them is captured as the first, per class and in
 ``ERR_FIRST_CLASS``, is free.
@@ -1518,8 +1581,9 @@ from ``MAINT_CONTROL.WAY``.
 
 In the status registers, ``BUSY`` is set while the command runs, ``DONE`` when it finished, and ``REFUSED``
 when it was refused. A start clears DONE and REFUSED. A start while BUSY is refused. A command is refused
-when its unit is not built in this build or release, when another command runs, for way 0 or for an entry
-that is invalid or of the wrong kind, and for a maintenance start with neither operation.
+when its unit is not built in this build or release, when another command runs, for a reconfiguration
+entry that breaks the rules under Reconfiguration and maintenance, and for a maintenance start with neither
+operation.
 
 Error log fields
 ----------------
@@ -1568,11 +1632,15 @@ Until the units below land, the built RTL gives these outcomes, and a reference 
 current release expects them:
 
 - miss unit: a cacheable beat that misses and a non-cacheable DRAM beat answer SLVERR, the latter without a
-  log entry; maintenance commands
-  are refused and ``STATUS.MAINT_PRESENT`` reads 0;
-- reconfiguration unit: commands are refused and ``STATUS.RECONF_PRESENT`` reads 0;
+  log entry; maintenance commands are refused and ``STATUS.MAINT_PRESENT`` reads 0;
 - queues: a control alias store naming QUEUE sets the line up, but every other op on a QUEUE line except
-  control alias loads and stores answers SLVERR or fails.
+  control alias loads and stores answers SLVERR or fails;
+- memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access
+  error for a request (with a failure reply) and as a dropped reply for a reply;
+- patrol scrubber: a correctable data error stays in the RAM until an op rewrites its row;
+- network interface in the tops: no credit is returned and nothing is sent, a remote beat waits with no
+  response and holds the core beats issued after it, pending fires are not drained, and a fired command
+  keeps its transfer slot.
 
 
 Figures

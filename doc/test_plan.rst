@@ -7,11 +7,14 @@ network model that reorders packets within a class at a set latency, gives every
 never take an expected value from the RTL. Tests run in cocotb with pyuvm on Verilator with assertions on.
 cocotbext-axi drives the core and memory ports and cocotbext-apb the registers. Random tests use fixed
 seeds, start from a random initial RAM state where the specification allows it, and apply backpressure on
-every ready the testbench owns. Only the crossbar, the tag pipe with its data bank, the miss unit and the
-event unit get a testbench of their own; the other units are covered at their tops and at the top level.
+every ready the testbench owns. The crossbar, the tag pipe, the data bank, the event unit, the core port,
+the network input, the network output, the link, the region table, the registers and the reconfiguration
+unit each have a unit testbench under ``dv/unit``. The reference model and the network model have pytest
+checks of their own (``dv/model/test_model.py``, ``dv/net/test_network.py``).
 
-Every test below is planned. A test that exists and passes is marked so when it lands, and a test that
-fails stays in the suite and in the known-issues list.
+A test marked "exists" is in the suite, in the file and test function or class given; the others are
+planned. "Exists" does not say that it passes: a test that fails stays in the suite and in the
+known-issues list.
 
 
 Unit tests
@@ -22,7 +25,7 @@ Region table and registers
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -32,32 +35,38 @@ Region table and registers
      - lookup on all three ports: lowest index wins, size_log2 from 10 to 39, base bits below the size
        ignored, size_log2 below 10 read as 10, invalid entries never match
      - random
-     - planned
+     - exists, ``dv/unit/art/tb_art.py`` ``random_lookups``
    * - ART-2
      - commit in the same cycle as lookups: every lookup sees the whole old or the whole new entry
      - directed
-     - planned
+     - exists, ``dv/unit/art/tb_art.py`` ``commit_atomicity``
    * - REG-1
      - reset value of every register, PSLVERR for unmapped and unaligned offsets and for writes to
        read-only registers, byte strobes honoured, reserved bits read 0
      - directed
-     - planned
+     - exists, ``dv/unit/csr/tb_csr.py`` ``register_map``
    * - REG-2
      - register header against the package: offsets, encodings, field widths and positions
      - static
-     - planned
+     - exists, ``dv/unit/regs/test_regs_header.py``
    * - REG-3
      - error log: sticky bits, write 1 to clear, first error captured until the bit is cleared, counts
        saturate at their maximum, first class with its valid bit, several classes in one cycle, interrupt
        enables
      - directed
-     - planned
+     - exists, ``dv/unit/csr/tb_csr.py`` ``error_log``
    * - REG-4
      - incarnation table read and write while the network output reads it every cycle
      - directed
-     - planned
+     - exists, ``dv/unit/csr/tb_csr.py`` ``incarnation_table``
+   * - REG-6
+     - reset of the region table and of the registers under traffic, and an access in the first cycle after
+     - directed
+     - exists, ``dv/unit/art/tb_art.py`` ``reset_mid_traffic``; ``dv/unit/csr/tb_csr.py``
+       ``reset_mid_traffic``
    * - REG-5
-     - reconfiguration and maintenance starts are refused while the units are absent, and STATUS says so
+     - maintenance starts are refused while the miss unit is absent, reconfiguration starts in the spm
+       build, and STATUS says so
      - directed
      - planned
 
@@ -66,7 +75,7 @@ Crossbar
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -75,41 +84,43 @@ Crossbar
    * - XB-1
      - grant is oldest first among the heads, ties in the fixed requester order
      - random
-     - planned
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``random_traffic``
    * - XB-2
      - slot rule per half: no D1 read granted two cycles after a D3 write of the same half; ops touching
        both rows
      - random, assertion
-     - planned
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``slot_rule_store_then_full_write``; crossbar checker
    * - XB-3
      - output credits: never more than six responses outstanding per bank, credits returned by pops and
        by nacked and dropped core ops
      - random, assertion
-     - planned
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``hot_bank``; crossbar checker
    * - XB-4
      - nack replay: the core issue pointer rewinds to the nacked op and the core order of each bank is kept
      - random
-     - planned
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``nack_keeps_core_order``
    * - XB-5
      - starvation bound: a read held by the slot rule against a stream of full writes to its half is
-       granted within the bound
+       granted within 3 x NumReq x BankQueueDepth + 2 cycles with bank ready and credit (50 with four
+       requesters, 38 with three); a replayed core op is aged from its nack
      - directed
-     - planned
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_by_writers``; crossbar checker
    * - XB-6
      - no grant while the bank is not ready
      - directed
-     - planned
+     - exists, crossbar checker; ``dv/unit/xbar/tb_xbar.py`` ``reset_in_traffic``
    * - XB-THRU
      - bank throughput target at the requester ports (three requesters, random banks, 50,000 cycles)
      - target
-     - planned
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``bank_throughput``, 50,000 cycles under ``make test-slow``
+       and 10,000 under ``make test``; measured 87.4% of the offered accesses completed
 
 Bank pipeline (tag pipe and data bank)
 --------------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -119,52 +130,63 @@ Bank pipeline (tag pipe and data bank)
      - a core partial store and, one cycle later, a full-row write of another requester to the same row:
        the row ends with the full write's data over the store's bytes in grant order
      - directed
-     - planned
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_partial_then_full_write``;
+       ``dv/top/tb_cache_top.py`` ``PartialThenFullRow``
    * - BP-2
      - forwarding from D2 and D3 to a D1 read of the same half row, and the tag bypass for back-to-back ops
        on one set
      - random
-     - planned
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_random_ops``; ``dv/unit/tag_pipe/tb_tag_pipe.py``
+       ``back_to_back_bypass``
    * - BP-3
      - a nack in T2 with core ops of the same bank in T1 and X: all are dropped and replayed in order, other
        requesters' ops pass
      - directed
-     - planned
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``counter_leave_busy``
    * - BP-4
      - an ACK that takes a counter to zero granted one cycle before a control alias store that leaves
        COUNTER: the store waits, the fire lands on the right slot, the slot is freed after
      - directed
-     - planned
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``counter_leave_busy``; ``dv/unit/event/tb_event.py``
+       ``test_busy_adds_in_flight``
    * - BP-5
      - a double error in a word, then a one-byte store, a counter add and a command argument into it: each
-       answers uncorrectable, the word stays uncorrectable on reread, and a full 8-byte store cleans it
+       answers uncorrectable, an add neither adds nor fires, the word stays uncorrectable on reread, and a
+       full 8-byte store cleans it; a single error is returned corrected by a read without write-back and
+       written back by a read-modify-write; one report per op at the word's RAM location
      - directed
-     - planned
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_ecc_double``
    * - BP-6
      - a correctable tag error on a locked counter line: the add and the fire use the corrected slot, the
        entry is written back, the corrected count rises
      - directed
-     - planned
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``tag_ecc_counter``
    * - BP-7
-     - control alias: every locked-to-locked state change, zeroing on entering SCRATCHPAD, flags clear on
-       COMMAND, slot claim and exhaustion on COUNTER, refusal of states below 4, of partial control stores
-       and of alias access to unlocked lines
+     - control alias: every locked-to-locked state change, zeroing on entering SCRATCHPAD (also from
+       SCRATCHPAD), flags clear on COMMAND (also from COMMAND), COUNTER to COUNTER answered OKAY with no
+       change, slot claim, a claim lost to another bank and retried, and exhaustion on COUNTER, refusal of
+       states below 4, of size code 7, of stores that do not strobe exactly one whole word and of alias
+       access to unlocked lines
      - directed
-     - planned
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``alias_transitions``; ``dv/top/tb_cache_top.py``
+       ``ControlAlias``
    * - BP-8
      - command line: arguments in every order, four in one 32-byte store, partial argument stores, a store
        again after the fire, fire with no transfer slot (nack and retry)
      - directed
-     - planned
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``command_reverse``; ``dv/unit/data_bank/tb_data_bank.py``
+       ``test_command_capture``; ``dv/top/tb_cache_top.py`` ``CommandArguments``
    * - BP-9
      - counter line: value adds with wrap, set without fire, value and set in one store refused, partial
        value store refused, fire exactly on each crossing to zero
      - random
-     - planned
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_counter_zero_crossing``;
+       ``dv/top/tb_cache_top.py`` ``CounterRules``
    * - BP-10
      - initialisation walk in both builds: every set written, ready low until done
      - directed
-     - planned
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``init_walk``; ``dv/unit/data_bank/tb_data_bank.py``
+       ``test_zero_walk``
    * - BP-11
      - random single and double errors in data and tags under random traffic against the model
      - random
@@ -175,7 +197,7 @@ Event unit
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -185,22 +207,27 @@ Event unit
      - all eight banks claim the last transfer slot and the last counter slot in one cycle: exactly as many
        grants as free slots
      - directed
-     - planned
+     - exists, ``dv/unit/event/tb_event.py`` ``test_eight_banks_claim``, ``test_transfer_slots_and_commands``
    * - EV-2
      - counter slots: claim, free, busy while pending fires, drain or an add in D1 or D2
      - random
-     - planned
+     - exists, ``dv/unit/event/tb_event.py`` ``test_busy_adds_in_flight``, ``test_fires_one_slot``,
+       ``test_random_with_reset``
    * - EV-3
      - pending-fire count saturation and the overflow report
      - directed
-     - planned
+     - exists, ``dv/unit/event/tb_event.py`` ``test_fire_overflow``
+   * - EV-4
+     - pending slots drained in rotating order, one notification drain per fire
+     - directed
+     - exists, ``dv/unit/event/tb_event.py`` ``test_drain_order``
 
 Core port
 ---------
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -209,33 +236,50 @@ Core port
    * - CP-1
      - INCR bursts of 1 to 256 beats, WRAP of 2, 4, 8 and 16, every AxSIZE, unaligned starts, sparse strobes
      - random
-     - planned
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``sizes_and_strobes``, ``wrap_bursts``;
+       ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts``, ``NarrowWrapAndStrobes``
    * - CP-2
      - FIXED bursts, 4 KiB crossings, illegal WRAP and AxSIZE answer SLVERR with no effect; exclusive
-       reads answer OKAY, exclusive writes OKAY with no effect
+       reads answer OKAY, exclusive writes OKAY with no effect (the RTL writes today, a known deviation)
      - directed
-     - planned
+     - exists for the refused bursts, ``dv/unit/core_port/tb_core_port.py`` ``burst_errors``;
+       ``dv/top/tb_cache_top.py`` ``FixedAndIllegalBursts``; exclusive accesses planned
    * - CP-3
-     - per-ID response order across banks, same-line order across IDs and channels, write visible to a
-       later read
+     - per-ID response order across banks; bursts issued in address handshake order across both channels,
+       a write first when both handshake in one cycle, a write burst waiting for its data holding later
+       bursts; write visible to a later read
      - random
-     - planned
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``id_order_random``, ``read_after_write_order``;
+       ``dv/top/tb_cache_top.py`` ``ManyIdsInFlight``, ``SameLineOrder``
    * - CP-4
      - permission matrix: privileged and unprivileged, owner match and mismatch, read and write bits, kinds,
        own-window rule, no match
      - random
-     - planned
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``protection``; ``dv/top/tb_cache_top.py``
+       ``ProtectionFaults``
+   * - CP-5
+     - hit latency at the port, accesses held through reset and taken in the first cycle after, reset with
+       bursts in flight
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``hit_latency``, ``first_cycle_after_init``,
+       ``reset_in_traffic``
+   * - CP-6
+     - paths by matched entry: remote window beats to the network output, cached DRAM beats issued,
+       non-cacheable DRAM beats refused; a remote beat without a ready network output holds later beats
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``remote_and_dram``, ``remote_waits_without_ni``
    * - CA-QUEUE-END
      - entering QUEUE with a body that ends exactly at the region end is accepted, one entry more is refused
      - directed
-     - planned
+     - exists for the refused case, ``dv/unit/core_port/tb_core_port.py`` ``control_alias``; the exact fit
+       planned
 
 Network interface
 -----------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -245,47 +289,89 @@ Network interface
      - credits: output starts at zero, never sends without credit, eight credits per class returned after
        reset, classes independent
      - directed, assertion
-     - planned
+     - exists, ``dv/unit/noc_if/tb_noc_if.py`` ``test_credits_after_reset``, ``test_class_independence``
    * - NOC-2
      - own-tile loopback with the same checks as received packets
      - directed
-     - planned
+     - exists, ``dv/unit/noc_if/tb_noc_if.py`` ``test_random_traffic``, ``test_class_independence``
+   * - NOC-3
+     - one flit a cycle each way; resets cutting packets on all four streams and a flit in the first open
+       cycle
+     - directed
+     - exists, ``dv/unit/noc_if/tb_noc_if.py`` ``test_link_rate``, ``test_reset_mid_packet``
    * - NI-1
      - every malformed case of the specification is drained to its tail, dropped and logged, with the
        next packet served normally
      - directed
-     - planned
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``
    * - NI-2
      - poison on the head, on one data flit and on a network-made tail: failure ACK, no credit for RDATA,
        log
      - directed
-     - planned
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``, ``reset_mid_packet``
    * - NI-3
      - stale incarnation on ACK and RDATA, late core reply after a timeout
      - directed
-     - planned
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``; ``dv/unit/ni_out/tb_ni_out.py``
+       ``test_core_ops``
    * - NI-4
      - reply landing rules: replies to COMMAND or QUEUE lines, to no region and to a denied region are
        dropped and credit nothing
      - directed
-     - planned
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``
    * - NI-REFUSE
      - command refusal: remote source with destination and ack on different tiles, DRAM to DRAM, remote to
        DRAM, size 0, bits above a field, failed checks
      - directed
-     - planned
+     - exists, ``dv/unit/ni_out/tb_ni_out.py`` ``test_transfers_random``
    * - NI-5
      - packetizing: byte-granular transfers at every alignment, no packet crosses a 256-byte boundary, bytes
        acknowledged exactly once
      - random
+     - exists, ``dv/unit/ni_out/tb_ni_out.py`` ``test_transfers_random``
+   * - NI-6
+     - WRITEs at every alignment with and without ack and core flag, READs waiting for reply space while
+       replies land, ACKs, failure ACKs and RDATAs into counters, core replies, random mixes
+     - random
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``write_cut_through_and_ack``,
+       ``read_reply_space_under_backpressure``, ``counters_and_rdata``, ``core_replies``, ``random_mix``
+   * - NI-7
+     - flit count mismatch, a head bit inside a packet, a non-head flit where a head is expected, a poisoned
+       head, a failure RDATA with a wrong flit count; one report per packet in the stated precedence
+     - directed
      - planned
+   * - NI-8
+     - a READ of uncorrectable rows poisons exactly the flits that hold their bytes; a WRITE over an
+       uncorrectable word gets a failure ACK
+     - directed
+     - exists for the READ, ``dv/unit/ni_in/tb_ni_in.py`` ``read_of_uncorrectable_rows``; the WRITE
+       planned
+   * - NI-9
+     - network input reset with packets half taken, and a packet in the first cycle after; network output
+       reset cutting transfers, and a command in the first cycle after
+     - directed
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``reset_mid_packet``; ``dv/unit/ni_out/tb_ni_out.py``
+       ``test_reset_mid_transfer``
+   * - NI-10
+     - network output: all 64 transfer slots busy with round robin at packet boundaries, notifications with
+       zero to four addresses, core remote ops with timeouts, incarnation stamps
+     - random
+     - exists, ``dv/unit/ni_out/tb_ni_out.py`` ``test_all_slots``, ``test_notifications``,
+       ``test_core_ops``, ``test_incarnation``
+   * - NI-11
+     - unit shares of the link rate and latency targets: back-to-back 256-byte WRITEs land one flit a
+       cycle, a 64 KiB local source leaves with no idle cycle, cycles of each direction's part of the
+       remote write
+     - target
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``write_at_link_rate``, ``remote_write_latency``;
+       ``dv/unit/ni_out/tb_ni_out.py`` ``test_throughput``, ``test_latency``
 
 Miss unit and reconfiguration (cache build)
 -------------------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 15 15
+   :widths: 12 46 10 32
 
    * - Id
      - Test
@@ -330,17 +416,40 @@ Miss unit and reconfiguration (cache build)
    * - RC-2
      - scratchpad to cache with counter lines holding pending fires: fires drain before the slots are freed
      - directed
-     - planned
+     - exists at unit level, ``dv/unit/reconfig/tb_reconfig.py`` ``unlock_order_and_retry``
+   * - RC-3
+     - random regions locked and unlocked under backpressure, delays, refusals and register traffic
+     - random
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``lock_unlock_random``
+   * - RC-4
+     - refused starts: way 0, invalid or wrong kind, size, alignment and window rules, shadow checked for a
+       lock and active for an unlock, a start while a walk runs
+     - directed
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``refused_starts``
+   * - RC-5
+     - a register commit in the cycle of the walk's commit is held one cycle; a shadow write to the walked
+       index does not reach the commit
+     - directed
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``commit_collision``, ``shadow_written_during_walk``
+   * - RC-6
+     - reset in mid-walk, then a start in the first cycle after
+     - directed
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``reset_in_walk``
+   * - RC-7
+     - one walk op per cycle while the bank keeps up
+     - target
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``walk_throughput``
 
 
 Top-level tests
 ===============
 
-Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model.
+Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model
+(``dv/system``). Single-tile tests of the cache top (``dv/top``) check core-port traffic against the model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 15 15
+   :widths: 18 40 10 32
 
    * - Id
      - Test
@@ -349,16 +458,18 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-HIT
      - core-port hit latency on scratchpad and on cached lines
      - target
-     - planned
+     - exists for scratchpad lines, ``dv/top/tb_cache_top.py`` ``HitLatency``; cached lines planned
    * - TOP-LATENCY
      - 64-byte remote write over a 4-cycle network, last argument store to the ACK landing
      - target
-     - planned
+     - exists, ``dv/system/tb_four_tile.py`` ``RemoteWriteLatency``, expected to fail until the network
+       interface is in the top
    * - TOP-RDMA
      - 64 KiB between two tiles over a 20-cycle network, with acknowledgments landing on the source banks;
        the source counter reaches zero
      - target
-     - planned
+     - exists, ``dv/system/tb_four_tile.py`` ``Rdma64KiB``, expected to fail until the network interface is in
+       the top
    * - TOP-DRAM
      - DRAM to scratchpad against a 150-cycle AXI memory
      - target
@@ -366,7 +477,8 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
-     - planned
+     - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``, expected to fail until the network interface
+       is in the top
    * - TOP-TIMEOUT
      - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both
      - directed
@@ -410,15 +522,16 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - reset of one tile in mid-traffic among four, with remote loads, parked reads and ACKs outstanding; the
        other tiles keep running; stale replies dropped once the incarnation advances
      - random
-     - planned
+     - exists without network traffic, ``dv/system/tb_four_tile.py`` ``ResetOneTileInTraffic``
    * - TOP-RESET-FIRST
      - an access on each port in the first cycle it opens after a reset
      - directed
-     - planned
+     - exists for the core port, ``dv/top/tb_cache_top.py`` ``ResetInTraffic``; other ports planned
    * - TOP-RESET-PORTS
      - during reset and the walk no AXI ready, no PREADY and no credit is given
      - assertion
-     - planned
+     - exists, ``dv/top/tb_cache_top.py`` ``BringUp``, ``PortsClosedThroughWalk``;
+       ``dv/system/tb_four_tile.py`` ``LinkBringUpAndReset``
    * - TOP-ECC-RDMA
      - an uncorrectable word in an RDMA source row: poisoned flit, failure ACK, counter does not reach zero,
        sticky error set
@@ -427,7 +540,16 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-RANDOM
      - random mixes of every op on four tiles against the model, with backpressure and error injection
      - random
-     - planned
+     - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``; four
+       tiles planned
+   * - TOP-REGION
+     - region table over APB, and a permission change committed while reads and writes run
+     - directed
+     - exists, ``dv/top/tb_cache_top.py`` ``RegionTable``, ``CommitUnderTraffic``
+   * - TOP-SMOKE
+     - region tables over APB and scratchpad traffic on all four tiles at once
+     - directed
+     - exists, ``dv/system/tb_four_tile.py`` ``Smoke``
 
 
 Requirements corner cases
@@ -497,59 +619,41 @@ Cover points
 - every one of the 128 incarnation table entries used as a stamp
 
 
-Design review rows
-==================
+Protocol model counterexamples
+==============================
+
+Each counterexample of the protocol models note is a directed test. The cases are named as in that note.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 85
+   :widths: 40 60
 
-   * - Row
-     - Covered by
-   * - R1
-     - BP-1, pipeline model
-   * - R2
-     - BP-3, TOP-QUEUE-ORDER
-   * - R3
-     - MS-1
-   * - R4
-     - TOP-HIT, synthesis timing
-   * - R5
-     - MS-2
-   * - R6
-     - TOP-QUEUE-FULL, CA-QUEUE-END
-   * - R7
-     - message model, TOP-REPLY-QUEUE
-   * - R8
-     - TOP-RESET-PACKET, TOP-ECC-RDMA
-   * - R9
-     - TOP-COUNTER-LEAVE
-   * - R10
-     - message model, TOP-RESET-TRAFFIC
-   * - R11, R12
-     - synthesis timing
-   * - R13
-     - TOP-RDMA
-   * - R14
-     - layout run
-   * - R15
-     - NI-REFUSE
-   * - R16
-     - EV-CLAIM
-   * - R17
-     - TOP-TIMEOUT
-   * - R18
-     - MS-3
-   * - R19
-     - MS-4
-   * - R20
-     - message model, TOP-THIRD-TILE
-   * - R21
-     - MS-5
-   * - R22
+   * - Counterexample
+     - Tests
+   * - grant rule checked one stage early
+     - XB-2
+   * - fire pending in D2
      - BP-4
-   * - R23
+   * - younger store overtakes a nacked control-alias store
+     - BP-3
+   * - acknowledgment after leaving COUNTER
+     - planned (directed, tag pipe testbench)
+   * - poisoned word under a narrow store
      - BP-5
+   * - partial store then full write
+     - BP-1
+   * - reply to a third tile
+     - TOP-THIRD-TILE
+   * - stale incarnation table
+     - NI-3 at the network input; TOP-RESET-TRAFFIC
+   * - notification lost to a reset
+     - planned (directed, four tiles)
+   * - reply landing on a queue word
+     - NI-4 at the network input; TOP-REPLY-QUEUE
+   * - follow-on space
+     - planned (directed, four tiles, once queues land)
+
+The design review table names the tests that cover each of its rows.
 
 
 Formal
@@ -562,4 +666,6 @@ SymbiYosys proves at small sizes, with each property also written as concurrent 
 - event unit: claims never exceed free slots, one fire per crossing;
 - link: credit counts stay within their bounds.
 
-A bounded proof states its depth.
+A bounded proof states its depth. No proof has been written yet. Until then the bound checkers assert in
+simulation the properties that are local to one unit, the starvation bound in the crossbar checker for
+example.
