@@ -101,6 +101,8 @@ class Env:
         self.remote_mem = {}
         self.queues = [deque() for _ in range(8)]
         self.remote_queue = deque()
+        self.remote_lines = set()
+        self.remote_hold = set()
         self.ops = []
         self.remote_ops = []
         self.errors = []
@@ -223,6 +225,7 @@ class Env:
             for queue in self.queues:
                 queue.clear()
             self.remote_queue.clear()
+            self.remote_lines.clear()
             return {"bank_ready": 0, "return_valid": 0, "remote_ready": 0,
                     "remote_rsp_valid": 0}
         assert int(dut.return_ready.value) == 1, "return ready must stay high"
@@ -276,13 +279,19 @@ class Env:
                 "data": int(dut.remote_data.value).to_bytes(32, "little"),
                 "tag": int(dut.remote_tag.value),
             }
+            # one remote op per line in flight, from the specification
+            line = op["addr"] >> 6
+            assert line not in self.remote_lines, f"second op to line {op['addr']:#x} in flight"
+            self.remote_lines.add(line)
             self.remote_queue.append((self.cycle + self.rng.randint(3, 12), op))
             self.remote_ops.append(op)
-        due = [entry for entry in self.remote_queue if entry[0] <= self.cycle]
+        due = [entry for entry in self.remote_queue
+               if entry[0] <= self.cycle and entry[1]["addr"] >> 6 not in self.remote_hold]
         if due:
             entry = self.rng.choice(due)
             self.remote_queue.remove(entry)
             op = entry[1]
+            self.remote_lines.discard(op["addr"] >> 6)
             row = self.remote_row(op["addr"])
             if op["write"]:
                 for lane in range(32):
@@ -718,6 +727,47 @@ async def remote_waits_without_ni(dut):
     assert not raw.r and not env.remote_ops and not env.ops
     env.remote_ready_prob = 1.0
     await raw.wait_idle(2, 0)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def remote_line_guard(dut):
+    """A remote op waits while its line is in flight, also after a local op issued meanwhile."""
+    env = Env(dut, delay=(0, 2))
+    await env.start()
+    ref = Reference(env)
+    rng = random.Random(SEED + 11)
+    raw = RawAxi(dut, rng)
+    lines = [remote(0x200 + index * 0x40) for index in range(4)]
+    env.remote_hold = {addr >> 6 for addr in lines}
+
+    async def until(condition, what, limit=200):
+        for _ in range(limit):
+            if condition():
+                return
+            await env.cycles(1)
+        raise AssertionError(f"watchdog: {what}")
+
+    # Remote reads to four lines held in flight, then a local read behind them
+    for index, addr in enumerate(lines):
+        raw.read(index, addr, 0, 5, INCR)
+    raw.read(4, SPM + 0x100, 0, 5, INCR)
+    await until(lambda: len(env.remote_ops) == 4 and len(env.ops) == 1, "ops not issued")
+    await until(lambda: any(beat[0] == 4 for beat in raw.r), "local read not answered")
+
+    # One line answers; a second read of a line still in flight must wait for its answer
+    env.remote_hold.discard(lines[1] >> 6)
+    await until(lambda: any(beat[0] == 1 for beat in raw.r), "released read not answered")
+    raw.read(5, lines[0] + 0x20, 0, 5, INCR)
+    await env.cycles(40)
+    assert len(env.remote_ops) == 4, "remote op issued while its line is in flight"
+    env.remote_hold.clear()
+    await raw.wait_idle(6, 0)
+    assert len(env.remote_ops) == 5
+    assert [beat[1] for beat in raw.r] == [OKAY] * 6
+    for arid, addr in [(0, lines[0]), (1, lines[1]), (2, lines[2]), (3, lines[3]),
+                       (4, SPM + 0x100), (5, lines[0] + 0x20)]:
+        data = [beat[3] for beat in raw.r if beat[0] == arid]
+        assert data == [ref.read(addr, 32)], f"ID {arid} read {addr:#x}"
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")

@@ -502,6 +502,42 @@ async def test_ecc_double(dut):
 
 
 @cocotb.test()
+async def test_ecc_overwrite_rule(dut):
+    """Overwritten words: none for a read whatever its strobes, full words but the value word for an add."""
+    harness = await start(dut, 21, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    addr = 600
+
+    def poison_word(row, word):
+        bit = 64 * word + 17
+        flip(dut, row, addr, [bit, bit + 1])
+        harness.model.inject((row, addr), word, double=True)
+
+    for row in (0, 1):
+        harness.issue(Op(DOP_WRITE, addr, row, FULL_STRB, random_data(rng), rtag=row))
+    await settle(harness)
+
+    # Full strobes on a read change nothing: a poisoned word 2 answers ECC
+    poison_word(0, 2)
+    harness.issue(Op(DOP_READ, addr, 0, FULL_STRB, random_data(rng), rtag=2))
+    harness.issue(Op(DOP_READ, addr, 0, 0xFF << 16, rtag=3))
+    await settle(harness)
+
+    # An add with full strobes on words 1..3 rewrites poisoned word 2: OKAY, and the poison is gone
+    harness.issue(Op(DOP_ADD, addr, 0, FULL_STRB, 5, slot=7, rtag=4))
+    harness.issue(Op(DOP_READ, addr, 0, rtag=5))
+    await settle(harness)
+
+    # The value word is never rewritten: a poisoned value word answers ECC under full strobes
+    poison_word(1, 0)
+    harness.issue(Op(DOP_ADD, addr, 1, FULL_STRB, 3, slot=8, rtag=6))
+    harness.issue(Op(DOP_READ, addr, 1, 0xFF << 8, rtag=7))
+    await settle(harness)
+    assert harness.checked == 8
+    assert harness.fires == 0
+
+
+@cocotb.test()
 async def test_backpressure(dut):
     """No pops for a while: the FIFO fills to its credit, then drains in order."""
     harness = await start(dut, 19, spm=bool(int(dut.spm.value)), pop_chance=0.0)

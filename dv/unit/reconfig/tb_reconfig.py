@@ -90,6 +90,7 @@ class BankModel:
         self.pending = []
         self.presented = None
         self.slots_freed = 0
+        self.most_pending = 0
 
     def line(self, set_index, way):
         return self.lines.setdefault((set_index, way), Line())
@@ -99,6 +100,7 @@ class BankModel:
         assert self.presented is None or self.presented[0] != rtag, f"rtag {rtag} reused"
         due = now + self.rng.randint(*self.delay)
         self.pending.append((due, set_index, rtag, way, code))
+        self.most_pending = max(self.most_pending, len(self.pending))
 
     def execute(self, set_index, way, code):
         line = self.line(set_index, way)
@@ -680,6 +682,21 @@ async def reset_in_walk(dut):
             assert not keep or unlock_walk
             await lock(bench, index, region)
         await bench.idle_cycles(3)
+
+
+@cocotb.test()
+async def walk_slots_exhausted(dut):
+    """Answers slower than the walk issues: it waits for a free slot, never reusing an rtag in flight."""
+    bench = Bench(dut, 18)
+    await bench.begin(10000)
+    bench.bank.delay = (90, 120)
+    bench.bank.p_refuse = 0.1
+    region = scratchpad_region(bench.rng, bench.sets, size_log2=13, way=6)
+    walk = await lock(bench, 2, region)
+    dut._log.info("lock of %d lines, at most %d ops in flight, %d refusals",
+                  len(walk.sets), bench.bank.most_pending, walk.errors)
+    assert bench.bank.most_pending < bench.bank.delay[0], "the walk never ran out of slots"
+    assert walk.errors > 0
 
 
 @cocotb.test()

@@ -1035,6 +1035,35 @@ async def tag_ecc_counter(dut):
 
 
 @cocotb.test()
+async def tag_ecc_cached(dut):
+    """Tag errors met by cached ops report the line's DRAM address."""
+    bench = await setup(dut, 18)
+    bank_set = 41
+    tag = (1 << TAG_W) - 3
+    lines = [(INVALID, 0)] * NUM_WAYS
+    lines[6] = (CLEAN, tag)
+    lines[7] = (DIRTY, 0x5A5A5A)
+    bench.preload(bank_set, lines)
+    # Backdoor writes land at the end of the time step, so the flips below wait a cycle
+    await bench.cycle()
+    want = tag << 15 | (bank_set << BANK_W | BANK) << 6
+    # One flipped bit in the hit way, then one in another way of the set
+    for way, bit in ((6, 3), (7, TAG_W + 2)):
+        bench.flip_bits(bank_set, way, [bit])
+        bench.model.flip[bank_set] = True
+        bench.push(Op(requester=CORE, op=B_READ, bank_set=bank_set, cached=1, tag=tag))
+        await bench.drain()
+        assert bench.stats.reports[-1] == (ERR_CORRECTED, want)
+    # Two flipped bits: the set is poisoned for cached ops
+    bench.flip_bits(bank_set, 7, [4, 9])
+    bench.model.poison[bank_set][7] = True
+    bench.push(Op(requester=MISS, op=B_WRITE, bank_set=bank_set, cached=1, tag=tag, owner=3))
+    await bench.drain()
+    assert bench.stats.reports[-1] == (ERR_UNCORRECTED, want)
+    assert len(bench.stats.reports) == 3
+
+
+@cocotb.test()
 async def random_traffic(dut):
     """Random ops on a few sets from random content, with a reset in mid-traffic."""
     bench = await setup(dut, int(os.environ.get("TAG_PIPE_SEED", "17")))
