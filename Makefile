@@ -5,6 +5,7 @@ BUILDS ?= cache spm
 TOP_cache := scn_cache_top
 TOP_spm := scn_spm_top
 BUILD_DIR := build
+JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 .PHONY: all lint lint-verilator lint-slang test test-slow elab model mutants mutants-ci synth pnr format clean
@@ -24,7 +25,7 @@ lint-slang:
 
 # SIMULATION
 test:
-	$(PYTHON) -m pytest -q -m "not slow" dv
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile -m "not slow" dv
 
 test-slow:
 	$(PYTHON) -m pytest -q -m slow dv

@@ -12,3 +12,5 @@ check/scn_xbar_queue_checker.sv
 check/scn_tag_pipe_checker.sv
 check/scn_data_bank_checker.sv
 check/scn_event_checker.sv
+check/scn_noc_if_checker.sv
+check/scn_ni_in_checker.sv

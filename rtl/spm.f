@@ -10,6 +10,7 @@ if/scn_event_if.sv
 if/scn_bank_event_if.sv
 if/scn_ni_command_if.sv
 if/scn_remote_if.sv
+if/scn_core_reply_if.sv
 if/scn_err_if.sv
 if/scn_flit_if.sv
 ecc/scn_secded_encode.sv
@@ -37,4 +38,17 @@ bank/scn_data_bank.sv
 event/scn_event_arbiter.sv
 event/scn_counter_slots.sv
 event/scn_event.sv
+noc/scn_noc_fifo.sv
+noc/scn_noc_in_buffer.sv
+noc/scn_noc_in_merge.sv
+noc/scn_noc_out_arbiter.sv
+noc/scn_noc_if.sv
+ni/scn_ni_in_decode.sv
+ni/scn_ni_in_tracker.sv
+ni/scn_ni_in_align.sv
+ni/scn_ni_in_adds.sv
+ni/scn_ni_in_err.sv
+ni/scn_ni_in_request.sv
+ni/scn_ni_in_reply.sv
+ni/scn_ni_in.sv
 top/scn_spm_top.sv

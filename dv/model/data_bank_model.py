@@ -7,6 +7,7 @@ WORD_BYTES = 8
 DOP_NONE, DOP_READ, DOP_MERGE, DOP_WRITE, DOP_ADD, DOP_COMMAND, DOP_ZERO, DOP_META = range(8)
 BRSP_OKAY, BRSP_ERROR, BRSP_ECC, BRSP_MISS = range(4)
 ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED = 0, 1
+TILE_BITS, DOMAIN_BITS = 7, 4
 
 READS = {DOP_READ, DOP_MERGE, DOP_ADD, DOP_COMMAND}
 WRITES = {DOP_MERGE, DOP_WRITE, DOP_ADD, DOP_COMMAND, DOP_ZERO}
@@ -69,9 +70,10 @@ class Expect:
 
 
 class DataBankModel:
-    def __init__(self, bank, zeroed=False):
+    def __init__(self, bank, zeroed=False, tile=0):
         self.bank = bank
         self.zeroed = zeroed
+        self.tile = tile
         self.rows = {}        # (row, half_addr) -> list of words, None for an unknown word
         self.poison = {}      # key -> set of uncorrectable words
         self.soft = {}        # key -> set of words with a correctable error in the RAM
@@ -86,6 +88,10 @@ class DataBankModel:
         bank_set, way = half_addr >> 4, half_addr & 0xF
         set_index = (bank_set << 3) | self.bank
         return (way << 15) | (set_index << 6) | (row << 5) | (word << 3)
+
+    def error_source(self, op):
+        """Error log source of a data error: {requester, own tile, domain}."""
+        return (op.requester << (TILE_BITS + DOMAIN_BITS)) | (self.tile << DOMAIN_BITS) | op.owner
 
     def forget(self, key):
         self.rows[key] = [None] * WORDS

@@ -5,13 +5,14 @@ module scn_data_bank
     parameter bit          Spm  = 1'b0,
     parameter int unsigned Bank = 0
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-           scn_data_pipe_if.data  pipe,
-           scn_bank_port_if.fifo  port,
-           scn_bank_event_if.data events,
-           scn_err_if.reporter    err,
-    output logic                  ready_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                  [TileW-1:0] tile_id_i,
+           scn_data_pipe_if.data              pipe,
+           scn_bank_port_if.fifo              port,
+           scn_bank_event_if.data             events,
+           scn_err_if.reporter                err,
+    output logic                              ready_o
 );
 
   localparam int unsigned WordBytes = WordW / 8;
@@ -289,7 +290,7 @@ module scn_data_bank
   always_ff @(posedge clk_i) begin
     err_report_q.cls    <= (|found_uncorrectable) ? ErrEccUncorrected : ErrEccCorrected;
     err_report_q.addr   <= PaddrW'({err_way, err_set, d1_op.row, err_word, ByteSelW'(0)});
-    err_report_q.source <= ErrSourceW'({d1_op.requester, TileW'(0), d1_op.owner});
+    err_report_q.source <= ErrSourceW'({d1_op.requester, tile_id_i, d1_op.owner});
   end
 
   assign err.valid  = err_valid_q;

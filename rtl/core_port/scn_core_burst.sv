@@ -15,6 +15,7 @@ module scn_core_burst
     input  logic [         2:0] ax_size_i,
     input  logic [         1:0] ax_burst_i,
     input  logic [AxiUserW-1:0] ax_user_i,
+    input  logic                ax_lock_i,
     input  logic                ax_valid_i,
     output logic                ax_ready_o,
 
@@ -24,6 +25,7 @@ module scn_core_burst
     output logic [  PaddrW-1:0] beat_addr_o,
     output logic [         2:0] beat_size_o,
     output logic [AxiUserW-1:0] beat_user_o,
+    output logic                beat_lock_o,
     output logic [RowBytes-1:0] beat_lanes_o,
     output logic                beat_first_o,
     output logic                beat_last_o,
@@ -48,6 +50,7 @@ module scn_core_burst
   logic                wrap_q  [Depth];
   logic [   PageW-1:0] window_q[Depth];  // wrap window mask
   logic [AxiUserW-1:0] user_q  [Depth];
+  logic                lock_q  [Depth];
   logic                first_q [Depth];
   logic                bad_q   [Depth];
 
@@ -110,6 +113,7 @@ module scn_core_burst
   assign beat_addr_o = addr_q[head_q];
   assign beat_size_o = size_q[head_q];
   assign beat_user_o = user_q[head_q];
+  assign beat_lock_o = lock_q[head_q];
   assign beat_first_o = first_q[head_q];
   assign beat_last_o = (left_q[head_q] == '0);
   assign beat_bad_o = bad_q[head_q];
@@ -176,6 +180,7 @@ module scn_core_burst
       wrap_q[tail_q] <= (ax_burst_i == BurstWrap);
       window_q[tail_q] <= burst_bytes[PageW-1:0] - PageW'(1);
       user_q[tail_q] <= ax_user_i;
+      lock_q[tail_q] <= ax_lock_i;
       first_q[tail_q] <= 1'b1;
       bad_q[tail_q] <= new_bad;
     end

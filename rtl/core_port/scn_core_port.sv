@@ -69,28 +69,13 @@ module scn_core_port
   localparam int unsigned WriteBit = ReqTagW - 1;
   localparam int unsigned GuardLsb = WriteBit - GuardW;
 
-  // AxLOCK runs as a normal access answered OKAY; cache and protection attributes are not used.
-  // WLAST is checked by the bound checker only, the burst length counts the beats.
-  logic unused_attributes;
-  assign unused_attributes = ^{
-    s_axi_awlock,
-    s_axi_awcache,
-    s_axi_awprot,
-    s_axi_arlock,
-    s_axi_arcache,
-    s_axi_arprot,
-    s_axi_wlast,
-    bank_rsp.rsp.requester,
-    remote.rsp.tag[GuardLsb-1:IndexW],
-    bank_rsp.rsp.rtag[WriteBit-1:IndexW]
-  };
-
   // BURST QUEUES
   logic                rd_valid;
   logic [ CoreIdW-1:0] rd_id;
   logic [  PaddrW-1:0] rd_addr;
   logic [         2:0] rd_size;
   logic [AxiUserW-1:0] rd_user;
+  logic                rd_lock;
   logic [RowBytes-1:0] rd_lanes;
   logic                rd_first;
   logic                rd_last;
@@ -102,6 +87,7 @@ module scn_core_port
   logic [  PaddrW-1:0] wr_addr;
   logic [         2:0] wr_size;
   logic [AxiUserW-1:0] wr_user;
+  logic                wr_lock;
   logic [RowBytes-1:0] wr_lanes;
   logic                wr_first;
   logic                wr_last;
@@ -118,6 +104,7 @@ module scn_core_port
       .ax_size_i   (s_axi_arsize),
       .ax_burst_i  (s_axi_arburst),
       .ax_user_i   (s_axi_aruser),
+      .ax_lock_i   (s_axi_arlock),
       .ax_valid_i  (s_axi_arvalid),
       .ax_ready_o  (s_axi_arready),
       .beat_valid_o(rd_valid),
@@ -125,6 +112,7 @@ module scn_core_port
       .beat_addr_o (rd_addr),
       .beat_size_o (rd_size),
       .beat_user_o (rd_user),
+      .beat_lock_o (rd_lock),
       .beat_lanes_o(rd_lanes),
       .beat_first_o(rd_first),
       .beat_last_o (rd_last),
@@ -142,6 +130,7 @@ module scn_core_port
       .ax_size_i   (s_axi_awsize),
       .ax_burst_i  (s_axi_awburst),
       .ax_user_i   (s_axi_awuser),
+      .ax_lock_i   (s_axi_awlock),
       .ax_valid_i  (s_axi_awvalid),
       .ax_ready_o  (s_axi_awready),
       .beat_valid_o(wr_valid),
@@ -149,12 +138,28 @@ module scn_core_port
       .beat_addr_o (wr_addr),
       .beat_size_o (wr_size),
       .beat_user_o (wr_user),
+      .beat_lock_o (wr_lock),
       .beat_lanes_o(wr_lanes),
       .beat_first_o(wr_first),
       .beat_last_o (wr_last),
       .beat_bad_o  (wr_bad),
       .beat_issue_i(wr_issue)
   );
+
+  // An exclusive read runs as a normal read; cache and protection attributes are not used.
+  // WLAST is checked by the bound checker only, the burst length counts the beats.
+  logic unused_attributes;
+  assign unused_attributes = ^{
+    rd_lock,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_wlast,
+    bank_rsp.rsp.requester,
+    remote.rsp.tag[GuardLsb-1:IndexW],
+    bank_rsp.rsp.rtag[WriteBit-1:IndexW]
+  };
 
   // WRITE DATA
   logic [AxiDataW-1:0] wbuf_data_q  [2];
@@ -331,6 +336,8 @@ module scn_core_port
   logic [EntryW-1:0] write_entry;
   logic              resources;
   logic              go;
+  logic              exclusive;
+  logic              remote_issue;
   logic              issue;
   logic [IndexW-1:0] op_index;
 
@@ -338,7 +345,11 @@ module scn_core_port
   assign go = beat_valid && resources;
   assign op_index = sel_write ? IndexW'(write_entry) : IndexW'(rob_slot);
 
-  assign bank_req.valid = go && local_op;
+  // An exclusive write beat that passed its checks is a failed exclusive: it consumes its data
+  // and answers OKAY at issue without a bank or remote op.
+  assign exclusive = sel_write && wr_lock && !fault;
+
+  assign bank_req.valid = go && local_op && !exclusive;
   assign bank_req.bank = op_bank;
 
   always_comb begin
@@ -348,7 +359,7 @@ module scn_core_port
     bank_req.req.rtag[IndexW-1:0] = op_index;
   end
 
-  assign remote.req_valid = go && remote_op && guard_free && !guard_match;
+  assign remote.req_valid = go && remote_op && !exclusive && guard_free && !guard_match;
 
   always_comb begin
     remote.req = '0;
@@ -362,8 +373,8 @@ module scn_core_port
     remote.req.tag[IndexW-1:0] = op_index;
   end
 
-  assign issue = go && (fault || (local_op && bank_req.ready)
-      || (remote.req_valid && remote.req_ready));
+  assign remote_issue = remote.req_valid && remote.req_ready;
+  assign issue = go && (fault || exclusive || (local_op && bank_req.ready) || remote_issue);
   assign rd_issue = issue && !sel_write;
   assign wr_issue = issue && sel_write;
   assign wbuf_pop = wr_issue;
@@ -376,14 +387,14 @@ module scn_core_port
       if (remote.rsp_valid) begin
         guard_valid_q[release_index] <= 1'b0;
       end
-      if (issue && remote_op) begin
+      if (remote_issue) begin
         guard_valid_q[guard_index] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue && remote_op) begin
+    if (remote_issue) begin
       guard_line_q[guard_index] <= beat_addr[PaddrW-1:LineOffsetW];
     end
   end
@@ -443,6 +454,7 @@ module scn_core_port
       .issue_last_i  (beat_last),
       .issue_id_i    (beat_id),
       .issue_fault_i (fault),
+      .issue_okay_i  (exclusive),
       .bank_valid_i  (bank_write_return),
       .bank_entry_i  (bank_rsp.rsp.rtag[EntryW-1:0]),
       .bank_error_i  (bank_error),

@@ -16,6 +16,7 @@ module scn_core_write
     input  logic               issue_last_i,
     input  logic [CoreIdW-1:0] issue_id_i,
     input  logic               issue_fault_i,  // answered at issue with SLVERR
+    input  logic               issue_okay_i,   // answered at issue with OKAY
 
     // BANK RETURN
     input logic              bank_valid_i,
@@ -139,7 +140,7 @@ module scn_core_write
         logic take_bank;
         logic take_remote;
         hit_issue = issue_i && (entry_o == EntryW'(entry));
-        add = hit_issue && !issue_fault_i;
+        add = hit_issue && !issue_fault_i && !issue_okay_i;
         take_bank = bank_valid_i && (bank_entry_i == EntryW'(entry));
         take_remote = remote_valid_i && (remote_entry_i == EntryW'(entry));
 

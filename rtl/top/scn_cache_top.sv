@@ -311,13 +311,14 @@ module scn_cache_top
         .Spm (1'b0),
         .Bank(bank)
     ) u_data_bank (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .pipe   (data_pipe[bank]),
-        .port   (bank_port[bank]),
-        .events (bank_events[bank]),
-        .err    (err_reports[ErrDataBase+bank]),
-        .ready_o(data_ready[bank])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .tile_id_i(tile_id_i),
+        .pipe     (data_pipe[bank]),
+        .port     (bank_port[bank]),
+        .events   (bank_events[bank]),
+        .err      (err_reports[ErrDataBase+bank]),
+        .ready_o  (data_ready[bank])
     );
   end
 
@@ -331,23 +332,68 @@ module scn_cache_top
       .err   (err_reports[ErrEvent])
   );
 
-  // NETWORK INTERFACE NOT BUILT YET
-  // The NI-in and NI-out requesters stay idle, commands keep their transfer slot and no credit is given.
-  for (
-      genvar requester = int'(ReqNiIn); requester < int'(ReqMiss); requester++
-  ) begin : g_idle_requester
-    assign bank_req[requester].valid = 1'b0;
-    assign bank_req[requester].bank  = '0;
-    assign bank_req[requester].req   = '0;
-    assign bank_rsp[requester].ready = 1'b1;
-  end
+  // NETWORK LINK
+  scn_flit_if request_out ();
+  scn_flit_if reply_out ();
+  scn_flit_if request_in ();
+  scn_flit_if reply_in ();
+  scn_core_reply_if core_reply ();
 
-  for (genvar reporter = ErrNiIn; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
+  scn_noc_if u_noc_if (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
+      .init_done_i   (init_done),
+      .noc_out_valid (noc_out_valid),
+      .noc_out_class (noc_out_class),
+      .noc_out_head  (noc_out_head),
+      .noc_out_tail  (noc_out_tail),
+      .noc_out_poison(noc_out_poison),
+      .noc_out_data  (noc_out_data),
+      .noc_out_credit(noc_out_credit),
+      .noc_in_valid  (noc_in_valid),
+      .noc_in_class  (noc_in_class),
+      .noc_in_head   (noc_in_head),
+      .noc_in_tail   (noc_in_tail),
+      .noc_in_poison (noc_in_poison),
+      .noc_in_data   (noc_in_data),
+      .noc_in_credit (noc_in_credit),
+      .request_out   (request_out),
+      .reply_out     (reply_out),
+      .request_in    (request_in),
+      .reply_in      (reply_in)
+  );
+
+  // NETWORK INPUT
+  scn_ni_in u_ni_in (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tile_id_i (tile_id_i),
+      .config_i  (csr_config),
+      .request_in(request_in),
+      .reply_in  (reply_in),
+      .reply_out (reply_out),
+      .bank_req  (bank_req[ReqNiIn]),
+      .bank_rsp  (bank_rsp[ReqNiIn]),
+      .art_lookup(ni_in_lookup),
+      .core_reply(core_reply),
+      .err       (err_reports[ErrNiIn])
+  );
+
+  // NETWORK OUTPUT NOT BUILT YET
+  // Its requester stays idle, commands keep their transfer slot and remote core ops wait.
+  assign bank_req[ReqNiOut].valid = 1'b0;
+  assign bank_req[ReqNiOut].bank = '0;
+  assign bank_req[ReqNiOut].req = '0;
+  assign bank_rsp[ReqNiOut].ready = 1'b1;
+  assign request_out.valid = 1'b0;
+  assign request_out.flit = '0;
+
+  for (genvar reporter = ErrNiOut; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
     assign err_reports[reporter].valid  = 1'b0;
     assign err_reports[reporter].report = '0;
   end
 
-  assign ni_in_lookup.addr = '0;
   assign ni_out_lookup.addr = '0;
   assign remote.req_ready = 1'b0;
   assign remote.rsp_valid = 1'b0;
@@ -357,14 +403,6 @@ module scn_cache_top
   assign ni_command.notify_ready = 1'b0;
   assign ni_command.notify_done = 1'b0;
   assign ni_command.notify_done_slot = '0;
-
-  assign noc_out_valid = 1'b0;
-  assign noc_out_class = 1'b0;
-  assign noc_out_head = 1'b0;
-  assign noc_out_tail = 1'b0;
-  assign noc_out_poison = 1'b0;
-  assign noc_out_data = '0;
-  assign noc_in_credit = '0;
 
   // MEMORY PORT NOT BUILT YET
   assign m_axi_awid = '0;
@@ -406,16 +444,13 @@ module scn_cache_top
       m_axi_rresp,
       m_axi_rlast,
       m_axi_rvalid,
-      noc_out_credit,
-      noc_in_valid,
-      noc_in_class,
-      noc_in_head,
-      noc_in_tail,
-      noc_in_poison,
-      noc_in_data,
       remote.req,
+      request_out.ready,
+      core_reply.valid,
+      core_reply.error,
+      core_reply.tag,
+      core_reply.data,
       remote.req_valid,
-      ni_in_lookup.result,
       ni_out_lookup.result,
       ni_command.command_valid,
       ni_command.command,

@@ -629,7 +629,8 @@ async def protection(dut):
     assert result.resp == AxiResp.SLVERR, "store to a read-only region"
     assert not env.ops, "faulting access reached a bank"
 
-    # privileged access passes the domain check, locked access runs as a normal one
+    # privileged access passes the domain check; an exclusive read runs as a normal one, an
+    # exclusive write answers OKAY without a bank op
     result = await master.read(SPM + 0x40, 32, size=5, user=user(7, privileged=True))
     assert result.resp == AxiResp.OKAY
     result = await master.read(READ_ONLY, 32, size=5, user=user(5), lock=AxiLockType.EXCLUSIVE)
@@ -637,7 +638,7 @@ async def protection(dut):
     result = await master.write(SPM + 0x80, bytes(32), size=5, user=user(DOMAIN),
                                 lock=AxiLockType.EXCLUSIVE)
     assert result.resp == AxiResp.OKAY, "exclusive access must answer OKAY"
-    assert len(env.ops) == 3
+    assert len(env.ops) == 2
     assert env.ops[0]["owner"] == 2 and env.ops[0]["way"] == 3 and not env.ops[0]["cached"]
     assert env.ops[1]["way"] == 4 and env.ops[1]["owner"] == 5
 
@@ -803,6 +804,67 @@ async def id_order_random(dut):
     workers = [cocotb.start_soon(worker(axi_id)) for axi_id in range(8)]
     for task in workers:
         await task
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def exclusive_write_no_effect(dut):
+    """Exclusive writes answer OKAY and change nothing; exclusive reads return data; faults still fault."""
+    env = Env(dut, delay=(0, 6), ready_prob=0.7, remote_ready_prob=0.6)
+    await env.start()
+    ref = Reference(env)
+    rng = random.Random(SEED + 12)
+    raw = RawAxi(dut, rng, r_ready_prob=0.6, b_ready_prob=0.5)
+    base = SPM + 0x1400
+    plain = [beat_data(rng, range(32)) for _ in range(4)]
+    raw.write(3, base, 3, 5, INCR, plain)
+    await raw.wait_idle(0, 1)
+    for index, (data, _) in enumerate(plain):
+        ref.write(base + 32 * index, data)
+    ops_before = len(env.ops)
+    env.errors.clear()
+
+    # Exclusive bursts over the written rows, narrow and wide, local, remote and cached DRAM
+    raw.write(3, base, 3, 5, INCR, [beat_data(rng, range(32)) for _ in range(4)], lock=1)
+    narrow = beats(base + 0x22, 5, 2, INCR)
+    raw.write(4, base + 0x22, 5, 2, INCR, [beat_data(rng, lanes) for _, lanes in narrow], lock=1)
+    raw.write(5, base + 0x40, 3, 4, WRAP, [beat_data(rng, range(32)) for _ in range(4)], lock=1)
+    raw.write(6, remote(0x300), 1, 5, INCR, [beat_data(rng, range(32)) for _ in range(2)], lock=1)
+    raw.write(7, 0x0010_4000, 0, 5, INCR, [beat_data(rng, range(32))], lock=1)
+    await raw.wait_idle(0, 6, limit=3000)
+    assert sorted(raw.b[1:]) == [(3, OKAY), (4, OKAY), (5, OKAY), (6, OKAY), (7, OKAY)], raw.b
+    assert len(env.ops) == ops_before, "exclusive write beat reached a bank"
+    assert not env.remote_ops, "exclusive write beat reached NI-out"
+    await env.cycles(2)
+    assert not env.errors, "exclusive write logged"
+
+    # Faults take precedence: no region or no write permission answers SLVERR and is logged
+    raw.write(2, own(0x0100_0000), 1, 5, INCR, [beat_data(rng, range(32)) for _ in range(2)], lock=1)
+    raw.write(2, READ_ONLY, 0, 5, INCR, [beat_data(rng, range(32))], user_bits=user(5), lock=1)
+    await raw.wait_idle(0, 8)
+    assert raw.b[6:] == [(2, SLVERR), (2, SLVERR)], raw.b
+    await env.cycles(2)
+    assert [error[0] for error in env.errors] == [ERR_LOCAL_ACCESS] * 3
+    assert len(env.ops) == ops_before and not env.remote_ops
+
+    # Exclusive and plain reads return the old rows; a plain write on the same ID still lands
+    raw.read(3, base, 3, 5, INCR, lock=1)
+    raw.read(1, base, 3, 5, INCR)
+    await raw.wait_idle(2, 8)
+    for arid in (3, 1):
+        got = [beat for beat in raw.r if beat[0] == arid]
+        assert [beat[1] for beat in got] == [OKAY] * 4
+        assert b"".join(beat[3] for beat in got) == ref.read(base, 128), f"ID {arid} read"
+    raw.write(3, base + 0x20, 0, 5, INCR, [beat_data(rng, range(32))], lock=1)
+    data, strb = beat_data(rng, range(32))
+    raw.write(3, base + 0x20, 0, 5, INCR, [(data, strb)])
+    await raw.wait_idle(2, 10)
+    ref.write(base + 0x20, data)
+    assert raw.b[8:] == [(3, OKAY), (3, OKAY)]
+    raw.read(0, base + 0x20, 0, 5, INCR)
+    await raw.wait_idle(3, 10)
+    assert raw.r[-1][0] == 0 and raw.r[-1][3] == ref.read(base + 0x20, 32)
+    writes = [op for op in env.ops[ops_before:] if op["op"] == BOP_WRITE]
+    assert len(writes) == 1 and writes[0]["data"] == data
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")

@@ -4,6 +4,7 @@ module data_bank_tb
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic [       TileW-1:0] tile_id_i,
     input  logic                    op_valid,
     input  logic [             2:0] op_op,
     input  logic [             1:0] op_requester,
@@ -91,13 +92,14 @@ module data_bank_tb
       .Spm (Spm),
       .Bank(5)
   ) u_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .pipe   (pipe),
-      .port   (port),
-      .events (events),
-      .err    (err),
-      .ready_o(ready)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .tile_id_i(tile_id_i),
+      .pipe     (pipe),
+      .port     (port),
+      .events   (events),
+      .err      (err),
+      .ready_o  (ready)
   );
 
   assign rsp_requester = rsp.requester;

@@ -24,6 +24,7 @@ from dv.model.data_bank_model import (
 )
 
 BANK = 5
+TILE = 0x5B
 FIFO_DEPTH = 6
 HALF_ROWS = 1024
 MACRO_DEPTH = 256
@@ -37,7 +38,7 @@ class Harness:
         self.dut = dut
         self.rng = rng
         self.spm = spm
-        self.model = DataBankModel(BANK, zeroed=spm)
+        self.model = DataBankModel(BANK, zeroed=spm, tile=TILE)
         self.pop_chance = pop_chance
         self.queue = deque()
         self.history = deque([None, None, None], maxlen=3)
@@ -50,6 +51,7 @@ class Harness:
         self.fires = 0
         self.commands = []
         dut.rst_ni.value = 0
+        dut.tile_id_i.value = TILE
         self.idle_inputs()
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
 
@@ -198,6 +200,10 @@ class Harness:
                     address = self.model.error_addr(op.half_addr, op.row, word)
                     assert int(dut.err_addr.value) == address, (
                         f"cycle {self.cycle}: error address {int(dut.err_addr.value):#x} expected {address:#x}"
+                    )
+                    source = self.model.error_source(op)
+                    assert int(dut.err_source.value) == source, (
+                        f"cycle {self.cycle}: error source {int(dut.err_source.value):#x} expected {source:#x}"
                     )
 
         fire = events.get("fire", (False, 0))
@@ -443,10 +449,10 @@ async def test_ecc_single(dut):
         flip(dut, 1, addr, [bit])
         harness.model.inject((1, addr), bit // 64 if bit < 256 else (bit - 256) // 8, double=False)
         await RisingEdge(dut.clk_i)
-    harness.issue(Op(DOP_READ, addr, 1, rtag=1))
+    harness.issue(Op(DOP_READ, addr, 1, rtag=1, requester=2, owner=9))
     await settle(harness)
     harness.issue(Op(DOP_READ, addr, 1, rtag=2))
-    harness.issue(Op(DOP_MERGE, addr, 1, 0x1, 0xAA, rtag=3))
+    harness.issue(Op(DOP_MERGE, addr, 1, 0x1, 0xAA, rtag=3, requester=1, owner=14))
     await settle(harness)
     harness.issue(Op(DOP_READ, addr, 1, rtag=4))
     await settle(harness)

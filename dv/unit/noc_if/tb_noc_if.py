@@ -11,6 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from noc_if_model import (
     INPUT_FLITS,
     MAX_ADVERTISED,
+    MAX_PACKET_FLITS,
     NUM_CLASSES,
     REPLY,
     REQUEST,
@@ -168,7 +169,7 @@ class Harness:
             dest = TILE
         else:
             dest = rng.choice([t for t in range(128) if t != TILE])
-        length = length or rng.randint(1, 9)
+        length = length or rng.randint(1, MAX_PACKET_FLITS)
         return make_packet(rng, f"{NAMES[cls]}#{self.idents}", cls, dest, length, self.idents)
 
     def add_source_packets(self, cls, count, loop_fraction=0.4, length=None):
@@ -181,6 +182,7 @@ class Harness:
 
     # ONE CYCLE
     async def step(self):
+        assert 1 <= self.depth <= MAX_ADVERTISED
         dut = self.dut
         await RisingEdge(dut.clk_i)
         self.cycle += 1
@@ -357,7 +359,7 @@ class Harness:
         for _ in range(limit):
             await self.step()
             if self.quiet():
-                for _ in range(self.max_delay + 4):
+                for _ in range(4):
                     await self.step()
                 break
         else:
@@ -378,6 +380,7 @@ class Harness:
             self.model.idle()
             and all(s.idle() for s in self.sources)
             and all(i.idle() for i in self.injectors)
+            and not any(self.pending_returns[c] for c in range(NUM_CLASSES) if self.returns_enabled[c])
         )
 
     def check(self):
@@ -500,7 +503,8 @@ async def test_class_independence(dut):
         await bench.step()
         if all(s.idle() for s in bench.sources) and bench.model.idle():
             break
-    assert bench.model.idle(), f"loopback waited for link credits: {bench.model.pending()}"
+    assert bench.model.idle() and all(s.idle() for s in bench.sources), \
+        f"loopback waited for link credits: {bench.model.pending()}"
     assert bench.link_out_flits == [0, 0]
     bench.returns_enabled = [True, True]
     await bench.drain()
@@ -515,10 +519,34 @@ async def test_class_independence(dut):
         if bench.sources[REPLY].idle() and bench.injectors[REPLY].idle() and \
                 bench.model.out_check[REPLY].idle() and bench.model.in_check[REPLY].idle():
             break
-    assert bench.model.in_check[REPLY].idle(), f"replies blocked by the request class: {bench.model.pending()}"
+    replies_done = bench.sources[REPLY].idle() and bench.injectors[REPLY].idle() and \
+        bench.model.out_check[REPLY].idle() and bench.model.in_check[REPLY].idle()
+    assert replies_done, f"replies blocked by the request class: {bench.model.pending()}"
     assert not bench.model.in_check[REQUEST].idle(), "request class did not stall"
     dut._log.info("reply loops %d, stalled request %s", reply_loops, bench.model.pending())
     bench.sink_ready[REQUEST] = 0.8
+    await bench.drain()
+
+    # a request packet stalled on the link for credits inside the packet: replies still leave
+    bench.depth = 3
+    await bench.reset(cycles=2, init_cycles=3)
+    for _ in range(100):
+        await bench.step()
+        if bench.tile_credits[REQUEST] == bench.depth:
+            break
+    bench.returns_enabled[REQUEST] = False
+    bench.add_source_packets(REQUEST, 1, loop_fraction=0.0, length=9)
+    for _ in range(100):
+        await bench.step()
+    bench.add_source_packets(REPLY, 30, loop_fraction=0.0)
+    for _ in range(3000):
+        await bench.step()
+        if bench.sources[REPLY].idle() and bench.model.out_check[REPLY].idle():
+            break
+    assert bench.sources[REPLY].idle() and bench.model.out_check[REPLY].idle(), \
+        f"replies held behind a stalled request packet: {bench.model.pending()}"
+    assert bench.model.out_check[REQUEST].open is not None, "request packet did not stall inside"
+    bench.returns_enabled[REQUEST] = True
     await bench.drain()
 
 

@@ -1,0 +1,95 @@
+# Stralsund-CNI
+
+Stralsund-CNI is the per-tile L2 of a 128-tile packet-processing and inference accelerator. One SRAM array of
+512 KiB, 16 ways of 64-byte lines in eight banks, is shared at run time between a write-back cache, a
+user-addressable scratchpad and the state of a cache-integrated network interface: command buffers for
+user-level RDMA, counters with notifications, and multi-reader queues. The design is hand-written
+SystemVerilog for one 360 MHz clock in the ASAP7 flow, in two builds: `cache` for the control tiles and
+`spm` for the compute tiles.
+
+```
+              AXI4 slave (core L1)                    APB4 registers
+                      |                                     |
+               +--------------+   lookups   +---------+  +---------+   +-------------+
+               | scn_core_port|------------>| scn_art |<-| scn_csr |-->| scn_reconfig|
+               +--------------+             +---------+  +---------+   +-------------+
+                 |        | remote ops          ^ ^          ^ error log        |
+                 |        v                     | |          |                  | maintenance ops
+                 |   +------------+  commands  +-----------+ |                  |
+                 |   | scn_ni_out |<-----------| scn_event | |                  |
+                 |   +------------+            +-----------+ |                  |
+                 |     |       ^                  ^          |                  |
+                 v     v       |                  |          |                  v
+          +-------------------------------------------------------------------------+
+          |  scn_bank_xbar: per-requester per-bank queues, oldest-first grant,       |
+          |  return arbiters (core, NI-in, NI-out, refill and write-back)            |
+          +-------------------------------------------------------------------------+
+               |  x8 banks
+          +--------------------------------------+
+          | scn_tag_pipe  X T1 T2 D1             |  tags with SECDED, line states,
+          | scn_data_bank       D1 D2 D3         |  event rules, data with SECDED
+          +--------------------------------------+
+                 ^                 |
+          +------------+     +-----------+
+          | scn_ni_in  |<----| scn_noc_if|<==== network link, request and reply classes
+          +------------+---->+-----------+====>
+```
+
+The interface specification (`doc/interface.rst`) says what is seen at the ports and registers. The
+architecture note (`doc/architecture.rst`), the review table (`doc/design_review.rst`), the test plan
+(`doc/test_plan.rst`) and the protocol models note (`doc/models.rst`) sit beside it. Software sees the block
+through `sw/include/scn_regs.h`.
+
+## What works now
+
+- The cache build's top level, `scn_cache_top`, carries the local path end to end: core port, region table,
+  crossbar, eight tag pipes and data banks, event unit, registers and run-time reconfiguration of a way
+  from cache to scratchpad and back.
+- Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
+  with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry.
+- Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
+  SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word
+  and zero-crossing fires into 64 counter slots.
+- SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule.
+- The spm build's top, `scn_spm_top`, elaborates and lints with every way scratchpad from reset.
+- NI-in is built and unit tested; NI-out and the link interface are being built (see known issues).
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and Python 3.11 with the packages in
+`dv/requirements.txt` (cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest). `.ci/run` installs the Python
+packages and runs the checks that CI runs.
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, bound checkers included; waivers in `rtl/lint/waivers.vlt` |
+| `make test` | unit and top-level cocotb tests, assertions on, random initial state, fixed seeds |
+| `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt` |
+| `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI |
+| `make model` | the two rumur protocol models, outside CI |
+| `make synth`, `make pnr` | the OpenROAD flow on ASAP7, outside CI |
+
+The test command used by CI is `bash .ci/run`.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| core-port hit latency | 6 cycles | 6 cycles (core port unit testbench) | `make test` |
+| bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.4% | `make test-slow` |
+| 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle | not measured yet | |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured yet | |
+| 64-byte remote write over a 4-cycle network | at most 48 cycles | not measured yet | |
+
+## Known issues
+
+- The network interface is not in the tops yet: the link ports are idle and give no credits, NI-in waits for
+  the link interface, remote core ops wait forever, a firing command keeps its transfer slot and pending
+  counter fires are never drained.
+- The miss unit is not built: the memory port is idle, a cacheable access misses and answers SLVERR, and a
+  non-cacheable DRAM access answers SLVERR.
+- Queue data rules (enqueue, dequeue, parked reads) are not built; data ops on QUEUE lines answer SLVERR.
+- The patrol scrubber is not built, so a correctable error found by a plain read is corrected in the answer
+  but stays in the RAM until a write covers it.
+- `make pnr` and `make synth` have not passed yet, and the spm build has no top-level test.
