@@ -156,16 +156,17 @@ core, network input, network output, miss unit breaking ties. A core op replayed
 the nack, so it counts as younger than every op of the other requesters already queued. A head is eligible
 only if:
 
-- the slot rule allows it: an op that reads half h in D1 is not granted in cycle g when the op granted in
-  g-2 writes half h in D3 (an op that touches both rows counts for both halves);
+- the slot rule allows it: an op that reads half h is not granted in cycle g when the op granted in g-3
+  writes half h in D3 (an op that touches both rows counts for both halves). The RAM takes a read
+  address in T2, for data in D1, and a write in D3, so these two would meet on the port;
 - the bank's output FIFO has a free credit;
 - the bank is ready, that is, its initialisation walk is over.
 
 The slot rule keeps the one-port halves from being asked for a read and a write in one cycle. To bound
 waiting we add a hold-off: while an older head is held only by the slot rule, no younger op that writes
 the half it reads is granted. Counting only cycles in which the bank is ready and has a free credit, a
-queue head is then granted within 3 x NumReq x BankQueueDepth + 2 cycles, which is 50 with four requesters
-and 38 with three. The crossbar checker asserts the bound.
+queue head is then granted within 4 x NumReq x BankQueueDepth + 3 cycles, which is 67 with four requesters
+and 51 with three. The crossbar checker asserts the bound.
 
 Nack and replay
 ---------------
@@ -399,7 +400,7 @@ Budgets
 
 A 256-byte packet is nine flits, so the link carries at most 28.4 payload bytes per cycle and the RDMA target
 leaves about 36 idle flit slots in 64 KiB. The bank throughput figure holds at 0.375 grants per bank per cycle
-with output FIFOs of at least four entries. The crossbar unit test measured 87.4% of the offered accesses
+with output FIFOs of at least four entries. The crossbar unit test measured 87.1% of the offered accesses
 completed (131,066 of 150,000 over 50,000 cycles, three requesters, banks never stalling) against the 85%
 target; it runs under ``make test-slow``.
 

@@ -164,7 +164,9 @@ These rules came out of the models and belong in the interface specification:
   target's reset is not sent again.
 - The grant in X holds back a read, narrow store, counter add or command argument when the op in T2,
   granted two cycles earlier, may write data. Whether an op may write is taken from its request, not
-  from its T2 outcome.
+  from its T2 outcome. The model reads the data RAM in D1 without latency; the RTL's RAM takes the read
+  address in T2, so the RTL applies the same rule one stage later (the op in D1, granted three cycles
+  earlier).
 - An op that does not write data at grant time never writes in its own D3 slot. A correctable error
   found by a read is written back by a separate op.
 - The tag RAM returns the old entry when read and written in one cycle. T2 takes the line state from

@@ -86,7 +86,7 @@ Crossbar
      - random
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``random_traffic``
    * - XB-2
-     - slot rule per half: no D1 read granted two cycles after a D3 write of the same half; ops touching
+     - slot rule per half: no read granted three cycles after a D3 write of the same half; ops touching
        both rows
      - random, assertion
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``slot_rule_store_then_full_write``; crossbar checker
@@ -101,8 +101,8 @@ Crossbar
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``nack_keeps_core_order``
    * - XB-5
      - starvation bound: a read held by the slot rule against a stream of full writes to its half is
-       granted within 3 x NumReq x BankQueueDepth + 2 cycles with bank ready and credit (50 with four
-       requesters, 38 with three); a replayed core op is aged from its nack
+       granted within 4 x NumReq x BankQueueDepth + 3 cycles with bank ready and credit (67 with four
+       requesters, 51 with three); a replayed core op is aged from its nack
      - directed
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_by_writers``; crossbar checker
    * - XB-6
@@ -113,7 +113,7 @@ Crossbar
      - bank throughput target at the requester ports (three requesters, random banks, 50,000 cycles)
      - target
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``bank_throughput``, 50,000 cycles under ``make test-slow``
-       and 10,000 under ``make test``; measured 87.4% of the offered accesses completed
+       and 10,000 under ``make test``; measured 87.1% of the offered accesses completed
 
 Bank pipeline (tag pipe and data bank)
 --------------------------------------

@@ -51,6 +51,13 @@ ni/scn_ni_in_err.sv
 ni/scn_ni_in_request.sv
 ni/scn_ni_in_reply.sv
 ni/scn_ni_in.sv
+ni/scn_ni_out_permit.sv
+ni/scn_ni_out_table.sv
+ni/scn_ni_out_source.sv
+ni/scn_ni_out_packetizer.sv
+ni/scn_ni_out_notifier.sv
+ni/scn_ni_out_core.sv
+ni/scn_ni_out.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv
 top/scn_cache_top.sv

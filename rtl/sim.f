@@ -14,3 +14,4 @@ check/scn_data_bank_checker.sv
 check/scn_event_checker.sv
 check/scn_noc_if_checker.sv
 check/scn_ni_in_checker.sv
+check/scn_ni_out_checker.sv

@@ -51,4 +51,11 @@ ni/scn_ni_in_err.sv
 ni/scn_ni_in_request.sv
 ni/scn_ni_in_reply.sv
 ni/scn_ni_in.sv
+ni/scn_ni_out_permit.sv
+ni/scn_ni_out_table.sv
+ni/scn_ni_out_source.sv
+ni/scn_ni_out_packetizer.sv
+ni/scn_ni_out_notifier.sv
+ni/scn_ni_out_core.sv
+ni/scn_ni_out.sv
 top/scn_spm_top.sv

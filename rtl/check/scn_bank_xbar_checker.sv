@@ -9,7 +9,6 @@ module scn_bank_xbar_checker
     input logic                     req_valid     [  NumReq],
     input logic                     req_ready     [  NumReq],
     input logic      [   BankW-1:0] req_bank      [  NumReq],
-    input bank_req_t                req           [  NumReq],
     input logic                     rsp_valid     [  NumReq],
     input logic                     rsp_ready     [  NumReq],
     input bank_rsp_t                rsp_row       [  NumReq],
@@ -39,21 +38,20 @@ module scn_bank_xbar_checker
   for (genvar r = 0; r < NumReq; r++) begin : g_requester
     logic                  request_waiting_q;
     logic      [BankW-1:0] bank_q;
-    bank_req_t             request_q;
     logic                  return_waiting_q;
     bank_rsp_t             row_q;
 
     always_ff @(posedge clk_i) begin
       request_waiting_q <= req_valid[r] && !req_ready[r];
       bank_q <= req_bank[r];
-      request_q <= req[r];
       return_waiting_q <= rsp_valid[r] && !rsp_ready[r];
       row_q <= rsp_row[r];
     end
 
+    // Ready depends on the bank only, so a waiting request keeps valid and bank; its contents
+    // may change until the handshake (a new region entry, another reorder slot).
     a_request_held :
-    assert property (request_waiting_q |-> req_valid[r] && req_bank[r] == bank_q
-        && req[r] == request_q);
+    assert property (request_waiting_q |-> req_valid[r] && req_bank[r] == bank_q);
 
     a_return_held :
     assert property (return_waiting_q |-> rsp_valid[r] && rsp_row[r] == row_q);
@@ -101,7 +99,6 @@ bind scn_bank_xbar scn_bank_xbar_checker #(
     .req_valid     (req_valid),
     .req_ready     (req_ready),
     .req_bank      (req_bank),
-    .req           (req),
     .rsp_valid     (rsp_valid),
     .rsp_ready     (rsp_ready),
     .rsp_row       (rsp_row),

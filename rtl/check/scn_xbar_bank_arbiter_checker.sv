@@ -3,7 +3,7 @@ module scn_xbar_bank_arbiter_checker
   import scn_pkg::*;
 #(
     parameter int unsigned NumReq = NumRequesters,
-    parameter int unsigned StarveBound = 3 * NumReq * BankQueueDepth + 2,
+    parameter int unsigned StarveBound = 4 * NumReq * BankQueueDepth + 3,
     localparam int unsigned SlotW = $clog2(BankQueueDepth),
     localparam int unsigned CreditW = $clog2(BankFifoDepth + 1),
     localparam int unsigned KillW = 2
@@ -69,6 +69,7 @@ module scn_xbar_bank_arbiter_checker
   logic [RowsPerLine-1:0] writes;
   logic [RowsPerLine-1:0] writes_t1_q;
   logic [RowsPerLine-1:0] writes_t2_q;
+  logic [RowsPerLine-1:0] writes_d1_q;
 
   assign rows   = bop_both_rows(grant_op) ? '1 : RowsPerLine'(1) << grant_row;
   assign reads  = (grant_o && bop_reads_d1(grant_op)) ? rows : '0;
@@ -78,14 +79,16 @@ module scn_xbar_bank_arbiter_checker
     if (!rst_ni) begin
       writes_t1_q <= '0;
       writes_t2_q <= '0;
+      writes_d1_q <= '0;
     end else begin
       writes_t1_q <= writes;
       writes_t2_q <= writes_t1_q;
+      writes_d1_q <= writes_t2_q;
     end
   end
 
   a_slot_rule :
-  assert property ((reads & writes_t2_q) == '0);
+  assert property ((reads & writes_d1_q) == '0);
 
   // CORE RETIRE OR REPLAY
   // Every live core grant leaves exactly once: retired after T2, or killed by a nack.

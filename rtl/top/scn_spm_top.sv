@@ -110,6 +110,8 @@ module scn_spm_top
   logic [WayW-1:0] maint_way;
   logic [PaddrW-1:0] maint_addr;
   logic [IncarnationW-1:0] inc_read_data;
+  logic [TileW-1:0] inc_read_tile;
+  logic inc_read;
   csr_config_t csr_config;
 
   scn_csr #(
@@ -149,8 +151,8 @@ module scn_spm_top
       .maint_refused_i   (maint_start),
       .err_reports       (err_reports),
       .irq_o             (irq_o),
-      .inc_read_i        (1'b0),
-      .inc_read_tile_i   ('0),
+      .inc_read_i        (inc_read),
+      .inc_read_tile_i   (inc_read_tile),
       .inc_read_data_o   (inc_read_data),
       .config_o          (csr_config)
   );
@@ -317,48 +319,33 @@ module scn_spm_top
       .err       (err_reports[ErrNiIn])
   );
 
-  // NETWORK OUTPUT NOT BUILT YET
-  // Its requester stays idle, commands keep their transfer slot and remote core ops wait.
-  assign bank_req[ReqNiOut].valid = 1'b0;
-  assign bank_req[ReqNiOut].bank = '0;
-  assign bank_req[ReqNiOut].req = '0;
-  assign bank_rsp[ReqNiOut].ready = 1'b1;
-  assign request_out.valid = 1'b0;
-  assign request_out.flit = '0;
+  // NETWORK OUTPUT
+  scn_ni_out u_ni_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .config_i       (csr_config),
+      .command        (ni_command),
+      .remote         (remote),
+      .core_reply     (core_reply),
+      .lookup         (ni_out_lookup),
+      .bank_req       (bank_req[ReqNiOut]),
+      .bank_rsp       (bank_rsp[ReqNiOut]),
+      .inc_read_tile_o(inc_read_tile),
+      .inc_read_o     (inc_read),
+      .inc_read_data_i(inc_read_data),
+      .request_out    (request_out),
+      .err            (err_reports[ErrNiOut])
+  );
 
-  for (genvar reporter = ErrNiOut; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
+  for (genvar reporter = ErrMiss; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
     assign err_reports[reporter].valid  = 1'b0;
     assign err_reports[reporter].report = '0;
   end
 
-  assign ni_out_lookup.addr = '0;
-  assign remote.req_ready = 1'b0;
-  assign remote.rsp_valid = 1'b0;
-  assign remote.rsp = '0;
-  assign ni_command.xfer_available = 1'b1;
-  assign ni_command.xfer_released = 1'b0;
-  assign ni_command.notify_ready = 1'b0;
-  assign ni_command.notify_done = 1'b0;
-  assign ni_command.notify_done_slot = '0;
-
   // Inputs of the parts not built yet
   logic unused_inputs;
   assign unused_inputs = ^{
-      remote.req,
-      request_out.ready,
-      core_reply.valid,
-      core_reply.error,
-      core_reply.tag,
-      core_reply.data,
-      remote.req_valid,
-      ni_out_lookup.result,
-      ni_command.command_valid,
-      ni_command.command,
-      ni_command.xfer_claimed,
-      ni_command.notify_valid,
-      ni_command.notify,
-      inc_read_data,
-      csr_config,
       maint_clean,
       maint_invalidate,
       maint_set_way,

@@ -36,15 +36,15 @@ module scn_xbar_bank_arbiter
   // ops older than X when it became a head; later arrivals are younger, so S holds at most
   // K = (NumReq-1)*BankQueueDepth ops. A counted cycle grants X, grants an op of S (each
   // once, K cycles in all) or is wasted. In a wasted cycle the oldest head of S and X is
-  // held by the slot rule, so the grant two cycles before wrote its half. The hold-off
+  // held by the slot rule, so the grant three cycles before wrote its half. The hold-off
   // keeps younger ops from being that grant while the same head is held, so a wasted cycle
-  // is one of the first two, or one of the two after a grant from S, or a core nack's own
-  // cycle or one of the two after it (a nack moves the core entries behind all others, at
-  // most BankQueueDepth times for S). X waits at most 2 + 3K + 3*BankQueueDepth counted
-  // cycles, which is 3*NumReq*BankQueueDepth + 2 (50 with four requesters, 38 with three).
+  // is one of the first three, or one of the three after a grant from S, or a core nack's own
+  // cycle or one of the three after it (a nack moves the core entries behind all others, at
+  // most BankQueueDepth times for S). X waits at most 3 + 4K + 4*BankQueueDepth counted
+  // cycles, which is 4*NumReq*BankQueueDepth + 3 (67 with four requesters, 51 with three).
   // The bound checker asserts it.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned StarveBound = 3 * NumReq * BankQueueDepth + 2;
+  localparam int unsigned StarveBound = 4 * NumReq * BankQueueDepth + 3;
   /* verilator lint_on UNUSEDPARAM */
 
   // AGE MATRIX
@@ -96,6 +96,7 @@ module scn_xbar_bank_arbiter
   logic credit_free_q;
   logic [RowsPerLine-1:0] writes_t1_q;  // halves written by the op in T1
   logic [RowsPerLine-1:0] writes_t2_q;  // by the op in T2
+  logic [RowsPerLine-1:0] writes_d1_q;  // by the op in D1
   logic grantable;
   logic cand_ok[NumReq];
   logic slot_blocked[NumReq];
@@ -108,7 +109,8 @@ module scn_xbar_bank_arbiter
   // A core candidate waits out the cycle of a registered nack while its pointer rewinds.
   for (genvar r = 0; r < NumReq; r++) begin : g_cand
     assign cand_ok[r] = cand_valid_i[r] && !(r == int'(ReqCore) && nack_q);
-    assign slot_blocked[r] = |(cand_reads_i[r] & writes_t2_q);
+    // The RAM takes a read address in T2 and a write in D3, three cycles after their grants.
+    assign slot_blocked[r] = |(cand_reads_i[r] & writes_d1_q);
   end
 
   // Slot rule and its hold-off: a head may not write a half that an older head reads
@@ -167,9 +169,11 @@ module scn_xbar_bank_arbiter
     if (!rst_ni) begin
       writes_t1_q <= '0;
       writes_t2_q <= '0;
+      writes_d1_q <= '0;
     end else begin
       writes_t1_q <= grant_writes;
       writes_t2_q <= writes_t1_q;
+      writes_d1_q <= writes_t2_q;
     end
   end
 

@@ -23,7 +23,7 @@ class Expected:
 
     header: Header
     payload: bytes = b""
-    stream: object = None
+    source: int = None  # first source byte of a WRITE read from the banks
 
 
 @dataclass
@@ -125,7 +125,7 @@ class NiOutModel:
                     incarnation=self.stamp(reply_tile),
                 )
                 payload = memory.read(cur_source, length) if memory is not None else b""
-                packets.append(Expected(header, payload))
+                packets.append(Expected(header, payload, cur_source))
             done += length
         return TransferResult(False, packets=packets)
 
@@ -136,6 +136,8 @@ class NiOutModel:
         if region is None:
             return [], [line_addr]
         owner = region.owner
+        if line_addr in memory.bad_rows or line_addr + 32 in memory.bad_rows:
+            return [], []  # an uncorrectable counter line sends nothing; its bank logs the error
         row0 = memory.read(line_addr, 32)
         row1 = memory.read(line_addr + 32, 32)
         word = row0[16:24]

@@ -36,30 +36,30 @@ module ni_out_tb
     input  logic [               RowW-1:0] reply_data,
 
     // TABLE LOADING
-    input logic                          region_we,
+    input logic                            region_we,
     input logic [$clog2(TableEntries)-1:0] region_index,
     input logic [     $bits(region_t)-1:0] region_value,
-    input logic                          inc_we,
+    input logic                            inc_we,
     input logic [               TileW-1:0] inc_index,
     input logic [        IncarnationW-1:0] inc_value,
 
     // BANKS
-    output logic                       bank_req_valid,
-    input  logic                       bank_req_ready,
-    output logic [          BankW-1:0] bank_req_bank,
-    output logic [              2:0] bank_req_op,
-    output logic                       bank_req_cached,
-    output logic [           WayW-1:0] bank_req_way,
-    output logic [           TagW-1:0] bank_req_tag,
-    output logic [       BankSetW-1:0] bank_req_bank_set,
-    output logic                       bank_req_row,
-    output logic [        DomainW-1:0] bank_req_owner,
-    output logic [        ReqTagW-1:0] bank_req_rtag,
-    input  logic                       bank_rsp_valid,
-    output logic                       bank_rsp_ready,
-    input  logic [        ReqTagW-1:0] bank_rsp_rtag,
-    input  logic [              1:0] bank_rsp_resp,
-    input  logic [           RowW-1:0] bank_rsp_data,
+    output logic                bank_req_valid,
+    input  logic                bank_req_ready,
+    output logic [   BankW-1:0] bank_req_bank,
+    output logic [         2:0] bank_req_op,
+    output logic                bank_req_cached,
+    output logic [    WayW-1:0] bank_req_way,
+    output logic [    TagW-1:0] bank_req_tag,
+    output logic [BankSetW-1:0] bank_req_bank_set,
+    output logic                bank_req_row,
+    output logic [ DomainW-1:0] bank_req_owner,
+    output logic [ ReqTagW-1:0] bank_req_rtag,
+    input  logic                bank_rsp_valid,
+    output logic                bank_rsp_ready,
+    input  logic [ ReqTagW-1:0] bank_rsp_rtag,
+    input  logic [         1:0] bank_rsp_resp,
+    input  logic [    RowW-1:0] bank_rsp_data,
 
     // REQUEST CLASS OUTPUT
     output logic             out_valid,
@@ -71,18 +71,18 @@ module ni_out_tb
     output logic [FlitW-1:0] out_data,
 
     // ERROR LOG AND LOOKUP COUNT
-    output logic              err_valid,
-    output logic [       3:0] err_cls,
-    output logic [PaddrW-1:0] err_addr,
+    output logic                  err_valid,
+    output logic [           3:0] err_cls,
+    output logic [    PaddrW-1:0] err_addr,
     output logic [ErrSourceW-1:0] err_source
 );
 
   // Simulation starts from random inputs, so the checkers stay off until the first clock edge has passed.
+  // The flag needs a known value before the first edge, which only a testbench may give it.
+  // verilator lint_off PROCASSINIT
   logic started = 1'b0;
   logic rst_n;
 
-  // verilator lint_off PROCASSINIT
-  // The flag needs a known value before the first edge, which only a testbench may give it.
   always_ff @(posedge clk_i) begin
     started <= 1'b1;
   end
@@ -99,9 +99,9 @@ module ni_out_tb
   scn_flit_if request_out ();
   scn_err_if err ();
 
-  csr_config_t               config_value;
-  logic                      inc_read;
-  logic        [  TileW-1:0] inc_read_tile;
+  csr_config_t                    config_value;
+  logic                           inc_read;
+  logic        [       TileW-1:0] inc_read_tile;
   logic        [IncarnationW-1:0] inc_read_data;
 
   assign config_value.incarnation = incarnation_i;

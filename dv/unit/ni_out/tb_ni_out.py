@@ -1,5 +1,6 @@
 """Network output unit tests against the NI-out reference model."""
 
+import os
 import random
 from collections import Counter, deque
 
@@ -8,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from dv.model.art import KIND_NONCACHEABLE, KIND_SCRATCHPAD, Region
-from dv.net.packet import OP_READ, OP_WRITE, Header, payload_bytes, window
+from dv.net.packet import OP_READ, OP_WRITE, Header, data_flits, payload_bytes, tile_of, window
 from ni_out_model import (
     ERR_COMMAND_REFUSED,
     ERR_STALE_REPLY,
@@ -30,6 +31,7 @@ NUM_XFER = 64
 BRSP_OKAY = 0
 BRSP_ECC = 2
 WATCHDOG = 200000
+DEBUG = bool(os.environ.get("NI_OUT_DEBUG"))
 
 
 def own(offset):
@@ -58,7 +60,7 @@ def region(base, size_log2, kind, owner, way=0, read=1, write=1):
 # The unit sees this table: two 32 KiB scratchpad ways back to back, a small region of another domain, and
 # non-cacheable windows of other tiles.
 REGIONS = [
-    region(own(0x4000), 10, KIND_SCRATCHPAD, OTHER_OWNER, SPM_WAY),
+    region(own(0x20000), 10, KIND_SCRATCHPAD, OTHER_OWNER, SPM_WAY),
     region(own(0x0000), 15, KIND_SCRATCHPAD, OWNER, SPM_WAY),
     region(own(0x8000), 15, KIND_SCRATCHPAD, OWNER, SPM_WAY_HIGH),
     region(window(REMOTE), 32, KIND_NONCACHEABLE, OWNER),
@@ -80,7 +82,8 @@ class Memory:
     def byte(self, addr):
         if addr in self.stored:
             return self.stored[addr]
-        return ((addr * 2654435761 + self.salt) >> 11) & 0xFF
+        mixed = ((addr ^ self.salt) * 0x9E3779B97F4A7C15) & ((1 << 64) - 1)
+        return (mixed ^ (mixed >> 29) ^ (mixed >> 47)) & 0xFF
 
     def read(self, addr, nbytes):
         return bytes(self.byte(addr + index) for index in range(nbytes))
@@ -120,7 +123,7 @@ class Banks:
 
 
 class Bench:
-    def __init__(self, dut, seed, out_ready=0.8, bank_latency=(4, 12), bank_ready=0.8):
+    def __init__(self, dut, seed, out_ready=0.8, bank_latency=(4, 12), bank_ready=0.8, clock=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.out_ready = out_ready
@@ -137,10 +140,14 @@ class Bench:
         self.out_log = []  # (cycle, head, tail, valid) of every flit sent
         self.command_cycles = []
         self.sent_packets = []
+        self.poisoned_flits = []
         self.released_total = 0
         self.commands_total = 0
         self.in_reset = False
-        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+        self.release_reset = False
+        self.release_reset_done = True
+        if clock:
+            cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
 
     def clear(self):
         """Everything the unit forgets at reset."""
@@ -154,6 +161,7 @@ class Bench:
         self.notify_expected = deque()
         self.guards = {}  # guard -> dict(op, expected, sent, reply_cycle)
         self.generation = [0] * 4
+        self.blocked = set()  # cycles in which no timeout can complete
         self.immediate = deque()
         self.replies = {}
         self.completions = deque()
@@ -246,11 +254,19 @@ class Bench:
     async def step(self):
         dut = self.dut
         await FallingEdge(dut.clk_i)
+        if self.release_reset:
+            dut.rst_ni.value = 1
+            self.release_reset = False
+            self.release_reset_done = True
         self.cycle += 1
         assert self.cycle < WATCHDOG, "watchdog: test did not finish"
         rng = self.rng
 
         # Commands: the event unit claims only while a slot is free
+        if not self.in_reset and not self.release_reset_done:
+            assert int(dut.xfer_available.value) == int(self.outstanding < NUM_XFER), (
+                f"cycle {self.cycle}: xfer_available with {self.outstanding} slots held")
+        self.release_reset_done = False
         dut.command_valid.value = 0
         self.command_presented = None
         if self.commands and self.outstanding < NUM_XFER and not self.in_reset and rng.random() < 0.7:
@@ -329,6 +345,12 @@ class Bench:
         if reply is not None:
             self.reply_arrived(reply)
 
+        if DEBUG:
+            inner = dut.u_ni_out
+            if int(inner.packet_valid.value) and int(inner.packet_ready.value):
+                header = Header.unpack(int(inner.packet_header.value))
+                dut._log.info(f"c{self.cycle} push [{header}] source {int(inner.packet_source.value):#x}")
+
         # Bank reads
         if int(dut.bank_req_valid.value) and int(dut.bank_req_ready.value):
             self.bank_read()
@@ -342,6 +364,9 @@ class Bench:
         else:
             head = tail = 0
         self.out_log.append((self.cycle, valid and ready, head, tail))
+        if DEBUG and valid:
+            self.dut._log.info(f"c{self.cycle} out v{valid} r{ready} h{head} t{tail} p{int(dut.out_poison.value)} "
+                               f"{int(dut.out_data.value):064x}")
         if valid and ready:
             assert int(dut.out_cls.value) == 0, f"{where}: flit of the reply class"
             flit = (head, tail, int(dut.out_poison.value), int(dut.out_data.value))
@@ -375,6 +400,10 @@ class Bench:
         self.commands_total += 1
         self.command_cycles.append(self.cycle)
         result = self.model.transfer(size, source, dest, ack, owner, self.memory)
+        if DEBUG:
+            shapes = [(hex(p.header.target), p.header.nbytes, hex(p.source or 0)) for p in result.packets]
+            self.dut._log.info(f"c{self.cycle} command {size} {source:#x} -> {dest:#x} ack {ack:#x} refused "
+                               f"{result.refused} stopped {result.stopped} packets {shapes}")
         if result.refused:
             self.errors_expected.append((ERR_COMMAND_REFUSED, result.refused_addr, err_source(TILE, owner)))
             return
@@ -395,6 +424,18 @@ class Bench:
         assert not flits[0][2], f"{where}: poisoned header"
         self.sent_packets.append((self.cycle, header, len(flits)))
 
+        # Rules of the link that hold whatever the model says
+        assert header.source_tile == TILE and header.opcode in (OP_WRITE, OP_READ), f"{where}: source or opcode"
+        assert tile_of(header.target) == header.dest_tile, f"{where}: target outside dest_tile's window"
+        assert header.target // 256 == (header.target + header.nbytes - 1) // 256, f"{where}: crosses 256 bytes"
+        if header.opcode == OP_READ and not header.core:
+            last = header.return_addr + header.nbytes - 1
+            assert header.return_addr // 256 == last // 256, f"{where}: return range crosses 256 bytes"
+            assert not header.ack_addr or tile_of(header.ack_addr) == tile_of(header.return_addr), (
+                f"{where}: ack and return address on different tiles")
+        if header.opcode == OP_WRITE:
+            assert len(flits) == 1 + data_flits(header.target, header.nbytes), f"{where}: data flit count"
+
         if header.core:
             guard = (header.core_tag >> 5) & 3
             entry = self.guards.get(guard)
@@ -402,21 +443,31 @@ class Bench:
             self.compare(header, flits, entry["expected"], where)
             entry["sent"] = True
             if entry["reply_cycle"] is not None:
-                self.replies[self.cycle + entry["reply_cycle"]] = (
-                    entry["error"], header.core_tag, entry["reply_data"])
+                due = self.cycle + entry["reply_cycle"]
+                while due in self.replies:
+                    due += 1
+                self.replies[due] = (entry["error"], header.core_tag, entry["reply_data"])
             return
 
         if self.notify_expected and header == self.notify_expected[0].header:
             self.compare(header, flits, self.notify_expected.popleft(), where)
             return
 
-        for ident, packets in self.transfers.items():
-            if packets and packets[0].header == header:
-                self.compare(header, flits, packets.popleft(), where)
-                self.sequence.append(ident)
-                if not packets:
-                    del self.transfers[ident]
-                return
+        # Two transfers may write the same destination; their payloads tell them apart.
+        candidates = [ident for ident, packets in self.transfers.items() if packets and packets[0].header == header]
+        if len(candidates) > 1:
+            data = [type("F", (), {"data": flit[3], "poison": flit[2]}) for flit in flits[1:]]
+            payload, _ = payload_bytes(header.target, header.nbytes, data)
+            matching = [ident for ident in candidates if self.transfers[ident][0].payload == payload]
+            candidates = matching or candidates
+        if candidates:
+            ident = candidates[0]
+            packets = self.transfers[ident]
+            self.compare(header, flits, packets.popleft(), where)
+            self.sequence.append(ident)
+            if not packets:
+                del self.transfers[ident]
+            return
         heads = [str(packets[0].header) for packets in self.transfers.values() if packets]
         notes = [str(p.header) for p in self.notify_expected]
         raise AssertionError(f"{where}: unexpected; transfer heads {heads}; notifications {notes}")
@@ -431,23 +482,21 @@ class Bench:
         assert len(flits) == 1 + count, f"{where}: {len(flits) - 1} data flits, expected {count}"
         data = [type("F", (), {"data": flit[3], "poison": flit[2]}) for flit in flits[1:]]
         payload, _ = payload_bytes(header.target, nbytes, data)
+        if DEBUG and payload != expected.payload:
+            for offset in range(0, 0x10000):
+                if self.memory.read(own(offset), 16) == payload[:16]:
+                    self.dut._log.info(f"payload read from {own(offset):#x}, expected from {expected.source:#x}")
         assert payload == expected.payload, (
             f"{where}: payload {payload.hex()} expected {expected.payload.hex()}")
-        if header.core or nbytes == 8 and not header.ack_addr and expected.stream is None:
-            return
-        # Poison exactly on the flits whose payload comes from a bad source row
-        source = expected.source if hasattr(expected, "source") else None
-        if source is None:
-            return
         for k, flit in enumerate(flits[1:]):
-            lanes = range(max(0, header.target % 32 - 0) if k == 0 else 0, 32)
             bad = False
-            for lane in lanes:
-                dest_addr = (header.target // 32 + k) * 32 + lane
-                offset = dest_addr - header.target
-                if 0 <= offset < nbytes and ((source + offset) & ~31) in self.memory.bad_rows:
-                    bad = True
+            for lane in range(32):
+                offset = (header.target // 32 + k) * 32 + lane - header.target
+                if expected.source is not None and 0 <= offset < nbytes:
+                    bad |= ((expected.source + offset) & ~31) in self.memory.bad_rows
             assert flit[2] == int(bad), f"{where}: data flit {k} poison {flit[2]} expected {int(bad)}"
+            if bad:
+                self.poisoned_flits.append((self.cycle, k))
 
     def bank_read(self):
         dut = self.dut
@@ -465,6 +514,8 @@ class Bench:
         assert int(dut.bank_req_owner.value) == entry.owner, f"{where}: owner of {addr:#x}"
         data = int.from_bytes(self.memory.read(addr, 32), "little")
         resp = BRSP_ECC if addr in self.memory.bad_rows else BRSP_OKAY
+        if DEBUG:
+            self.dut._log.info(f"c{self.cycle} bank read {addr:#x} rtag {int(dut.bank_req_rtag.value)}")
         self.banks.push(self.cycle, bank, int(dut.bank_req_rtag.value), resp, data)
 
     # CORE OPS
@@ -478,11 +529,10 @@ class Bench:
         reply_cycle = None if op["reply_after"] is None else self.rng.randint(*op["reply_after"])
         self.guards[guard] = dict(op=op, expected=result, sent=False, reply_cycle=reply_cycle,
                                   error=op["error"], reply_data=self.rng.getrandbits(256),
-                                  accepted=self.cycle, late=op.get("late"))
+                                  accepted=self.cycle)
         if op.get("late") is not None:
             # A reply that comes after the timeout is dropped as stale
             self.guards[guard]["reply_cycle"] = op["late"]
-            self.guards[guard]["late_reply"] = True
 
     def reply_arrived(self, reply):
         error, tag, data = reply
@@ -490,10 +540,13 @@ class Bench:
         entry = self.guards.get(guard)
         live = entry is not None and ((entry["expected"].header.core_tag) == tag) and not entry.get("timed_out")
         if live:
+            self.blocked.add(self.cycle)
             self.completions.append((entry["op"]["tag"], error, data if not entry["op"]["write"] else None))
             del self.guards[guard]
             self.generation[guard] = (self.generation[guard] + 1) % 32
         else:
+            # The stale report takes the error port in the next cycle, so no timeout completes then
+            self.blocked.add(self.cycle + 1)
             self.errors_expected.append((ERR_STALE_REPLY, None, None))
 
     def timeout(self, guard):
@@ -520,15 +573,20 @@ class Bench:
         entry = self.guards.get(guard)
         assert entry is not None and entry["op"]["tag"] == tag, f"{where}: completion of no waiting op"
         assert error == 1, f"{where}: timeout completion without error"
+        # The op completes in the cycle after REMOTE_TIMEOUT cycles without a reply, or later when a reply, another
+        # timeout or a stale report takes that cycle.
         timeout = int(self.dut.remote_timeout_i.value)
-        waited = self.cycle - entry["accepted"]
-        assert timeout and timeout <= waited <= timeout + 8, f"{where}: timed out after {waited} cycles"
+        due = entry["accepted"] + timeout + 1
+        while due in self.blocked:
+            due += 1
+        assert timeout and self.cycle == due, (
+            f"{where}: timed out {self.cycle - entry['accepted']} cycles after it was taken, expected "
+            f"{due - entry['accepted']}")
+        self.blocked.add(self.cycle)
         self.timeout(guard)
         self.generation[guard] = (self.generation[guard] + 1) % 32
-        late = entry.get("late_reply")
+        # A reply still to come finds no waiting op and is dropped as stale
         del self.guards[guard]
-        if late and entry["sent"]:
-            pass  # its reply is already scheduled and will be dropped as stale
 
     # RUNNING
     async def run(self, limit=WATCHDOG):
@@ -552,19 +610,33 @@ class Bench:
             assert int(dut.bank_req_valid.value) == 0, "bank request in reset"
             assert int(dut.remote_req_ready.value) == 0, "core op taken in reset"
             assert int(dut.notify_ready.value) == 0, "drain taken in reset"
+            assert int(dut.xfer_available.value) == 0, "transfer slots offered in reset"
+            for name in ("remote_rsp_valid", "notify_done", "xfer_released", "err_valid"):
+                assert int(getattr(dut, name).value) == 0, f"{name} in reset"
             self.cycle += 1
         pending_commands = list(self.commands)
         self.clear()
         self.commands = deque(pending_commands)
         self.drains = deque()
         self.core_ops = deque()
-        self.errors_expected = [error for error in self.errors_expected]
-        self.errors_seen_at_reset = len(self.errors_seen)
+        self.errors_expected = []
+        self.errors_seen = []
         self.outstanding = 0
-        dut.rst_ni.value = 1
+        self.release_reset = True
         self.in_reset = False
 
-    def check_errors(self, exact=True):
+    def summary(self):
+        kinds = Counter()
+        for _, header, nflits in self.sent_packets:
+            name = "core" if header.core else ("READ" if header.opcode == OP_READ else "WRITE")
+            kinds[name] += 1
+        poisoned = sum(1 for _ in self.poisoned_flits)
+        errors = Counter(cls for cls, _, _ in self.errors_seen)
+        self.dut._log.info(f"{self.commands_total} commands, packets {dict(kinds)}, {poisoned} poisoned flits, "
+                           f"error reports by class {dict(errors)}, {self.cycle} cycles")
+
+    def check_errors(self):
+        self.summary()
         expected = Counter((cls, addr, source) for cls, addr, source in self.errors_expected if addr is not None)
         stale = sum(1 for cls, addr, _ in self.errors_expected if cls == ERR_STALE_REPLY)
         seen = Counter((cls, addr, source) for cls, addr, source in self.errors_seen if cls != ERR_STALE_REPLY)
@@ -597,7 +669,8 @@ async def start_bench(dut, seed, **kwargs):
 def random_command(rng, kind):
     """A command of one of the argument combinations; returns (size, source, dest, ack)."""
     size = rng.choice([1, 2, 7, 8, 31, 32, 33, 63, 64, 100, 255, 256, 257, 300, 511, 700, 1024, 1500])
-    local_offset = rng.randrange(0, 0xF000 - size)
+    # A local source running past 0xffff leaves the scratchpad, and its transfer stops there.
+    local_offset = rng.randrange(0, 0x10000 - size // 2)
     ack_own = own(0x7F00 + 64 * rng.randrange(4))
     if kind == "local_to_remote":
         return size, own(local_offset), remote(REMOTE, rng.randrange(1 << 24)), ack_own
@@ -615,7 +688,7 @@ def random_command(rng, kind):
     if kind == "read_only_dest":
         return size, own(local_offset), remote(READ_ONLY, 0x100), ack_own
     if kind == "other_domain":
-        return size, own(0x4000 + rng.randrange(0x200)), remote(REMOTE, 0x100), ack_own
+        return size, own(0x20000 + rng.randrange(0x200)), remote(REMOTE, 0x100), ack_own
     if kind == "zero_size":
         return 0, own(local_offset), remote(REMOTE, 0x100), ack_own
     if kind == "high_bits":
@@ -670,17 +743,15 @@ async def test_all_slots(dut):
     bench.check_round_robin()
 
 
-@cocotb.test()
-async def test_notifications(dut):
-    """Drains with zero to four addresses, refused addresses, mixed with transfers."""
-    bench = await start_bench(dut, 13)
+def counter_lines(bench, count, base=0x7000):
+    """Counter lines with a notification word and up to four addresses, some refused."""
     rng = bench.rng
     lines = []
-    for number in range(10):
-        line = own(0x7000 + 64 * number)
+    for number in range(count):
+        line = own(base + 64 * number)
         bench.memory.write(line + 16, rng.getrandbits(64).to_bytes(8, "little"))
         addresses = []
-        for index in range(4):
+        for _ in range(4):
             choice = rng.random()
             if choice < 0.2:
                 addr = 0
@@ -695,6 +766,75 @@ async def test_notifications(dut):
             addresses.append(addr)
         bench.memory.write(line + 32, b"".join(addr.to_bytes(8, "little") for addr in addresses))
         lines.append(line)
+    return lines
+
+
+def random_core_op(bench, number, late=0.15):
+    rng = bench.rng
+    write = rng.randrange(2)
+    addr = remote(rng.choice([REMOTE, THIRD]), rng.randrange(1 << 24) & ~31)
+    first = rng.randrange(32)
+    last = rng.randrange(first, 32)
+    strb = ((1 << (last - first + 1)) - 1) << first
+    choice = rng.random()
+    if write and choice < 0.08:
+        strb = 0
+    elif write and choice < 0.16 and last - first > 1:
+        strb &= ~(1 << (first + 1))
+    bench.core(write, addr, strb, rng.getrandbits(256), slot=number % 32, reply_after=(3, 40),
+               error=int(rng.random() < 0.2))
+    if rng.random() < late:
+        bench.core_ops[-1]["late"] = rng.randrange(90, 130)
+
+
+async def mixed_traffic(dut, seed, commands, drains, core_ops, clock=True):
+    bench = await start_bench(dut, seed, out_ready=0.75, bank_ready=0.7, clock=clock)
+    rng = bench.rng
+    dut.remote_timeout_i.value = 80
+    for _ in range(16):
+        bench.memory.bad_rows.add(own(rng.randrange(0, 0x10000)) & ~31)
+    lines = counter_lines(bench, drains)
+    for number in range(max(commands, drains, core_ops)):
+        if number < commands:
+            kind = rng.choice(KINDS_GOOD * 3 + KINDS_BAD)
+            bench.command(*random_command(rng, kind))
+        if number < drains:
+            bench.drain(number % 64, lines[number])
+        if number < core_ops:
+            random_core_op(bench, number)
+    await bench.run()
+    assert bench.released_total == bench.commands_total, "every slot released"
+    bench.check_errors()
+    bench.check_round_robin()
+
+
+@cocotb.test()
+async def test_mixed_seeds(dut):
+    """Shorter mixes on four more seeds; NI_OUT_SEEDS=first,count runs others by hand."""
+    first, count = (int(value) for value in os.environ.get("NI_OUT_SEEDS", "300,4").split(","))
+    for seed in range(first, first + count):
+        dut._log.info(f"seed {seed}")
+        await mixed_traffic(dut, seed, commands=150, drains=10, core_ops=40, clock=(seed == first))
+
+
+@cocotb.test()
+async def test_mixed_random(dut):
+    """Transfers, drains and core ops at once, ECC rows, backpressure everywhere."""
+    await mixed_traffic(dut, 21, commands=300, drains=24, core_ops=80)
+
+
+@cocotb.test()
+async def test_mixed_random_second_seed(dut):
+    """The same mix on another seed."""
+    await mixed_traffic(dut, 22, commands=200, drains=16, core_ops=60)
+
+
+@cocotb.test()
+async def test_notifications(dut):
+    """Drains with zero to four addresses, refused addresses, mixed with transfers."""
+    bench = await start_bench(dut, 13)
+    rng = bench.rng
+    lines = counter_lines(bench, 10)
     bench.drain(3, own(0x100000))  # no region: nothing sent, logged
     for number, line in enumerate(lines):
         bench.drain(number, line)
@@ -711,24 +851,7 @@ async def test_core_ops(dut):
     rng = bench.rng
     dut.remote_timeout_i.value = 60
     for number in range(60):
-        write = rng.randrange(2)
-        addr = remote(rng.choice([REMOTE, THIRD]), rng.randrange(1 << 24) & ~31)
-        first = rng.randrange(32)
-        last = rng.randrange(first, 32)
-        strb = ((1 << (last - first + 1)) - 1) << first
-        choice = rng.random()
-        if write and choice < 0.08:
-            strb = 0
-        elif write and choice < 0.16 and last - first > 1:
-            strb &= ~(1 << (first + 1))
-        reply_after = (3, 40)
-        late = None
-        if choice > 0.85:
-            late = rng.randrange(80, 120)
-        bench.core(write, addr, strb, rng.getrandbits(256), slot=number % 32, reply_after=reply_after,
-                   error=int(rng.random() < 0.2))
-        if late is not None:
-            bench.core_ops[-1]["late"] = late
+        random_core_op(bench, number)
     await bench.run()
     bench.check_errors()
 
@@ -751,45 +874,73 @@ async def test_incarnation(dut):
 
 @cocotb.test()
 async def test_reset_mid_transfer(dut):
-    """Reset cuts transfers in mid-packet; a command in the first cycle after reset is served."""
+    """Reset cuts a packet, a drain and core ops; every port takes an access in the first cycle after it."""
     bench = await start_bench(dut, 16)
     rng = bench.rng
+    dut.remote_timeout_i.value = 200
+    lines = counter_lines(bench, 4)
     for _ in range(6):
         bench.command(*random_command(rng, "local_to_remote"))
     bench.command(4096, own(0x1000), remote(REMOTE, 0x10000), own(0x7F00))
-    while len(bench.sent_packets) < 4 or not bench.packet:
+    for number in range(3):
+        bench.core(1, remote(REMOTE, 0x400 + 64 * number), 0xFF, rng.getrandbits(256), slot=number,
+                   reply_after=(150, 160))
+    bench.drain(1, lines[0])
+    while len(bench.sent_packets) < 6 or not bench.packet or not bench.guards:
         await bench.step()
+    old_tags = [entry["expected"].header.core_tag for entry in bench.guards.values()]
     await bench.reset()
     assert not bench.packet
-    # First cycle after reset: a command is presented at once
+
+    # First cycle after reset: a command, a drain and a core op are presented at once
     bench.commands.appendleft((128, own(0x2000), remote(REMOTE, 0x30000), own(0x7F00), OWNER))
+    bench.drain(2, lines[1])
+    bench.core(0, remote(THIRD, 0x800), 0xF0, slot=9)
     saved = bench.rng.random
     bench.rng.random = lambda: 0.0
     await bench.step()
     bench.rng.random = saved
-    assert bench.commands_total > 0
+    assert bench.command_cycles[-1] == bench.cycle, "command not taken in the first cycle after reset"
+    assert bench.drain_active == 2, "drain not taken in the first cycle after reset"
+    assert bench.guards, "core op not taken in the first cycle after reset"
+
+    # A reply to an op from before the reset finds no waiting op and is dropped
+    busy = {guard for guard in bench.guards}
+    stale = [tag for tag in old_tags if ((tag >> 5) & 3) not in busy]
+    assert stale
+    bench.replies[bench.cycle + 3] = (0, stale[0], 0)
     await bench.run()
-    bench.errors_seen = bench.errors_seen[bench.errors_seen_at_reset:]
-    bench.errors_expected = [error for error in bench.errors_expected
-                             if error[0] != ERR_COMMAND_REFUSED]
     bench.check_errors()
+
+
+async def measure_rate(dut, seed, bank_latency, bank_ready):
+    bench = await start_bench(dut, seed, out_ready=1.0, bank_latency=bank_latency, bank_ready=bank_ready)
+    bench.command(65536, own(0x0000), remote(REMOTE, 0x100000), own(0x7F00))
+    await bench.run()
+    assert len(bench.sent_packets) == 256
+    active = [entry for entry in bench.out_log if entry[1]]
+    first = [entry for entry in active if not entry[2]][0][0]
+    last = active[-1][0]
+    idle = sum(1 for cycle, fired, _, _ in bench.out_log if first <= cycle <= last and not fired)
+    cycles = last - first + 1
+    rate = 65536 / cycles
+    dut._log.info(f"64 KiB, bank latency {bank_latency}, bank ready {bank_ready}: {cycles} cycles from first to "
+                  f"last data flit, {idle} idle, {rate:.2f} B/cycle")
+    return idle, rate
 
 
 @cocotb.test()
 async def test_throughput(dut):
     """64 KiB local source with the output always ready and banks at pipeline latency: no idle cycle."""
-    bench = await start_bench(dut, 17, out_ready=1.0, bank_latency=(4, 4), bank_ready=1.0)
-    bench.command(65536, own(0x0000), remote(REMOTE, 0x100000), own(0x7F00))
-    await bench.run()
-    active = [entry for entry in bench.out_log if entry[1]]
-    first = active[0][0]
-    last = active[-1][0]
-    idle = sum(1 for cycle, fired, _, _ in bench.out_log if first <= cycle <= last and not fired)
-    data_cycles = last - first + 1
-    rate = 65536 / data_cycles
-    dut._log.info(f"64 KiB: {len(bench.sent_packets)} packets, {data_cycles} cycles from first to last flit, "
-                  f"{idle} idle, {rate:.2f} B/cycle")
+    idle, rate = await measure_rate(dut, 17, (4, 4), 1.0)
     assert idle == 0, f"{idle} idle cycles between packets"
+    assert rate >= 28.0
+
+
+@cocotb.test()
+async def test_throughput_contended(dut):
+    """The same with banks that refuse one request in twenty and answer after 4 to 16 cycles."""
+    _, rate = await measure_rate(dut, 23, (4, 16), 0.95)
     assert rate >= 28.0
 
 
@@ -811,3 +962,31 @@ async def test_latency(dut):
     last = sent[-1][0] - start
     dut._log.info(f"64-byte transfer: header at +{header}, last data flit at +{last} cycles after command_valid")
     assert last <= 20, f"last data flit {last} cycles after the command"
+
+
+@cocotb.test()
+async def test_pull_rate(dut):
+    """A remote pull whose source and destination differ in alignment asks for bytes faster than the link."""
+    bench = await start_bench(dut, 19, out_ready=1.0, bank_latency=(4, 4), bank_ready=1.0)
+    bench.command(16384, remote(REMOTE, 0x10010), own(0x8000), own(0x7F00))
+    await bench.run()
+    reads = [(cycle, header) for cycle, header, _ in bench.sent_packets if header.opcode == OP_READ]
+    cycles = reads[-1][0] - reads[0][0] + 1
+    rate = sum(header.nbytes for _, header in reads[:-1]) / (cycles - 1)
+    dut._log.info(f"16 KiB pull: {len(reads)} READs in {cycles} cycles, {rate:.1f} B/cycle requested")
+    assert rate >= 28.4, "the pull asks for less than the link carries"
+
+
+@cocotb.test()
+async def test_source_region_end(dut):
+    """A local source is split at its region's end and stopped where no region grants the rest."""
+    bench = await start_bench(dut, 20)
+    bench.command(600, own(0x7F80), remote(REMOTE, 0x40), own(0x7F00))  # way 3 into way 4
+    bench.command(100, own(0x7FF0), remote(REMOTE, 0x1234), own(0x7F00))  # 16 bytes, then 84
+    bench.command(600, own(0xFF00), remote(REMOTE, 0x5000), own(0x7F00))  # stops at 0x10000
+    await bench.run()
+    targets = [header.target & 0xFFFF for _, header, _ in bench.sent_packets]
+    assert 0x1234 in targets and 0x1244 in targets, "packet not split at the region end"
+    assert [cls for cls, _, _ in bench.errors_seen] == [ERR_COMMAND_REFUSED]
+    assert bench.errors_seen[0][1] == own(0x10000)
+    bench.check_errors()

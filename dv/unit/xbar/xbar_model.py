@@ -169,11 +169,14 @@ class BankModel:
             else:
                 self.execute(t2, errors)
 
-        # D1 read with forwarding from D2 and D3, and the port check against the D3 write
+        # The RAM takes the read address in T2, so the port check is T2 against the D3 write
+        t2_live = self.stages[1]
+        if t2_live is not None and t2_live.reads() and d3 is not None and d3.writes():
+            if set(t2_live.rows()) & set(d3.rows()):
+                errors.append(f"bank {self.index}: T2 read and D3 write of one half in a cycle: {t2_live} and {d3}")
+
+        # D1 read with forwarding from D2 and D3
         if d1 is not None:
-            if d1.reads() and d3 is not None and d3.writes():
-                if set(d1.rows()) & set(d3.rows()):
-                    errors.append(f"bank {self.index}: D1 read and D3 write of one half in a cycle: {d1} and {d3}")
             old = {}
             for key in d1.keys():
                 if d2 is not None and d2.result and key in d2.result:

@@ -1,0 +1,12 @@
+"""Network output unit test."""
+
+from pathlib import Path
+
+from dv.common.sim import check, rtl_files
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_ni_out():
+    sources = rtl_files("ram/scn_ram_1r1w.sv", "ram/model/*.sv", "ni/scn_ni_out*.sv", "check/scn_ni_out_checker.sv")
+    check("ni_out_tb", sources + [HERE / "ni_out_tb.sv"], "tb_ni_out", HERE, "ni_out", seed=1)

@@ -1,0 +1,367 @@
+// Network output: RDMA transfers, counter notifications and core remote ops onto the request class.
+module scn_ni_out
+  import scn_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic        [TileW-1:0] tile_id_i,
+    input csr_config_t             config_i,
+
+    scn_ni_command_if.ni_out  command,
+    scn_remote_if.ni          remote,
+    scn_core_reply_if.ni_out  core_reply,
+    scn_art_lookup_if.client  lookup,
+    scn_bank_req_if.requester bank_req,
+    scn_bank_rsp_if.requester bank_rsp,
+
+    // INCARNATION TABLE, answered the next cycle
+    output logic [       TileW-1:0] inc_read_tile_o,
+    output logic                    inc_read_o,
+    input  logic [IncarnationW-1:0] inc_read_data_i,
+
+    scn_flit_if.source  request_out,
+    scn_err_if.reporter err
+);
+
+  localparam int unsigned BufferRows = 32;
+  localparam int unsigned BufferW = $clog2(BufferRows);
+  localparam int unsigned NotifyBit = ReqTagW - 1;  // rtag of a counter line read
+  localparam int unsigned LookupClients = 3;
+  localparam int unsigned FlitSources = 3;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{command.xfer_claimed, config_i.memory_tile, bank_rsp.rsp.requester,
+      bank_rsp.rsp.rtag[NotifyBit-1:BufferW]};
+
+  // PORTS CLOSED IN RESET
+  logic xfer_available;
+  logic notify_ready;
+  logic remote_ready;
+
+  assign command.xfer_available = rst_ni && xfer_available;
+  assign command.notify_ready = rst_ni && notify_ready;
+  assign remote.req_ready = rst_ni && remote_ready;
+
+  // TRANSFER TABLE
+  logic                            check_lookup;
+  logic        [       PaddrW-1:0] check_addr;
+  logic                            sched_lookup;
+  logic        [       PaddrW-1:0] sched_addr;
+  logic                            notify_lookup;
+  logic        [       PaddrW-1:0] notify_addr;
+  logic        [LookupClients-1:0] lookup_grant;
+  logic                            packet_valid;
+  logic                            packet_ready;
+  noc_header_t                     packet_header;
+  logic                            packet_local;
+  logic        [       PaddrW-1:0] packet_source;
+  logic        [         WayW-1:0] packet_way;
+  logic                            table_err_valid;
+  logic                            table_err_ready;
+  err_report_t                     table_err_report;
+
+  scn_ni_out_table u_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_id_i       (tile_id_i),
+      .incarnation_i   (config_i.incarnation),
+      .command_valid_i (command.command_valid),
+      .command_i       (command.command),
+      .xfer_available_o(xfer_available),
+      .xfer_released_o (command.xfer_released),
+      .check_lookup_o  (check_lookup),
+      .check_addr_o    (check_addr),
+      .check_grant_i   (lookup_grant[0]),
+      .sched_lookup_o  (sched_lookup),
+      .sched_addr_o    (sched_addr),
+      .sched_grant_i   (lookup_grant[1]),
+      .lookup_result_i (lookup.result),
+      .inc_read_o      (inc_read_o),
+      .inc_read_tile_o (inc_read_tile_o),
+      .inc_read_data_i (inc_read_data_i),
+      .packet_valid_o  (packet_valid),
+      .packet_ready_i  (packet_ready),
+      .packet_header_o (packet_header),
+      .packet_local_o  (packet_local),
+      .packet_source_o (packet_source),
+      .packet_way_o    (packet_way),
+      .err_valid_o     (table_err_valid),
+      .err_ready_i     (table_err_ready),
+      .err_report_o    (table_err_report)
+  );
+
+  // SOURCE ROWS
+  logic                         source_bank_valid;
+  logic                         source_bank_ready;
+  logic        [     BankW-1:0] source_bank;
+  bank_req_t                    source_bank_req;
+  logic                         source_row_valid;
+  logic                         head_valid;
+  noc_header_t                  head_header;
+  logic                         head_local;
+  logic        [RowOffsetW-1:0] head_source_lane;
+  logic                         head_pop;
+  logic                         row_valid;
+  logic                         row_poison;
+  logic        [      RowW-1:0] row_data;
+  logic                         row_pop;
+  logic                         row_poison_in;
+
+  assign row_poison_in = (bank_rsp.rsp.resp != BrspOkay);
+  assign source_row_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit];
+
+  scn_ni_out_source #(
+      .BufferRows(BufferRows)
+  ) u_source (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .packet_valid_i    (packet_valid),
+      .packet_ready_o    (packet_ready),
+      .packet_header_i   (packet_header),
+      .packet_local_i    (packet_local),
+      .packet_source_i   (packet_source),
+      .packet_way_i      (packet_way),
+      .bank_valid_o      (source_bank_valid),
+      .bank_ready_i      (source_bank_ready),
+      .bank_o            (source_bank),
+      .bank_req_o        (source_bank_req),
+      .row_valid_i       (source_row_valid),
+      .row_index_i       (bank_rsp.rsp.rtag[BufferW-1:0]),
+      .row_poison_i      (row_poison_in),
+      .row_data_i        (bank_rsp.rsp.data),
+      .head_valid_o      (head_valid),
+      .head_header_o     (head_header),
+      .head_local_o      (head_local),
+      .head_source_lane_o(head_source_lane),
+      .head_pop_i        (head_pop),
+      .row_out_valid_o   (row_valid),
+      .row_out_poison_o  (row_poison),
+      .row_out_data_o    (row_data),
+      .row_out_pop_i     (row_pop)
+  );
+
+  logic  [FlitSources-1:0] flit_valid;
+  logic  [FlitSources-1:0] flit_ready;
+  flit_t                   flits      [FlitSources];
+
+  scn_ni_out_packetizer u_packetizer (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .head_valid_i      (head_valid),
+      .head_header_i     (head_header),
+      .head_local_i      (head_local),
+      .head_source_lane_i(head_source_lane),
+      .head_pop_o        (head_pop),
+      .row_valid_i       (row_valid),
+      .row_poison_i      (row_poison),
+      .row_data_i        (row_data),
+      .row_pop_o         (row_pop),
+      .flit_valid_o      (flit_valid[0]),
+      .flit_ready_i      (flit_ready[0]),
+      .flit_o            (flits[0])
+  );
+
+  // NOTIFICATIONS
+  logic                    notify_bank_valid;
+  logic                    notify_bank_ready;
+  logic        [BankW-1:0] notify_bank;
+  bank_req_t               notify_bank_req;
+  logic                    notify_err_valid;
+  logic                    notify_err_ready;
+  err_report_t             notify_err_report;
+
+  scn_ni_out_notifier u_notifier (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .incarnation_i     (config_i.incarnation),
+      .notify_valid_i    (command.notify_valid),
+      .notify_ready_o    (notify_ready),
+      .notify_i          (command.notify),
+      .notify_done_o     (command.notify_done),
+      .notify_done_slot_o(command.notify_done_slot),
+      .lookup_o          (notify_lookup),
+      .lookup_addr_o     (notify_addr),
+      .lookup_grant_i    (lookup_grant[2]),
+      .lookup_result_i   (lookup.result),
+      .bank_valid_o      (notify_bank_valid),
+      .bank_ready_i      (notify_bank_ready),
+      .bank_o            (notify_bank),
+      .bank_req_o        (notify_bank_req),
+      .row_valid_i       (bank_rsp.valid && bank_rsp.rsp.rtag[NotifyBit]),
+      .row_index_i       (bank_rsp.rsp.rtag[0]),
+      .row_poison_i      (row_poison_in),
+      .row_data_i        (bank_rsp.rsp.data),
+      .flit_valid_o      (flit_valid[1]),
+      .flit_ready_i      (flit_ready[1]),
+      .flit_o            (flits[1]),
+      .err_valid_o       (notify_err_valid),
+      .err_ready_i       (notify_err_ready),
+      .err_report_o      (notify_err_report)
+  );
+
+  // CORE REMOTE OPS
+  logic        core_err_valid;
+  logic        core_err_ready;
+  err_report_t core_err_report;
+  logic        stale_valid;
+  err_report_t stale_report;
+
+  scn_ni_out_core u_core (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
+      .incarnation_i (config_i.incarnation),
+      .timeout_i     (config_i.remote_timeout),
+      .req_valid_i   (remote.req_valid),
+      .req_ready_o   (remote_ready),
+      .req_i         (remote.req),
+      .rsp_valid_o   (remote.rsp_valid),
+      .rsp_o         (remote.rsp),
+      .reply_valid_i (core_reply.valid),
+      .reply_error_i (core_reply.error),
+      .reply_tag_i   (core_reply.tag),
+      .reply_data_i  (core_reply.data),
+      .flit_valid_o  (flit_valid[2]),
+      .flit_ready_i  (flit_ready[2]),
+      .flit_o        (flits[2]),
+      .err_valid_o   (core_err_valid),
+      .err_ready_i   (core_err_ready),
+      .err_report_o  (core_err_report),
+      .stale_valid_o (stale_valid),
+      .stale_report_o(stale_report)
+  );
+
+  // REGION LOOKUP PORT
+  // Rotating priority between the checker, the scheduler and the notifier, one lookup a cycle.
+  logic [LookupClients-1:0] lookup_request;
+  logic [LookupClients-1:0] lookup_mask_q;
+  logic [LookupClients-1:0] lookup_masked;
+  logic [LookupClients-1:0] lookup_candidates;
+
+  assign lookup_request = {notify_lookup, sched_lookup, check_lookup};
+  assign lookup_masked = lookup_request & lookup_mask_q;
+  assign lookup_candidates = (lookup_masked != '0) ? lookup_masked : lookup_request;
+  assign lookup_grant = lookup_candidates & (~lookup_candidates + 1'b1);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lookup_mask_q <= '1;
+    end else if (lookup_grant != '0) begin
+      lookup_mask_q <= ~(lookup_grant | (lookup_grant - 1'b1));
+    end
+  end
+
+  always_comb begin
+    if (lookup_grant[2]) begin
+      lookup.addr = notify_addr;
+    end else if (lookup_grant[1]) begin
+      lookup.addr = sched_addr;
+    end else begin
+      lookup.addr = check_addr;
+    end
+  end
+
+  // BANK PORT
+  // The notifier goes first; a request waiting for ready keeps the port until it is taken.
+  logic bank_held_q;
+  logic bank_notify_q;
+  logic bank_notify;
+
+  assign bank_notify = bank_held_q ? bank_notify_q : notify_bank_valid;
+  assign bank_req.valid = bank_notify ? notify_bank_valid : source_bank_valid;
+  assign bank_req.bank = bank_notify ? notify_bank : source_bank;
+
+  always_comb begin
+    bank_req.req = source_bank_req;
+    if (bank_notify) begin
+      bank_req.req = notify_bank_req;
+      bank_req.req.rtag[NotifyBit] = 1'b1;
+    end
+  end
+
+  assign source_bank_ready = bank_req.ready && !bank_notify;
+  assign notify_bank_ready = bank_req.ready && bank_notify;
+  assign bank_rsp.ready = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bank_held_q   <= 1'b0;
+      bank_notify_q <= 1'b0;
+    end else begin
+      bank_held_q   <= bank_req.valid && !bank_req.ready;
+      bank_notify_q <= bank_notify;
+    end
+  end
+
+  // REQUEST OUTPUT
+  // Rotating priority between packets; a packet keeps the output from its head to its tail.
+  logic [FlitSources-1:0] flit_mask_q;
+  logic [FlitSources-1:0] flit_masked;
+  logic [FlitSources-1:0] flit_candidates;
+  logic [FlitSources-1:0] flit_pick;
+  logic [FlitSources-1:0] flit_owner_q;
+  logic                   flit_locked_q;
+  logic                   flit_fire;
+
+  assign flit_masked = flit_valid & flit_mask_q;
+  assign flit_candidates = (flit_masked != '0) ? flit_masked : flit_valid;
+  assign flit_pick = flit_locked_q ? flit_owner_q : (flit_candidates & (~flit_candidates + 1'b1));
+
+  always_comb begin
+    request_out.valid = 1'b0;
+    request_out.flit  = flits[0];
+    for (int source = 0; source < FlitSources; source++) begin
+      if (flit_pick[source]) begin
+        request_out.valid = flit_valid[source];
+        request_out.flit  = flits[source];
+      end
+    end
+  end
+
+  assign flit_ready = flit_pick & {FlitSources{request_out.ready}};
+  assign flit_fire  = request_out.valid && request_out.ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flit_locked_q <= 1'b0;
+      flit_owner_q  <= '0;
+      flit_mask_q   <= '1;
+    end else begin
+      flit_owner_q <= flit_pick;
+      if (flit_fire && request_out.flit.tail) begin
+        flit_locked_q <= 1'b0;
+        flit_mask_q   <= ~(flit_pick | (flit_pick - 1'b1));
+      end else if (request_out.valid || flit_locked_q) begin
+        flit_locked_q <= 1'b1;
+      end
+    end
+  end
+
+  // ERROR REPORTS
+  // Stale replies come from a port that never waits, so they go first.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err.valid <= 1'b0;
+    end else begin
+      err.valid <= stale_valid || core_err_valid || table_err_valid || notify_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stale_valid) begin
+      err.report <= stale_report;
+    end else if (core_err_valid) begin
+      err.report <= core_err_report;
+    end else if (table_err_valid) begin
+      err.report <= table_err_report;
+    end else begin
+      err.report <= notify_err_report;
+    end
+  end
+
+  assign core_err_ready   = !stale_valid;
+  assign table_err_ready  = !stale_valid && !core_err_valid;
+  assign notify_err_ready = !stale_valid && !core_err_valid && !table_err_valid;
+
+endmodule

@@ -77,7 +77,7 @@ The test command used by CI is `bash .ci/run`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | core-port hit latency | 6 cycles | 6 cycles (core port unit testbench) | `make test` |
-| bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.4% | `make test-slow` |
+| bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.1% | `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle | not measured yet | |
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured yet | |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | not measured yet | |
