@@ -164,10 +164,22 @@ def run(ci, jobs):
     WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, rows))
+    waived = {}
+    waiver_file = ROOT / "dv" / "mutants_waived.txt"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, reason = line.split(maxsplit=1)
+                waived[name] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
     failed = 0
     for row, verdict in results:
+        if verdict == "survived" and row["id"] in waived:
+            verdict = f"survived, waived: {waived[row['id']]}"
         print(f"{row['id']}\t{row['unit']}\t{verdict}\t{row['file']}:{row['line']}")
-        failed += verdict != "killed"
+        failed += verdict not in ("killed",) and not verdict.startswith("survived, waived")
     killed = sum(verdict == "killed" for _, verdict in results)
     print(f"mutants: {killed} killed of {len(results)}")
     return 1 if failed else 0

@@ -1,6 +1,8 @@
 """Verilator builds and cocotb runs shared by the unit and top-level tests."""
 
+import hashlib
 import os
+import shutil
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -61,19 +63,33 @@ def run(
     """Build once per build_name, run one cocotb module, return (tests, failures)."""
     build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", ""))
     runner = get_runner("verilator")
-    runner.build(
-        verilog_sources=[str(path) for path in sources],
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        build_args=VERILATOR_ARGS + ["--build-jobs", str(os.cpu_count() or 2)],
-        defines=defines or {},
-        timescale=("1ns", "1ps"),
-    )
+    # A finished build is reused while its sources and options are unchanged; make on an
+    # existing tree was seen to trip over stale precompiled headers.
+    digest = hashlib.sha256()
+    for path in sources:
+        digest.update(str(path).encode())
+        digest.update(Path(path).read_bytes())
+    digest.update(repr((toplevel, sorted((defines or {}).items()), VERILATOR_ARGS)).encode())
+    stamp = build_dir / "build.sha256"
+    binary = build_dir / toplevel
+    if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
+        if build_dir.exists():
+            shutil.rmtree(build_dir)
+        runner.build(
+            sources=[str(path) for path in sources],
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            build_args=VERILATOR_ARGS + ["--build-jobs", str(os.cpu_count() or 2)],
+            defines=defines or {},
+            timescale=("1ns", "1ps"),
+        )
+        stamp.write_text(digest.hexdigest())
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(
         test_module=module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=str(build_dir),
         test_dir=str(build_dir),
         testcase=testcase,

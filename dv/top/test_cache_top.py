@@ -9,36 +9,46 @@ HERE = Path(__file__).resolve().parent
 BUILD_NAME = "cache_top"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.top.tb_cache_top"
+# Units built in this release; the others answer as the specification's Parts not yet built says
+RELEASE = "reconfig,network"
 
-# Tests that need no locked scratchpad line
-CI_TESTS = [
+TESTS = [
     "BringUp",
     "RegionTable",
     "FixedAndIllegalBursts",
     "ResetInTraffic",
     "PortsClosedThroughWalk",
-]
-
-# Tests on locked lines: the cache build makes them only through a reconfiguration command
-SCRATCHPAD_TESTS = [
     "ProtectionFaults",
     "ScratchpadSizesAndBursts",
     "NarrowWrapAndStrobes",
     "ManyIdsInFlight",
     "SameLineOrder",
     "ControlAlias",
+    "AliasBurst",
     "CommandArguments",
     "CounterRules",
     "CommitUnderTraffic",
     "HitLatency",
     "PartialThenFullRow",
+    "BackToBackPartialStores",
     "CounterLeaveAfterCrossing",
     "RandomShort",
 ]
 
-# Random initial state: quick tests again from other seeds
-SEED_TESTS = ["BringUp", "ResetInTraffic"]
-SCRATCHPAD_SEED_TESTS = ["ManyIdsInFlight", "RandomShort"]
+# Random initial state: tests again from other seeds
+SEED_TESTS = ["BringUp", "ResetInTraffic", "ManyIdsInFlight", "RandomShort"]
+
+# Known issues of the RTL under test, one reason each
+KNOWN_ISSUES = {}
+
+
+def cases(names):
+    return [
+        pytest.param(name, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+        if name in KNOWN_ISSUES
+        else name
+        for name in names
+    ]
 
 
 def sources():
@@ -61,27 +71,23 @@ def run(tests, seed):
         seed=seed,
         testcase=tests,
         defines=DEFINES,
+        # diagnosis: SCN_ERROR_LIMIT lets a run go on past failing assertions to show their effect
+        plusargs=[f"+verilator+error+limit+{os.environ['SCN_ERROR_LIMIT']}"] if "SCN_ERROR_LIMIT" in os.environ else [],
         extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"]),
-                   "SCN_RELEASE": os.environ.get("SCN_RELEASE", "")},
+                   "SCN_RELEASE": os.environ.get("SCN_RELEASE", RELEASE)},
     )
 
 
-def test_cache_top():
-    run(CI_TESTS, seed=1)
-
-
-def test_cache_top_scratchpad():
-    run(SCRATCHPAD_TESTS, seed=1)
-
-
-@pytest.mark.parametrize("seed", [2, 3])
-def test_cache_top_seeds(seed):
-    run(SEED_TESTS, seed=seed)
+# One simulation per test, so that an assertion stopping one run leaves the others standing
+@pytest.mark.parametrize("name", cases(TESTS))
+def test_cache_top(name):
+    run([name], seed=1)
 
 
 @pytest.mark.parametrize("seed", [2, 3])
-def test_cache_top_scratchpad_seeds(seed):
-    run(SCRATCHPAD_SEED_TESTS, seed=seed)
+@pytest.mark.parametrize("name", cases(SEED_TESTS))
+def test_cache_top_seeds(name, seed):
+    run([name], seed=seed)
 
 
 @pytest.mark.slow
