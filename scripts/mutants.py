@@ -91,7 +91,10 @@ def draw(unit, files, count, test, seed):
         name, number = entry.rsplit(":", 1)
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
         kind = "control" if CONTROL.search(text) else "data"
-        quota = {"control": (count + 1) // 2, "data": count // 2}
+        # An odd share goes to whichever kind the table holds fewer of
+        held = sum(row["kind"] == "control" for row in rows) - sum(row["kind"] == "data" for row in rows)
+        larger, smaller = ("data", "control") if held > 0 else ("control", "data")
+        quota = {larger: (count + 1) // 2, smaller: count // 2}
         if len(picked[kind]) < quota[kind]:
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, text):
@@ -124,7 +127,12 @@ def run_one(row):
     lines = target.read_text().splitlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "line gone"
+        # Edits above the line move it; follow it while its text is unique in the file
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            shutil.rmtree(copy, ignore_errors=True)
+            return row, "line gone"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
