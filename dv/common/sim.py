@@ -5,7 +5,7 @@ import os
 import shutil
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
@@ -24,6 +24,13 @@ VERILATOR_ARGS = [
     "--output-split",
     "20000",
 ]
+
+
+class PortsOnlyVerilator(Verilator):
+    """Verilator build in which cocotb sees the top's ports only, for the large multi-tile harness."""
+
+    def _build_command(self):
+        return [[arg for arg in command if arg != "--public-flat-rw"] for command in super()._build_command()]
 
 
 def file_list(name):
@@ -59,17 +66,18 @@ def run(
     defines=None,
     plusargs=(),
     extra_env=None,
+    ports_only=False,
 ):
     """Build once per build_name, run one cocotb module, return (tests, failures)."""
     build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", ""))
-    runner = get_runner("verilator")
+    runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
     # A finished build is reused while its sources and options are unchanged; make on an
     # existing tree was seen to trip over stale precompiled headers.
     digest = hashlib.sha256()
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
-    digest.update(repr((toplevel, sorted((defines or {}).items()), VERILATOR_ARGS)).encode())
+    digest.update(repr((toplevel, sorted((defines or {}).items()), VERILATOR_ARGS, ports_only)).encode())
     stamp = build_dir / "build.sha256"
     binary = build_dir / toplevel
     if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
