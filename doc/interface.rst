@@ -978,6 +978,13 @@ of its return address).
 A tile never sends a packet to itself on the link: packets for the own tile loop back inside the tile and are
 received with the same rules as any other.
 
+The tile returns its first credits when its initialisation walk ends, eight per class, one per cycle. The
+network must not send a flit to a tile before it holds a credit from it, so these first credits also tell the
+network that the walk is over. Packets the network holds for a tile that goes into reset, or that arrive
+while it is in reset or in its walk, are discarded whole. A packet cut by the sender's reset right after its
+head becomes a head and a poisoned tail. Its flit count then does not match its length, and the receiver
+treats it as a poisoned packet (logged POISON, failure ACK for a WRITE), not as a malformed one.
+
 Header
 ------
 
@@ -1069,7 +1076,7 @@ Opcodes and classes
        still adds zero to a valid ack counter and sets its sticky error. A failure RDATA writes only the
        data flits it carries (a queue's failure delivery carries them, an error reply none).
 
-Replies echo the request's domain, core tag and incarnation. A request's reply goes to exactly one tile: the
+Replies echo the request's domain, core tag and incarnation, and a failure RDATA keeps the request's length. A request's reply goes to exactly one tile: the
 source tile for a core op, else the ack tile of a WRITE (none if the ack address is 0) or the return tile of
 a READ. Every failure reply to a request that failed through an error has both flags.error and
 flags.failure set. Only a full queue's failure ACK and failure delivery have flags.failure alone.
@@ -1668,3 +1675,7 @@ Figures
        store to its acknowledgment landing in the source counter
    * - clock
      - 360 MHz in ASAP7, shared with the network
+
+The acknowledgment landing in the counter is not visible at the ports. At the ports we take the cycle of
+the first core read of the source counter that returns zero, with such reads issued every two cycles, and
+count from the AW handshake of the last argument store. The figure seen this way is at most two cycles late.
