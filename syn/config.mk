@@ -1,30 +1,37 @@
-# One flow configuration for every block: DESIGN_NAME and SCN_SETS come from syn/Makefile.
+# One flow configuration for every block: DESIGN_NAME, SCN_BUILD and SCN_SETS come from syn/Makefile.
 export PLATFORM = asap7
 export DESIGN_NAME ?= scn_cache_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SCN_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export SCN_BUILD ?= cache
 export SCN_SETS ?= 128
 
+# SOURCES
+# The macro models in rtl/ram/model are for simulation only; the macros come from the platform.
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e 's:^:$(SCN_ROOT)/rtl/:' $(SCN_ROOT)/rtl/cache.f)
+export VERILOG_FILES = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e 's:^:$(SCN_ROOT)/rtl/:' $(SCN_ROOT)/rtl/$(SCN_BUILD).f) \
+                       $(wildcard $(SCN_ROOT)/syn/wrappers/*.sv)
 export VERILOG_DEFINES = -D SCN_SETS=$(SCN_SETS)
 export SDC_FILE = $(SCN_ROOT)/syn/constraint.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
+# CORNERS
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*

@@ -1,14 +1,19 @@
 # One 360 MHz clock shared with the network; ASAP7 units are picoseconds.
 set clock_period 2778
-set input_max [expr {0.60 * $clock_period}]
-set input_min 20
-set output_max [expr {0.60 * $clock_period}]
-set output_min 20
+set clock_port clk_i
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
+create_clock -name clk -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+# PORTS
+# Region lookups pass through a unit in the same cycle, so the input and output budgets
+# together leave 40% of the cycle to a port-to-port path.
+set input_max [expr {0.30 * $clock_period}]
+set input_min 20
+set output_max [expr {0.30 * $clock_period}]
+set output_min 20
+
+set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]

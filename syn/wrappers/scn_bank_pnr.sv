@@ -1,0 +1,126 @@
+// One bank, tag pipeline and data bank, with its crossbar, event and error interfaces as flat ports, a layout top.
+module scn_bank_pnr
+  import scn_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
+
+    // CROSSBAR
+    input  logic       grant_i,
+    input  requester_e grant_requester_i,
+    input  bank_req_t  grant_req_i,
+    output logic       nack_o,
+    output logic       rsp_valid_o,
+    input  logic       rsp_pop_i,
+    output bank_rsp_t  rsp_o,
+    output logic       ready_o,
+
+    // EVENT UNIT, TAG SIDE
+    output logic                    slot_claim_o,
+    input  logic                    slot_grant_i,
+    input  logic [CounterSlotW-1:0] slot_granted_i,
+    output logic [      PaddrW-1:0] slot_line_o,
+    input  logic                    slot_none_free_i,
+    output logic                    slot_free_o,
+    output logic [CounterSlotW-1:0] slot_freed_o,
+    output logic [CounterSlotW-1:0] busy_slot_o,
+    input  logic                    busy_i,
+    output logic                    xfer_claim_o,
+    input  logic                    xfer_grant_i,
+
+    // EVENT UNIT, DATA SIDE
+    output logic                        add_d1_o,
+    output logic     [CounterSlotW-1:0] add_d1_slot_o,
+    output logic                        add_d2_o,
+    output logic     [CounterSlotW-1:0] add_d2_slot_o,
+    output logic                        fire_o,
+    output logic     [CounterSlotW-1:0] fire_slot_o,
+    output logic                        command_valid_o,
+    output logic                        command_poison_o,
+    output command_t                    command_o,
+
+    // ERRORS
+    output logic        tag_err_valid_o,
+    output err_report_t tag_err_report_o,
+    output logic        data_err_valid_o,
+    output err_report_t data_err_report_o
+);
+
+  scn_bank_port_if port ();
+  scn_data_pipe_if data_pipe ();
+  scn_event_if event_port ();
+  scn_bank_event_if bank_events ();
+  scn_err_if tag_err ();
+  scn_err_if data_err ();
+
+  logic data_ready;
+
+  // CROSSBAR
+  assign port.grant                = grant_i;
+  assign port.grant_requester      = grant_requester_i;
+  assign port.grant_req            = grant_req_i;
+  assign nack_o                    = port.nack;
+  assign rsp_valid_o               = port.rsp_valid;
+  assign port.rsp_pop              = rsp_pop_i;
+  assign rsp_o                     = port.rsp;
+  assign ready_o                   = port.ready;
+
+  // EVENT UNIT
+  assign slot_claim_o              = event_port.slot_claim;
+  assign event_port.slot_grant     = slot_grant_i;
+  assign event_port.slot_granted   = slot_granted_i;
+  assign slot_line_o               = event_port.slot_line;
+  assign event_port.slot_none_free = slot_none_free_i;
+  assign slot_free_o               = event_port.slot_free;
+  assign slot_freed_o              = event_port.slot_freed;
+  assign busy_slot_o               = event_port.busy_slot;
+  assign event_port.busy           = busy_i;
+  assign xfer_claim_o              = event_port.xfer_claim;
+  assign event_port.xfer_grant     = xfer_grant_i;
+
+  assign add_d1_o                  = bank_events.add_d1;
+  assign add_d1_slot_o             = bank_events.add_d1_slot;
+  assign add_d2_o                  = bank_events.add_d2;
+  assign add_d2_slot_o             = bank_events.add_d2_slot;
+  assign fire_o                    = bank_events.fire;
+  assign fire_slot_o               = bank_events.fire_slot;
+  assign command_valid_o           = bank_events.command_valid;
+  assign command_poison_o          = bank_events.command_poison;
+  assign command_o                 = bank_events.command;
+
+  // ERRORS
+  assign tag_err_valid_o           = tag_err.valid;
+  assign tag_err_report_o          = tag_err.report;
+  assign data_err_valid_o          = data_err.valid;
+  assign data_err_report_o         = data_err.report;
+
+  scn_tag_pipe #(
+      .Spm (1'b0),
+      .Bank(0)
+  ) u_tag_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_id_i   (tile_id_i),
+      .data_ready_i(data_ready),
+      .port        (port),
+      .data_pipe   (data_pipe),
+      .event_port  (event_port),
+      .err         (tag_err)
+  );
+
+  scn_data_bank #(
+      .Spm (1'b0),
+      .Bank(0)
+  ) u_data_bank (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tile_id_i(tile_id_i),
+      .pipe     (data_pipe),
+      .port     (port),
+      .events   (bank_events),
+      .err      (data_err),
+      .ready_o  (data_ready)
+  );
+
+endmodule
