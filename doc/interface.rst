@@ -1042,7 +1042,9 @@ ignored.
      - [255:169]
      - zero
 
-A target in a tile window must lie in dest_tile's window. A nonzero ack address must lie in a tile window.
+A target in a tile window must lie in dest_tile's window, except in a reply to a core remote op, whose target
+only places the byte lanes (an RDATA echoes its READ's target, in the sender's window). A nonzero ack address
+must lie in a tile window.
 
 Opcodes and classes
 -------------------
@@ -1122,7 +1124,7 @@ always consumed to its tail. Within an open packet a flit with the head bit set 
 the head bit where a head is expected is drained up to its tail and logged as malformed once.
 
 - Malformed: an unknown opcode, an opcode in the wrong class, dest_tile not this tile, a length over 256
-  bytes, a payload that crosses a 256-byte boundary, a target outside dest_tile's window, a nonzero ack
+  bytes, a payload that crosses a 256-byte boundary, a target outside dest_tile's window (core replies excepted), a nonzero ack
   address outside a tile window, a non-core READ whose return address is not in a tile window or whose ack
   address is on another tile than its return address, or a failure RDATA whose data flit count is neither
   zero nor the count its length calls for. The packet is drained, dropped, logged, and answered by nothing.

@@ -30,7 +30,11 @@ class PortsOnlyVerilator(Verilator):
     """Verilator build in which cocotb sees the top's ports only, for the large multi-tile harness."""
 
     def _build_command(self):
-        return [[arg for arg in command if arg != "--public-flat-rw"] for command in super()._build_command()]
+        # VPI finds no root handle unless the top itself is public, so depth 1 stays public.
+        return [
+            [part for arg in command for part in (["--public-depth", "1"] if arg == "--public-flat-rw" else [arg])]
+            for command in super()._build_command()
+        ]
 
 
 def file_list(name):

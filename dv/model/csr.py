@@ -157,11 +157,11 @@ class Inputs:
 class CsrModel:
     def __init__(self):
         self.art = RegionTable()
-        self.inc_table = {}  # RAM contents survive reset and start unknown
         self.reset()
 
     def reset(self):
         self.art.reset()
+        self.inc_table = {}  # every entry reads zero until written after reset
         self.storage = {name: 0 for name in STORAGE_MASK}
         self.reconf_start = 0
         self.reconf_done = 0
@@ -207,7 +207,7 @@ class CsrModel:
             "MAINT_STATUS": inputs.maint_busy | (self.maint_done << 1) | (self.maint_refused << 2),
             "ERR_STATUS": self.err_status,
             "ERR_FIRST_CLASS": (self.first_valid << 31) | self.first_class,
-            "INC_TABLE_DATA": self.inc_table.get(self.storage["INC_TABLE_INDEX"]),
+            "INC_TABLE_DATA": self.inc_table.get(self.storage["INC_TABLE_INDEX"], 0),
             "IRQ_STATUS": int(self.err_status & self.storage["ERR_IRQ_ENABLE"] != 0),
         }[name]
 
@@ -309,4 +309,4 @@ class CsrModel:
         # Incarnation table; NI-out sees a write of the same cycle
         if inc_write is not None:
             self.inc_table[inc_write[0]] = inc_write[1]
-        self.inc_pending = None if inputs.inc_read is None else self.inc_table.get(inputs.inc_read)
+        self.inc_pending = None if inputs.inc_read is None else self.inc_table.get(inputs.inc_read, 0)

@@ -217,7 +217,8 @@ def format_errors(packet):
     if header.source_tile != packet.source:
         errors.append(f"source_tile {header.source_tile} sent by tile {packet.source}")
     target_tile = tile_of(header.target)
-    if target_tile is not None and target_tile != header.dest_tile:
+    core_reply = header.core and header.opcode in (OP_ACK, OP_RDATA)
+    if target_tile is not None and target_tile != header.dest_tile and not core_reply:
         errors.append("target outside dest_tile's window")
     if header.ack_addr and tile_of(header.ack_addr) is None:
         errors.append("ack address outside a tile window")

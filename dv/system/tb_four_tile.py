@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, gather
 from dv.model import registers as reg
 from dv.net.packet import OP_WRITE, tile_of, window
 
-from .env import ALIAS, NUM_TILES, STATUS_INIT_DONE, WAY_BYTES, WAY_LOG2, FourTileTest, WatchdogExpired
+from .env import ALIAS, NUM_TILES, STATUS_INIT_DONE, WAY_BYTES, WAY_LOG2, FourTileTest, WatchdogExpired, user
 
 DOMAIN = 3
 OKAY = 0
@@ -340,7 +340,7 @@ class RemoteWriteLatency(TransferTest):
             # a load every second cycle; the first that sees zero bounds the landing of the ACK
             ident = 0
             while polling:
-                source.axi.init_read(counter, 8, arid=ident, size=3)
+                source.axi.init_read(counter, 8, arid=ident, size=3, user=user(DOMAIN))
                 ident = (ident + 1) % 7
                 await ClockCycles(env.dut.clk_i, 2)
 

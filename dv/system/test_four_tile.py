@@ -41,21 +41,17 @@ def test_four_tile():
     run(["Smoke", "ResetOneTileInTraffic"])
 
 
-@pytest.mark.xfail(reason="network interface not built yet", strict=False)
 def test_four_tile_link():
     run(["LinkBringUpAndReset"])
 
 
-@pytest.mark.xfail(reason="network interface not built yet", strict=False)
 def test_four_tile_remote_store_load():
     run(["RemoteStoreLoad"])
 
 
-@pytest.mark.xfail(reason="network interface not built yet", strict=False)
 def test_four_tile_rdma_throughput():
     run(["Rdma64KiB"])
 
 
-@pytest.mark.xfail(reason="network interface not built yet", strict=False)
 def test_four_tile_remote_write_latency():
     run(["RemoteWriteLatency"])

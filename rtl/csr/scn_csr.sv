@@ -118,39 +118,40 @@ module scn_csr
   assign merged = (read_value & ~byte_mask) | (pwdata & byte_mask);
 
   // STORAGE
-  logic        [     RegionIdxW-1:0] art_index_q;
-  logic                              reconf_unlock_q;
-  logic        [     RegionIdxW-1:0] reconf_index_q;
-  logic                              reconf_start_q;
-  logic                              reconf_done_q;
-  logic                              reconf_refused_q;
-  logic                              maint_clean_q;
-  logic                              maint_invalidate_q;
-  logic                              maint_set_way_q;
-  logic        [           WayW-1:0] maint_way_q;
-  logic        [         PaddrW-1:0] maint_addr_q;
-  logic                              maint_start_q;
-  logic                              maint_done_q;
-  logic                              maint_refused_q;
-  logic        [  NumErrClasses-1:0] err_irq_enable_q;
-  logic        [   IncarnationW-1:0] incarnation_q;
-  logic        [          TileW-1:0] inc_index_q;
-  logic        [               31:0] remote_timeout_q;
-  logic        [          TileW-1:0] memory_tile_q;
-  logic                              irq_enable_q;
-  logic        [   IncarnationW-1:0] inc_ram_data;
+  logic [RegionIdxW-1:0] art_index_q;
+  logic reconf_unlock_q;
+  logic [RegionIdxW-1:0] reconf_index_q;
+  logic reconf_start_q;
+  logic reconf_done_q;
+  logic reconf_refused_q;
+  logic maint_clean_q;
+  logic maint_invalidate_q;
+  logic maint_set_way_q;
+  logic [WayW-1:0] maint_way_q;
+  logic [PaddrW-1:0] maint_addr_q;
+  logic maint_start_q;
+  logic maint_done_q;
+  logic maint_refused_q;
+  logic [NumErrClasses-1:0] err_irq_enable_q;
+  logic [IncarnationW-1:0] incarnation_q;
+  logic [TileW-1:0] inc_index_q;
+  logic [31:0] remote_timeout_q;
+  logic [TileW-1:0] memory_tile_q;
+  logic irq_enable_q;
+  logic [IncarnationW-1:0] inc_ram_data;
+  logic [IncarnationW-1:0] inc_table_data;  // zero for an entry not written since reset
 
   // ERROR LOG
-  logic        [NumErrReporters-1:0] report_valid;
-  err_report_t                       report             [NumErrReporters];
-  logic        [  NumErrClasses-1:0] status_clear;
-  logic        [  NumErrClasses-1:0] count_clear;
-  logic        [  NumErrClasses-1:0] err_status;
-  logic        [      ErrCountW-1:0] err_count          [  NumErrClasses];
-  logic        [         PaddrW-1:0] err_addr           [  NumErrClasses];
-  logic        [     ErrSourceW-1:0] err_source         [  NumErrClasses];
-  logic                              first_valid;
-  err_class_e                        first_class;
+  logic [NumErrReporters-1:0] report_valid;
+  err_report_t report[NumErrReporters];
+  logic [NumErrClasses-1:0] status_clear;
+  logic [NumErrClasses-1:0] count_clear;
+  logic [NumErrClasses-1:0] err_status;
+  logic [ErrCountW-1:0] err_count[NumErrClasses];
+  logic [PaddrW-1:0] err_addr[NumErrClasses];
+  logic [ErrSourceW-1:0] err_source[NumErrClasses];
+  logic first_valid;
+  err_class_e first_class;
 
   for (genvar reporter = 0; reporter < NumErrReporters; reporter++) begin : g_reporter
     assign report_valid[reporter] = err_reports[reporter].valid;
@@ -293,7 +294,7 @@ module scn_csr
         end
         RegIncarnation:   read_value[IncarnationW-1:0] = incarnation_q;
         RegIncTableIndex: read_value[TileW-1:0] = inc_index_q;
-        RegIncTableData:  read_value[IncarnationW-1:0] = inc_ram_data;
+        RegIncTableData:  read_value[IncarnationW-1:0] = inc_table_data;
         RegRemoteTimeout: read_value = remote_timeout_q;
         RegMemoryTile:    read_value[TileW-1:0] = memory_tile_q;
         RegIrqStatus: begin
@@ -494,7 +495,26 @@ module scn_csr
     end
   end
 
-  assign inc_read_data_o         = inc_bypass_q ? inc_bypass_data_q : inc_ram_data;
+  // The table RAM is not reset, so a flop per entry says which entries hold a written value.
+  logic [NumTiles-1:0] inc_written_q;
+  logic                inc_read_written_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inc_written_q      <= '0;
+      inc_read_written_q <= 1'b0;
+    end else begin
+      if (inc_write) begin
+        inc_written_q[inc_index_q] <= 1'b1;
+      end
+      if (inc_read_enable) begin
+        inc_read_written_q <= inc_written_q[inc_read_addr];
+      end
+    end
+  end
+
+  assign inc_table_data          = inc_read_written_q ? inc_ram_data : '0;
+  assign inc_read_data_o         = inc_bypass_q ? inc_bypass_data_q : inc_table_data;
 
   // OUTPUTS
   assign irq_o                   = interrupt && irq_enable_q;

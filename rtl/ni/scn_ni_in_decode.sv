@@ -57,8 +57,10 @@ module scn_ni_in_decode
   assign flits_o = 4'(lane_sum >> RowOffsetW) + 4'd1;
 
   // ADDRESSES
+  // A core RDATA echoes the target of its READ, which lies in the sending tile and only places the lanes.
   assign target_window_ok = !header.target[TileBit]
-      || (header.target[TileBit-1:TileLsb] == header.dest_tile);
+      || (header.target[TileBit-1:TileLsb] == header.dest_tile)
+      || (Reply && header.flags.core);
   assign ack_used = !header.flags.core && (header.opcode != OpAck);
   assign ack_window_ok = !ack_used || (header.ack_addr == '0) || header.ack_addr[TileBit];
   assign read_ack_ok = (header.opcode != OpRead) || header.flags.core || (header.ack_addr == '0)

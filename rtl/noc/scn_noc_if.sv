@@ -60,6 +60,7 @@ module scn_noc_if
   flit_t                    buffer_flit     [NumClasses];
   logic  [  NumClasses-1:0] buffer_pop;
   logic  [  NumClasses-1:0] buffer_full;
+  logic  [  NumClasses-1:0] buffer_credit;
   logic  [BufferCountW-1:0] buffer_count    [NumClasses];
   logic  [BufferCountW-1:0] credits_owed    [NumClasses];
   logic  [  NumClasses-1:0] loop_valid;
@@ -102,7 +103,9 @@ module scn_noc_if
       .credits_o   (credits)
   );
 
-  assign noc_out_valid  = link_valid;
+  // Valid and credits are gated by the reset itself, so the link is closed from the first cycle of reset
+  // and not one cycle later, when the flops behind them have seen it.
+  assign noc_out_valid  = rst_ni && link_valid;
   assign noc_out_class  = link_flit.cls;
   assign noc_out_head   = link_flit.head;
   assign noc_out_tail   = link_flit.tail;
@@ -115,6 +118,8 @@ module scn_noc_if
   assign noc_in_flit.tail   = noc_in_tail;
   assign noc_in_flit.poison = noc_in_poison;
   assign noc_in_flit.data   = noc_in_data;
+
+  assign noc_in_credit = rst_ni ? buffer_credit : '0;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_class
     assign buffer_push[c] = noc_in_valid && (noc_in_class == c[0]);
@@ -130,7 +135,7 @@ module scn_noc_if
         .valid_o    (buffer_valid[c]),
         .flit_o     (buffer_flit[c]),
         .full_o     (buffer_full[c]),
-        .credit_o   (noc_in_credit[c]),
+        .credit_o   (buffer_credit[c]),
         .count_o    (buffer_count[c]),
         .owed_o     (credits_owed[c])
     );

@@ -299,8 +299,7 @@ def reset_value(name):
 
 async def check_reset_values(bench):
     for name, addr in REG.items():
-        if name != "INC_TABLE_DATA":
-            await bench.read(addr, reset_value(name))
+        await bench.read(addr, reset_value(name))
     for addr in CLASS_ADDRS:
         await bench.read(addr, 0)
 

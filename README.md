@@ -42,17 +42,20 @@ through `sw/include/scn_regs.h`.
 
 ## What works now
 
-- The cache build's top level, `scn_cache_top`, carries the local path end to end: core port, region table,
-  crossbar, eight tag pipes and data banks, event unit, registers and run-time reconfiguration of a way
-  from cache to scratchpad and back.
+- Both tops, `scn_cache_top` and `scn_spm_top`, contain every unit except the miss unit: core port, region
+  table, crossbar, eight tag pipes and data banks, event unit, registers, the link interface, NI-in and
+  NI-out, and in the cache build the reconfiguration walk that moves a way between cache and scratchpad.
 - Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
-  with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry.
+  with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
+  exclusive accesses answered OKAY with no write.
 - Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
-  SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word
-  and zero-crossing fires into 64 counter slots.
-- SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule.
-- The spm build's top, `scn_spm_top`, elaborates and lints with every way scratchpad from reset.
-- NI-in is built and unit tested; NI-out and the link interface are being built (see known issues).
+  SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
+  acknowledgment adds and zero-crossing fires into 64 counter slots.
+- SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
+  words that stay uncorrectable under narrow stores.
+- The network interface units pass their unit testbenches: credit link with loopback, NI-in executing
+  WRITE, READ, ACK and RDATA with reply-space reservation, NI-out with 64 transfers, remote pull,
+  notifications and core remote ops with timeouts. Their system-level status is in the known issues.
 
 ## Build and test
 
