@@ -117,8 +117,7 @@ contain.
        packet costs 128 link slots in 64 KiB, giving 26.96 bytes per cycle.
      - target missed
      - The network output reads three packets ahead and frees its source buffer row by row.
-     - NI-out ``test_throughput``; four-tile ``Rdma64KiB`` written, marked as expected to fail until the
-       network interface is in the top
+     - NI-out ``test_throughput``; four-tile ``Rdma64KiB`` (28.5 bytes per cycle)
    * - R14
      - At 128 KiB a whole tile is still about 110,000 to 130,000 cells with 104 macros, far past what the
        layout flow takes.

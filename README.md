@@ -77,22 +77,43 @@ The test command used by CI is `bash .ci/run`.
 
 ## Measured results
 
-| Target | Requirement | Measured | Make target |
+| Target | Requirement | Measured | Where, make target |
 |---|---|---|---|
-| core-port hit latency | 6 cycles | 6 cycles (core port unit testbench) | `make test` |
-| bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.1% | `make test-slow` |
-| 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle | not measured yet | |
-| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured yet | |
-| 64-byte remote write over a 4-cycle network | at most 48 cycles | not measured yet | |
+| core-port hit latency | 6 cycles | 6 cycles | cache top `HitLatency`, `make test` |
+| bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.1% | crossbar `bank_throughput`, `make test-slow` |
+| 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
+| 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured, no miss unit | |
+
+The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
+may be up to two cycles late.
 
 ## Known issues
 
-- The network interface is not in the tops yet: the link ports are idle and give no credits, NI-in waits for
-  the link interface, remote core ops wait forever, a firing command keeps its transfer slot and pending
-  counter fires are never drained.
-- The miss unit is not built: the memory port is idle, a cacheable access misses and answers SLVERR, and a
-  non-cacheable DRAM access answers SLVERR.
-- Queue data rules (enqueue, dequeue, parked reads) are not built; data ops on QUEUE lines answer SLVERR.
+- The miss unit is not built. The memory port stays idle, a cacheable access misses and answers SLVERR, a
+  non-cacheable DRAM access answers SLVERR, commands with a DRAM source or destination are refused, the
+  maintenance registers refuse every command, and the DRAM streaming target is not measured.
+- The spm build reaches DRAM through a memory tile, which is not built: its DRAM accesses answer SLVERR. The
+  spm build has no top-level test yet; it is linted and elaborated only.
+- Queue data rules (enqueue, dequeue, parked reads, follow-on FIFOs) are not built. Data ops on QUEUE lines
+  answer SLVERR, and the protocol-model counterexamples that involve queues have no directed test yet.
 - The patrol scrubber is not built, so a correctable error found by a plain read is corrected in the answer
   but stays in the RAM until a write covers it.
-- `make pnr` and `make synth` have not passed yet, and the spm build has no top-level test.
+- The reconfiguration walk has no write-back of dirty lines (none exist without the miss unit) and no
+  abort, so a line refused forever keeps RECONF_STATUS.BUSY set.
+- A nack drops every core op of its bank in T1 and X, not only those of its line, so a core op that keeps
+  being nacked (a counter leaving COUNTER while its notification waits) also holds the core's other ops to
+  that bank until it passes.
+- Several tests of the network path named in the test plan are not written yet: remote faults and timeouts
+  across tiles, remote pull and local copies through the loopback at the system level, an acknowledgment and
+  a core store meeting on one counter in one cycle, a tile reset while others send to it, and the
+  third-tile incarnation case.
+- `make synth` did not finish on the full-size design within the time given to it, and `make pnr` has not
+  routed a unit yet. The region table alone synthesizes to about 71,000 cells, past the layout limit for one
+  unit, and the error log's per-class capture is larger than it needs to be.
+- The unit testbenches were written by the units' designers; the independent checks are the top-level and
+  four-tile testbenches.
+- Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
+  half, because each unit's odd share was drawn as control.
+- A CI run takes about 15 minutes on eight cores, past the ten-minute aim.
+- Formal proofs and coverage are not set up yet.
