@@ -53,9 +53,10 @@ through `sw/include/scn_regs.h`.
   acknowledgment adds and zero-crossing fires into 64 counter slots.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
   words that stay uncorrectable under narrow stores.
-- The network interface units pass their unit testbenches: credit link with loopback, NI-in executing
-  WRITE, READ, ACK and RDATA with reply-space reservation, NI-out with 64 transfers, remote pull,
-  notifications and core remote ops with timeouts. Their system-level status is in the known issues.
+- The network interface: credit link with own-tile loopback, NI-in executing WRITE, READ, ACK and RDATA with
+  reply-space reservation, NI-out with 64 transfers, remote pull, notifications and core remote ops with
+  timeouts. Four tiles joined by a reordering network model carry remote stores and loads and command-buffer
+  RDMA with acknowledgments landing in counters.
 
 ## Build and test
 
