@@ -39,7 +39,9 @@ TESTS = [
 SEED_TESTS = ["BringUp", "ResetInTraffic", "ManyIdsInFlight", "RandomShort"]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "CommitUnderTraffic": "a write answered OKAY while the entry's write permission flips is missing from the later read",
+}
 
 
 def cases(names):

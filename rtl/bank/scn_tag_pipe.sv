@@ -268,7 +268,9 @@ module scn_tag_pipe
     if (t2_req.cached) begin
       t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};
     end else begin
+      // A control alias access is reported at its alias address
       t2_error_addr = event_port.slot_line;
+      t2_error_addr[AliasBit] = t2_req.op inside {BopCtrlRead, BopCtrlWrite};
     end
   end
 

@@ -357,6 +357,8 @@ class TagModel:
                 exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
             else:
                 exp.addr = self.line_addr(op)
+                if op.op in (B_CTRL_READ, B_CTRL_WRITE):
+                    exp.addr |= 1 << 31  # control alias accesses are reported at their alias address
             if heal:
                 poison[exp.way] = False
         return exp
