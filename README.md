@@ -119,5 +119,5 @@ may be up to two cycles late.
   four-tile testbenches.
 - Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
   half, because each unit's odd share was drawn as control.
-- A CI run takes about 15 minutes on eight cores, past the ten-minute aim.
+- A CI run took 11 minutes on eight cores, past the ten-minute aim; on two cores it will take longer.
 - Formal proofs and coverage are not set up yet.
