@@ -115,8 +115,8 @@ may be up to two cycles late.
 - `make synth` did not finish on the full-size design within the time given to it, and `make pnr` has not
   routed a unit yet. The region table alone synthesizes to about 71,000 cells, past the layout limit for one
   unit, and the error log's per-class capture is larger than it needs to be.
-- The unit testbenches were written by the units' designers; the independent checks are the top-level and
-  four-tile testbenches.
+- The unit testbenches were not written independently of their units' RTL. The independent checks are the
+  top-level and four-tile testbenches, written from the specification alone.
 - Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
   half, because each unit's odd share was drawn as control.
 - A CI run took 11 minutes on eight cores, past the ten-minute aim; on two cores it will take longer.
