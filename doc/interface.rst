@@ -260,6 +260,11 @@ across IDs. It never issues a read of a line while a write of that line is outst
 crosses a 4 KiB boundary. A response other than OKAY is treated as an error of the access that caused it
 (see the error table).
 
+Memory IDs 0 to 15 belong to the miss unit and IDs 16 to 31 to the DRAM bursts of NI-out, on both channels,
+so a burst's ID is 16 plus its burst tag. The two sources take each address channel in round robin, and
+write data follows the order of the write addresses. NI-out asks for a read burst only while it holds room
+for all of its beats, so read data never waits for NI-out.
+
 Network link
 ------------
 

@@ -13,6 +13,7 @@ if/scn_remote_if.sv
 if/scn_core_reply_if.sv
 if/scn_err_if.sv
 if/scn_flit_if.sv
+if/scn_dma_if.sv
 ecc/scn_secded_encode.sv
 ecc/scn_secded_decode.sv
 ram/scn_ram_1p.sv
@@ -60,4 +61,5 @@ ni/scn_ni_out_core.sv
 ni/scn_ni_out.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv
+top/scn_tile.sv
 top/scn_cache_top.sv

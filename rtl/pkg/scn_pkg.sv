@@ -76,6 +76,9 @@ package scn_pkg;
   localparam int unsigned AxiStrbW = AxiDataW / 8;
   localparam int unsigned CoreIdW = 3;
   localparam int unsigned MemIdW = 5;
+  localparam int unsigned NumDmaBursts = 16;  // memory IDs 16 to 31, on both channels
+  localparam int unsigned DmaTagW = $clog2(NumDmaBursts);
+  localparam int unsigned AxiLenW = 8;
   localparam int unsigned AxiUserW = 1 + DomainW;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;

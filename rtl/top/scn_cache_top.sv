@@ -115,237 +115,84 @@ module scn_cache_top
     output logic irq_o
 );
 
-  // INTERFACES
-  scn_art_lookup_if core_lookup ();
-  scn_art_lookup_if ni_in_lookup ();
-  scn_art_lookup_if ni_out_lookup ();
-  scn_art_config_if csr_art_config ();
-  scn_art_config_if art_config ();
-  scn_bank_req_if bank_req[NumRequesters] ();
-  scn_bank_rsp_if bank_rsp[NumRequesters] ();
-  scn_bank_port_if bank_port[NumBanks] ();
-  scn_data_pipe_if data_pipe[NumBanks] ();
-  scn_event_if event_port[NumBanks] ();
-  scn_bank_event_if bank_events[NumBanks] ();
-  scn_ni_command_if ni_command ();
-  scn_remote_if remote ();
-  scn_err_if err_reports[NumErrReporters] ();
-
-  logic [NumBanks-1:0] bank_ready;
-  logic [NumBanks-1:0] data_ready;
-  logic                init_done;
-
-  assign init_done = &bank_ready;
-
-  // REGISTERS
-  logic reconf_start;
-  logic reconf_busy;
-  logic reconf_done;
-  logic reconf_refused;
-  logic reconf_unlock;
-  logic [RegionIdxW-1:0] reconf_index;
-  logic maint_start;
-  logic maint_clean;
-  logic maint_invalidate;
-  logic maint_set_way;
-  logic [WayW-1:0] maint_way;
-  logic [PaddrW-1:0] maint_addr;
-  logic [IncarnationW-1:0] inc_read_data;
-  logic [TileW-1:0] inc_read_tile;
-  logic inc_read;
-  csr_config_t csr_config;
-
-  scn_csr u_csr (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .psel              (apb_psel),
-      .penable           (apb_penable),
-      .pwrite            (apb_pwrite),
-      .paddr             (apb_paddr),
-      .pwdata            (apb_pwdata),
-      .pstrb             (apb_pstrb),
-      .pprot             (apb_pprot),
-      .prdata            (apb_prdata),
-      .pready            (apb_pready),
-      .pslverr           (apb_pslverr),
-      .tile_id_i         (tile_id_i),
-      .init_done_i       (init_done),
-      .art_config        (csr_art_config),
-      .reconf_start_o    (reconf_start),
-      .reconf_unlock_o   (reconf_unlock),
-      .reconf_index_o    (reconf_index),
-      .reconf_busy_i     (reconf_busy),
-      .reconf_done_i     (reconf_done),
-      .reconf_refused_i  (reconf_refused),
-      .maint_start_o     (maint_start),
-      .maint_clean_o     (maint_clean),
-      .maint_invalidate_o(maint_invalidate),
-      .maint_set_way_o   (maint_set_way),
-      .maint_way_o       (maint_way),
-      .maint_addr_o      (maint_addr),
-      .maint_busy_i      (1'b0),
-      .maint_done_i      (1'b0),
-      .maint_refused_i   (maint_start),
-      .err_reports       (err_reports),
-      .irq_o             (irq_o),
-      .inc_read_i        (inc_read),
-      .inc_read_tile_i   (inc_read_tile),
-      .inc_read_data_o   (inc_read_data),
-      .config_o          (csr_config)
-  );
-
-  // RECONFIGURATION
-  logic block_valid;
-  logic [WayW-1:0] block_way;
-  logic [SetW-1:0] block_set;
-  logic [SetW-1:0] block_set_mask;
-
-  scn_reconfig u_reconfig (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tile_id_i       (tile_id_i),
-      .start_i         (reconf_start),
-      .unlock_i        (reconf_unlock),
-      .index_i         (reconf_index),
-      .busy_o          (reconf_busy),
-      .done_o          (reconf_done),
-      .refused_o       (reconf_refused),
-      .csr_config      (csr_art_config),
-      .art_config      (art_config),
-      .bank_req        (bank_req[ReqMiss]),
-      .bank_rsp        (bank_rsp[ReqMiss]),
-      .block_valid_o   (block_valid),
-      .block_way_o     (block_way),
-      .block_set_o     (block_set),
-      .block_set_mask_o(block_set_mask)
-  );
-
-  // REGION TABLE
-  scn_art u_art (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .core_lookup  (core_lookup),
-      .ni_in_lookup (ni_in_lookup),
-      .ni_out_lookup(ni_out_lookup),
-      .art_config   (art_config)
-  );
-
-  // CORE PORT
-  scn_core_port u_core_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tile_id_i    (tile_id_i),
-      .init_done_i  (init_done),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awlock (s_axi_awlock),
-      .s_axi_awcache(s_axi_awcache),
-      .s_axi_awprot (s_axi_awprot),
-      .s_axi_awuser (s_axi_awuser),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arlock (s_axi_arlock),
-      .s_axi_arcache(s_axi_arcache),
-      .s_axi_arprot (s_axi_arprot),
-      .s_axi_aruser (s_axi_aruser),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .lookup       (core_lookup),
-      .bank_req     (bank_req[ReqCore]),
-      .bank_rsp     (bank_rsp[ReqCore]),
-      .remote       (remote),
-      .err          (err_reports[ErrCore])
-  );
-
-  // CROSSBAR
-  scn_bank_xbar #(
-      .NumReq(NumRequesters)
-  ) u_xbar (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_if (bank_req),
-      .rsp_if (bank_rsp),
-      .bank_if(bank_port)
-  );
-
-  // BANK PIPELINES
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign bank_ready[bank] = bank_port[bank].ready;
-
-    scn_tag_pipe #(
-        .Spm (1'b0),
-        .Bank(bank)
-    ) u_tag_pipe (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .tile_id_i   (tile_id_i),
-        .data_ready_i(data_ready[bank]),
-        .port        (bank_port[bank]),
-        .data_pipe   (data_pipe[bank]),
-        .event_port  (event_port[bank]),
-        .err         (err_reports[ErrTagBase+bank])
-    );
-
-    scn_data_bank #(
-        .Spm (1'b0),
-        .Bank(bank)
-    ) u_data_bank (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .tile_id_i(tile_id_i),
-        .pipe     (data_pipe[bank]),
-        .port     (bank_port[bank]),
-        .events   (bank_events[bank]),
-        .err      (err_reports[ErrDataBase+bank]),
-        .ready_o  (data_ready[bank])
-    );
-  end
-
-  // EVENT UNIT
-  scn_event u_event (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .pipes (event_port),
-      .banks (bank_events),
-      .ni    (ni_command),
-      .err   (err_reports[ErrEvent])
-  );
-
-  // NETWORK LINK
-  scn_flit_if request_out ();
-  scn_flit_if reply_out ();
-  scn_flit_if request_in ();
-  scn_flit_if reply_in ();
-  scn_core_reply_if core_reply ();
-
-  scn_noc_if u_noc_if (
+  scn_tile #(
+      .Spm(1'b0)
+  ) u_tile (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .tile_id_i     (tile_id_i),
-      .init_done_i   (init_done),
+      .s_axi_awid    (s_axi_awid),
+      .s_axi_awaddr  (s_axi_awaddr),
+      .s_axi_awlen   (s_axi_awlen),
+      .s_axi_awsize  (s_axi_awsize),
+      .s_axi_awburst (s_axi_awburst),
+      .s_axi_awlock  (s_axi_awlock),
+      .s_axi_awcache (s_axi_awcache),
+      .s_axi_awprot  (s_axi_awprot),
+      .s_axi_awuser  (s_axi_awuser),
+      .s_axi_awvalid (s_axi_awvalid),
+      .s_axi_awready (s_axi_awready),
+      .s_axi_wdata   (s_axi_wdata),
+      .s_axi_wstrb   (s_axi_wstrb),
+      .s_axi_wlast   (s_axi_wlast),
+      .s_axi_wvalid  (s_axi_wvalid),
+      .s_axi_wready  (s_axi_wready),
+      .s_axi_bid     (s_axi_bid),
+      .s_axi_bresp   (s_axi_bresp),
+      .s_axi_bvalid  (s_axi_bvalid),
+      .s_axi_bready  (s_axi_bready),
+      .s_axi_arid    (s_axi_arid),
+      .s_axi_araddr  (s_axi_araddr),
+      .s_axi_arlen   (s_axi_arlen),
+      .s_axi_arsize  (s_axi_arsize),
+      .s_axi_arburst (s_axi_arburst),
+      .s_axi_arlock  (s_axi_arlock),
+      .s_axi_arcache (s_axi_arcache),
+      .s_axi_arprot  (s_axi_arprot),
+      .s_axi_aruser  (s_axi_aruser),
+      .s_axi_arvalid (s_axi_arvalid),
+      .s_axi_arready (s_axi_arready),
+      .s_axi_rid     (s_axi_rid),
+      .s_axi_rdata   (s_axi_rdata),
+      .s_axi_rresp   (s_axi_rresp),
+      .s_axi_rlast   (s_axi_rlast),
+      .s_axi_rvalid  (s_axi_rvalid),
+      .s_axi_rready  (s_axi_rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
       .noc_out_valid (noc_out_valid),
       .noc_out_class (noc_out_class),
       .noc_out_head  (noc_out_head),
@@ -360,101 +207,17 @@ module scn_cache_top
       .noc_in_poison (noc_in_poison),
       .noc_in_data   (noc_in_data),
       .noc_in_credit (noc_in_credit),
-      .request_out   (request_out),
-      .reply_out     (reply_out),
-      .request_in    (request_in),
-      .reply_in      (reply_in)
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_pprot     (apb_pprot),
+      .apb_prdata    (apb_prdata),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr),
+      .irq_o         (irq_o)
   );
-
-  // NETWORK INPUT
-  scn_ni_in u_ni_in (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .tile_id_i (tile_id_i),
-      .config_i  (csr_config),
-      .request_in(request_in),
-      .reply_in  (reply_in),
-      .reply_out (reply_out),
-      .bank_req  (bank_req[ReqNiIn]),
-      .bank_rsp  (bank_rsp[ReqNiIn]),
-      .art_lookup(ni_in_lookup),
-      .core_reply(core_reply),
-      .err       (err_reports[ErrNiIn])
-  );
-
-  // NETWORK OUTPUT
-  scn_ni_out u_ni_out (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tile_id_i      (tile_id_i),
-      .config_i       (csr_config),
-      .command        (ni_command),
-      .remote         (remote),
-      .core_reply     (core_reply),
-      .lookup         (ni_out_lookup),
-      .bank_req       (bank_req[ReqNiOut]),
-      .bank_rsp       (bank_rsp[ReqNiOut]),
-      .inc_read_tile_o(inc_read_tile),
-      .inc_read_o     (inc_read),
-      .inc_read_data_i(inc_read_data),
-      .request_out    (request_out),
-      .err            (err_reports[ErrNiOut])
-  );
-
-  for (genvar reporter = ErrMiss; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
-    assign err_reports[reporter].valid  = 1'b0;
-    assign err_reports[reporter].report = '0;
-  end
-
-  // MEMORY PORT NOT BUILT YET
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
-
-  // Inputs of the parts not built yet
-  logic unused_inputs;
-  assign unused_inputs = ^{
-      m_axi_awready,
-      m_axi_wready,
-      m_axi_bid,
-      m_axi_bresp,
-      m_axi_bvalid,
-      m_axi_arready,
-      m_axi_rid,
-      m_axi_rdata,
-      m_axi_rresp,
-      m_axi_rlast,
-      m_axi_rvalid,
-      block_valid,
-      block_way,
-      block_set,
-      block_set_mask,
-      maint_clean,
-      maint_invalidate,
-      maint_set_way,
-      maint_way,
-      maint_addr
-  };
 
 endmodule
