@@ -55,9 +55,11 @@ Units
    * - ``scn_csr``
      - APB4 registers, region table access, error log, incarnation table, interrupt
 
-Units talk through SystemVerilog interfaces with modports. Only ``scn_cache_top`` and ``scn_spm_top`` have
-flat ports. The spm build leaves out tag compare, pseudo-LRU, ``scn_miss``, ``scn_reconfig`` and the AXI
-master, and its crossbar has three requesters.
+Units talk through SystemVerilog interfaces with modports. Both builds instantiate one tile body,
+``scn_tile``, whose parameter ``Spm`` selects the build, so a fix reaches both. Only the two tops,
+``scn_cache_top`` and ``scn_spm_top``, have flat ports, and each is a thin wrapper around the body. The spm
+build leaves out tag compare, pseudo-LRU, ``scn_miss``, ``scn_reconfig`` and the AXI master, and its crossbar
+has three requesters.
 
 
 Geometry
