@@ -260,12 +260,16 @@ class TopEnv(pyuvm.uvm_env):
         dut.noc_out_credit.value = 0
         # The AXI models follow reset through drive_reset, not by watching rst_ni
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk_i)
-        self.memory = MemoryModel(AxiBus.from_prefix(dut, "m_axi"), dut.clk_i, None, 2**39)
+        self.memory = self.make_memory()
         self.regs.start()
         for name in ("s_axi", "m_axi"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         self.regs.master.log.setLevel(logging.WARNING)
+
+    def make_memory(self):
+        """The memory behind the memory port; it follows the tile's reset here."""
+        return MemoryModel(AxiBus.from_prefix(self.dut, "m_axi"), self.dut.clk_i, None, 2**39)
 
     def backpressure(self, busy=0.3):
         """Random R and B ready."""
@@ -280,7 +284,10 @@ class TopEnv(pyuvm.uvm_env):
     def drive_reset(self, active):
         """rst_ni, and the AXI models' own reset with it."""
         self.dut.rst_ni.value = int(not active)
-        for port in (self.axi.write_if, self.axi.read_if, self.memory.write_if, self.memory.read_if):
+        ports = [self.axi.write_if, self.axi.read_if]
+        if isinstance(self.memory, AxiRam):
+            ports += [self.memory.write_if, self.memory.read_if]
+        for port in ports:
             channels = [getattr(port, name) for name in ("aw_channel", "w_channel", "b_channel", "ar_channel",
                                                          "r_channel") if hasattr(port, name)]
             for unit in [port, *channels]:

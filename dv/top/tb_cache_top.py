@@ -75,6 +75,16 @@ class CoreTest(TopTest):
             self.env.require_locked(region)
         return region
 
+    async def hit_latencies(self, addrs):
+        """Cycles from the AR handshake to the first RVALID of a single-beat read of each address, idle tile."""
+        measured = []
+        for addr in addrs:
+            await ClockCycles(self.env.dut.clk_i, 20)
+            await self.read(addr, 32)
+            start, first, _ = self.env.scoreboard.latencies[-1]
+            measured.append(first - start)
+        return measured
+
     async def check_error_log(self, cls, addr=None, domain=None, count=None, exact_count=True):
         """Registers of one error class against the model, then the log cleared."""
         regs = self.env.regs
@@ -671,12 +681,7 @@ class HitLatency(CoreTest):
         await self.write(region.base + 0x80, bytes(range(32)))
         await env.settle()
         env.scoreboard.latencies.clear()
-        measured = []
-        for offset in (0x80, 0xC0, 0x100, 0x1A0):
-            await ClockCycles(env.dut.clk_i, 20)
-            await self.read(region.base + offset, 32)
-            start, first, _ = env.scoreboard.latencies[-1]
-            measured.append(first - start)
+        measured = await self.hit_latencies([region.base + offset for offset in (0x80, 0xC0, 0x100, 0x1A0)])
         latency = max(measured)
         cocotb.log.info("core-port hit latency: %d cycles (target 6)", latency)
         print(f"core-port hit latency: {latency} cycles (target 6)")
