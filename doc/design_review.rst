@@ -43,22 +43,22 @@ contain.
      - hang
      - A nack blocks only younger core ops. Missing stores merge into a 64-byte line buffer with a byte mask,
        so no merge slot can run out.
-     - MS-1 not yet written
+     - MS-1, cache top ``StoresToMissingLine``
    * - R4
      - A hit read that corrected its data in D2 and returned in D3 reached RVALID at cycle 8 or later
        instead of 6.
      - target missed
      - The tag RAM address comes from the X grant, tags are corrected in T1, data is read and corrected in
        D1, and the output FIFO flows through into the R register.
-     - core port ``hit_latency``; cache top ``HitLatency`` (scratchpad line); cached line not yet
-       written; ``make synth`` timing
+     - core port ``hit_latency``; cache top ``HitLatency`` (scratchpad line), ``CachedHitLatency`` (cached
+       line); ``make synth`` timing
    * - R5
      - A missing store waits in its MSHR for replay. The refill makes the line valid, a younger store with
        the same ID to the same bytes hits, and then the old store replays over it.
      - data corruption
      - Missing stores merge into the MSHR line buffer, and the refill writes memory data only under bytes no
        store wrote, so the line is valid already holding the older store.
-     - MS-2 not yet written
+     - MS-2, cache top ``YoungerStoreWins``
    * - R6
      - A 512-entry queue holding 512 items has a 10-bit signed count that wraps to -512, so the next enqueue
        is sent to a stale parked-read address. A queue placed near the end of a 1 KiB region has its body in
@@ -149,7 +149,7 @@ contain.
      - data corruption
      - Until a missing load has replayed, younger core stores to its line are held, including those already
        in X and T1. Specified; the miss unit is not built yet.
-     - MS-3 not yet written
+     - MS-3, cache top ``LoadThenStore``
    * - R19
      - A dirty victim is copied out in two row reads. Between them a core store to row 0 still finds DIRTY,
        hits and completes; the tag is then replaced and memory receives the old row. A clean and the
@@ -157,7 +157,7 @@ contain.
      - data corruption
      - The first row read also sets the EVICTING state, and core ops that find an EVICTING line are nacked
        until it is replaced, invalidated or cleaned. Specified; the miss unit is not built yet.
-     - MS-4 not yet written
+     - MS-4, cache top ``StoreDuringCopyOut``
    * - R20
      - Tile A pulls data from B into C, with the ack address on C. The READ carried A's own incarnation, B
        echoes it, and C drops every RDATA because its incarnation differs. If the two happen to match after
@@ -174,7 +174,7 @@ contain.
      - A tile reset also resets its memory link. An isolator on the memory side completes cut write bursts
        with zero strobes and drains and discards old responses before a new address passes. Specified; the
        memory port is not built yet.
-     - MS-5 not yet written
+     - MS-5, cache top ``ResetMidMiss``, ``DramTransferReset``
    * - R22
      - A counter holds -64. An ACK of 64 bytes is granted, and one cycle later a control alias store that
        makes the line SCRATCHPAD. The store is in T2 while the add is in D1, sees no pending fire and frees the

@@ -10,7 +10,7 @@ seeds, start from a random initial RAM state where the specification allows it, 
 every ready the testbench owns. The crossbar, the tag pipe, the data bank, the event unit, the core port,
 the network input, the network output, the link, the region table, the registers and the reconfiguration
 unit each have a unit testbench under ``dv/unit``. The reference model and the network model have pytest
-checks of their own (``dv/model/test_model.py``, ``dv/net/test_network.py``).
+checks of their own (``dv/model/test_model.py``, ``dv/model/test_cached.py``, ``dv/net/test_network.py``).
 
 A test marked "exists" is in the suite, in the file and test function or class given; the others are
 planned. "Exists" does not say that it passes: a test that fails stays in the suite and in the
@@ -378,41 +378,54 @@ Miss unit and reconfiguration (cache build)
      - Kind
      - Status
    * - MS-1
-     - 64 back-to-back 8-byte stores to one missing line, then read back
+     - 64 back-to-back 8-byte stores to one missing line, then read back; one refill of the line
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``StoresToMissingLine``
    * - MS-2
      - a store miss, then a same-ID store to the same bytes during the refill: the younger data wins
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``YoungerStoreWins``
    * - MS-3
      - a load miss, then a younger store to the same word: the load returns the memory value, a later load
        the stored one
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``LoadThenStore``
    * - MS-4
      - a core store to a dirty victim between its two row reads, and during a clean and a reconfiguration
        walk: the store reaches memory
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``StoreDuringCopyOut``; stores stream through the copy-out,
+       whose row reads the port does not show, and memory is compared after a flush
    * - MS-5
      - tile reset with refill reads and a cut write burst outstanding; memory not reset: no old beat is taken
        as new data, memory sees a completed burst with zero strobes
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``ResetMidMiss``, ``DramTransferReset``; the isolator is the
+       testbench's, between the tile and its memory model
    * - MS-6
      - pseudo-LRU never picks a locked, reserved or blocked way; secondary misses merge
      - random
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``SecondaryMisses``, ``CachedRandomShort`` (scratchpad
+       contents kept under cached traffic), ``LockUnderRefill`` (blocked way)
    * - MS-7
      - maintenance by address and by set and way: clean, invalidate, both; locked lines untouched
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``Maintenance``
+   * - MS-8
+     - memory responses SLVERR and DECERR on refills and non-cacheable beats: SLVERR to every waiting beat, a
+       local access error logged, nothing installed, the next access refills again
+     - directed
+     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``
+   * - MS-9
+     - three times as many misses in flight as MSHRs: at most 16 refills outstanding, every beat answered
+       right
+     - directed
+     - exists, ``dv/top/tb_cache_memory.py`` ``MshrExhaustion``
    * - RC-1
      - converting a way to scratchpad while a refill targets it: the walk waits, no dirty data lost, the
        region faults until the commit
      - directed
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``LockUnderRefill``
    * - RC-2
      - scratchpad to cache with counter lines holding pending fires: fires drain before the slots are freed
      - directed
@@ -446,6 +459,10 @@ Top-level tests
 
 Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model
 (``dv/system``). Single-tile tests of the cache top (``dv/top``) check core-port traffic against the model.
+Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
+and a memory that answers after 150 cycles, in any order across IDs, with random backpressure on every
+channel. It is not reset with the tile. A monitor checks each handshake of the port against the memory port
+rules, and after a flush by set and way the memory must hold the model's value of every line.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +475,7 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-HIT
      - core-port hit latency on scratchpad and on cached lines
      - target
-     - exists for scratchpad lines, ``dv/top/tb_cache_top.py`` ``HitLatency``; cached lines planned
+     - exists, ``dv/top/tb_cache_top.py`` ``HitLatency``; ``dv/top/tb_cache_memory.py`` ``CachedHitLatency``
    * - TOP-LATENCY
      - 64-byte remote write over a 4-cycle network, last argument store to the ACK landing
      - target
@@ -469,9 +486,17 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - target
      - exists, ``dv/system/tb_four_tile.py`` ``Rdma64KiB``; measured 28.5 bytes per cycle
    * - TOP-DRAM
-     - DRAM to scratchpad against a 150-cycle AXI memory
+     - DRAM to scratchpad against a 150-cycle AXI memory: 64 KiB, bytes per cycle from the first to the last
+       R beat of the transfer at the memory port, and from the fire to the counter read at zero
      - target
-     - planned
+     - exists, ``dv/top/tb_cache_memory.py`` ``DramToScratchpad64KiB``
+   * - TOP-DRAM-2
+     - DRAM to scratchpad, scratchpad to DRAM and DRAM to another tile at odd sizes and alignments under
+       random backpressure on every memory channel; a tile reset in mid-transfer; a memory error in
+       mid-transfer (failure acknowledgment, log entry, the failed part not credited)
+     - directed
+     - exists, ``dv/top/tb_cache_memory.py`` ``DramTransfersBackpressure``, ``DramTransferReset``,
+       ``DramTransferMemoryError``
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
@@ -523,7 +548,8 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-RESET-FIRST
      - an access on each port in the first cycle it opens after a reset
      - directed
-     - exists for the core port, ``dv/top/tb_cache_top.py`` ``ResetInTraffic``; other ports planned
+     - exists for the core port, ``dv/top/tb_cache_top.py`` ``ResetInTraffic``, and for the memory port,
+       ``dv/top/tb_cache_memory.py`` ``ResetMidMiss``; other ports planned
    * - TOP-RESET-PORTS
      - during reset and the walk no AXI ready, no PREADY and no credit is given
      - assertion
@@ -537,7 +563,8 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-RANDOM
      - random mixes of every op on four tiles against the model, with backpressure and error injection
      - random
-     - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``; four
+     - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``, and
+       its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; four
        tiles planned
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
@@ -585,7 +612,8 @@ in its bound checker.
    * - every acknowledged byte lands exactly once, and acknowledgment totals match
      - top-level scoreboard; message model
    * - locked lines are never victims, and no dirty data is lost across reconfiguration
-     - miss unit checker; RC-1, MS-4
+     - miss unit checker; cache top memory tests (scratchpad contents read back under cached traffic,
+       memory compared with the model after a flush); RC-1, MS-4, MS-7
    * - queues match reads and writes in FIFO order
      - top-level scoreboard; message model
    * - counters fire once per zero crossing
