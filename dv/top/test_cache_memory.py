@@ -82,6 +82,11 @@ def run(tests, seed):
     )
 
 
+def test_memory_side():
+    """The memory side alone: latency, order, errors, the isolator and the port monitor."""
+    check("memory_loop_tb", [HERE / "memory_loop_tb.sv"], "dv.top.tb_memory_side", HERE, "memory_loop")
+
+
 @pytest.mark.parametrize("name", cases(TESTS))
 def test_cache_memory(name):
     run([name], seed=1)
