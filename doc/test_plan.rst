@@ -462,7 +462,8 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
 Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
 and a memory that answers after 150 cycles, in any order across IDs, with random backpressure on every
 channel. It is not reset with the tile. A monitor checks each handshake of the port against the memory port
-rules, and after a flush by set and way the memory must hold the model's value of every line.
+rules, and after a flush by set and way the memory must hold the model's value of every line. The memory side
+and the monitor have a self-test of their own against a plain AXI master (``dv/top/tb_memory_side.py``).
 
 .. list-table::
    :header-rows: 1
