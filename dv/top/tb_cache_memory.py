@@ -94,6 +94,8 @@ class RemoteTile:
         self.tile = None
         self.latency = latency
         self.store = {}
+        self.landed = {}  # times each byte was written
+        self.acknowledged = 0
         self.outbox = []
         self.received = []
         self.errors = []
@@ -109,6 +111,8 @@ class RemoteTile:
             data, _ = packet.payload()
             for offset, value in enumerate(data):
                 self.store[header.target + offset] = value
+                self.landed[header.target + offset] = self.landed.get(header.target + offset, 0) + 1
+            self.acknowledged += header.nbytes
         if header.ack_addr:
             reply = Header(dest_tile=tile_of(header.ack_addr), source_tile=self.tile, opcode=OP_ACK,
                            length=header.length, domain=header.domain, target=header.ack_addr,
@@ -880,10 +884,13 @@ class DramTransfersBackpressure(TransferTest):
                 assert env.memory.read(dest, size) == env.model.dram_bytes(dest, size), f"DRAM at {dest:#x}"
             elif tile_of(dest) == REMOTE_TILE:
                 assert env.remote.read(dest, size) == env.model.dram_bytes(source, size)
+                twice = [addr for addr, count in env.remote.landed.items() if count != 1]
+                assert not twice and env.remote.acknowledged == size, "bytes landed more than once or not acknowledged"
             else:
                 await self.read(dest, size)
         assert not env.remote.errors, env.remote.errors[:3]
         assert not env.network.violations, env.network.violations[:3]
+        assert not env.network.format_violations, env.network.format_violations[:3]
         await env.settle()
 
 
