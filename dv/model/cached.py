@@ -73,8 +73,8 @@ class Transfer:
 
     @property
     def kind(self):
-        source = "dram" if in_dram(self.source) else "local"
-        dest = "dram" if in_dram(self.dest) else "local"
+        source = "dram" if in_dram(self.source) else "tile"
+        dest = "dram" if in_dram(self.dest) else "tile"
         return f"{source}_to_{dest}"
 
 

@@ -187,6 +187,6 @@ def test_scratchpad_to_dram():
     tile, _ = cached_tile()
     tile.store_local(WINDOW + 0x100, b"\x42" * 100)
     transfer = command(tile, 100, WINDOW + 0x100, UNCACHED + 3, 0)
-    assert transfer.kind == "local_to_dram"
+    assert transfer.kind == "tile_to_dram"
     tile.finish_transfer(transfer)
     assert tile.dram_bytes(UNCACHED + 3, 100) == b"\x42" * 100
