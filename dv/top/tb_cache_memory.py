@@ -677,7 +677,8 @@ class ResetMidMiss(CacheTest):
 
 class CachedRandomTraffic(CacheTest):
     """Cacheable traffic over a working set several times the cache's share of its sets, mixed with
-    non-cacheable, scratchpad and counter traffic, under backpressure on both AXI ports."""
+    non-cacheable, scratchpad and counter traffic and lines whose refills fail, under backpressure on both
+    AXI ports."""
 
     memory_busy = 0.2
     operations = 400
@@ -703,11 +704,20 @@ class CachedRandomTraffic(CacheTest):
             await self.store_word(line | ALIAS, ST_COUNTER)
         env.backpressure(0.3)
         hot = rng.sample(lines, 24)
+        # lines whose refills always fail are only ever loaded: a store to one has no specified outcome
+        failing = [cached_line(set_index, self.tags) for set_index in set_list[:2]]
+        self.fill_lines(failing, rng)
+        for line in failing:
+            env.memory.faults.append(MemoryFault(line, line + LINE_BYTES, DECERR))
+            env.model.memory_faults.append(MemoryFault(line, line + LINE_BYTES, DECERR))
         pending = []
         for _ in range(self.operations):
             ident = rng.randrange(8)
             choice = rng.random()
-            if choice < 0.65:
+            if choice < 0.03:
+                line = rng.choice(failing)
+                pending.append(self.issue_read(line + 32 * rng.randrange(2), 32, ident=ident))
+            elif choice < 0.65:
                 line = rng.choice(hot) if rng.random() < 0.4 else rng.choice(lines)
                 pending.append(self._cached(rng, line, ident))
             elif choice < 0.75:
