@@ -87,6 +87,7 @@ class CoreMonitor(pyuvm.uvm_component):
         self.memory_requests = 0
         self.apb_wait_states = []
         self.in_reset = False
+        self.memory_port = True
 
     async def run_phase(self):
         dut = self.dut
@@ -105,7 +106,7 @@ class CoreMonitor(pyuvm.uvm_component):
 
     def _check_closed(self, phase):
         dut = self.dut
-        closed = (
+        closed = [
             "s_axi_awready",
             "s_axi_wready",
             "s_axi_arready",
@@ -113,13 +114,10 @@ class CoreMonitor(pyuvm.uvm_component):
             "s_axi_rvalid",
             "apb_pready",
             "noc_out_valid",
-            "m_axi_awvalid",
-            "m_axi_wvalid",
-            "m_axi_arvalid",
-            "m_axi_bready",
-            "m_axi_rready",
             "irq_o",
-        )
+        ]
+        if self.memory_port:
+            closed += ["m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready"]
         for name in closed:
             if int(getattr(dut, name).value):
                 self.reset_violations.append((self.cycle, phase, name))
@@ -170,7 +168,8 @@ class CoreMonitor(pyuvm.uvm_component):
         self.noc_out_flits += int(dut.noc_out_valid.value)
         if int(dut.apb_psel.value) and int(dut.apb_penable.value) and not int(dut.apb_pready.value):
             self.apb_wait_states.append((cycle, int(dut.apb_paddr.value)))
-        self.memory_requests += int(dut.m_axi_arvalid.value) + int(dut.m_axi_awvalid.value)
+        if self.memory_port:
+            self.memory_requests += int(dut.m_axi_arvalid.value) + int(dut.m_axi_awvalid.value)
         if self.scoreboard is not None and (ar or aw or w or r or b):
             self.scoreboard.cycle(cycle, ar=ar, aw=aw, w=w, r=r, b=b)
 
@@ -226,21 +225,26 @@ class RegisterAgent(pyuvm.uvm_component):
 
 
 class TopEnv(pyuvm.uvm_env):
+    model_class = TileModel
+    scoreboard_class = CoreScoreboard
+    memory_port = True  # the spm build has none
+
     def build_phase(self):
         self.dut = cocotb.top
         self.seed = int(os.environ.get("SCN_SEED", "1"))
         self.rng = random.Random(self.seed)
-        self.model = TileModel(TILE_ID, SETS, release_from_env())
+        self.model = self.model_class(TILE_ID, SETS, release_from_env())
         self.registers = Registers(self.model)
         self.monitor = CoreMonitor("monitor", self)
         self.regs = RegisterAgent("regs", self)
         self.axi = None
         self.memory = None
         self.log = logging.getLogger("cocotb.tb")
-        self.scoreboard = CoreScoreboard("scoreboard", self, self.model, self.log)
+        self.scoreboard = self.scoreboard_class("scoreboard", self, self.model, self.log)
 
     def connect_phase(self):
         self.monitor.scoreboard = self.scoreboard
+        self.monitor.memory_port = self.memory_port
         self.regs.model = self.registers
         self.regs.monitor = self.monitor
 
@@ -260,7 +264,7 @@ class TopEnv(pyuvm.uvm_env):
         dut.noc_out_credit.value = 0
         # The AXI models follow reset through drive_reset, not by watching rst_ni
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk_i)
-        self.memory = self.make_memory()
+        self.memory = self.make_memory() if self.memory_port else None
         self.regs.start()
         for name in ("s_axi", "m_axi"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
@@ -440,9 +444,10 @@ class TopTest(pyuvm.uvm_test):
     """Starts clock and reset, runs body() under a cycle watchdog, then checks the environment is quiet."""
 
     watchdog_cycles = 100000
+    env_class = TopEnv
 
     def build_phase(self):
-        self.env = TopEnv("env", self)
+        self.env = self.env_class("env", self)
 
     async def run_phase(self):
         self.raise_objection()

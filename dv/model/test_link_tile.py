@@ -1,0 +1,126 @@
+from dv.model.link_tile import LinkTileModel, QueueOrder, queue_fields, queue_meta
+from dv.model.params import ERR_REPLY_DROPPED, OKAY, SLVERR, ST_COUNTER, ST_QUEUE, ST_SCRATCHPAD
+from dv.model.registers import Registers
+from dv.model.spm import SpmTileModel
+from dv.model.tile import Release, region_for
+from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, Header
+
+TILE = 5
+WINDOW = (1 << 39) | (TILE << 32)
+PEER = (1 << 39) | (9 << 32)
+ALIAS = 1 << 31
+DOMAIN = 3
+
+
+def queue_tile(code=0):
+    tile = LinkTileModel(TILE, 128, Release(reconfig=True, queues=True, network=True))
+    tile.registers = Registers(tile)
+    tile.registers.incarnation = 0x11
+    tile.registers.inc_table[9] = 0x29
+    tile.regions.shadow[0] = region_for(WINDOW, 13, 3, DOMAIN, 1, 1, 1, 1)
+    tile.lock_region(0)
+    assert store(tile, WINDOW | ALIAS, ST_QUEUE | code << 3) == OKAY
+    return tile
+
+
+def store(tile, addr, value, domain=DOMAIN):
+    lane = addr % 32
+    row = bytearray(32)
+    row[lane : lane + 8] = (value & (2**64 - 1)).to_bytes(8, "little")
+    return tile.write_beat(addr, bytes(row), 0xFF << lane, domain, size=3)
+
+
+def deliveries(tile):
+    found = [(sent.header.target, int.from_bytes(sent.payload, "little"), sent.header.failure)
+             for sent in tile.sent if sent.header.opcode == OP_RDATA]
+    tile.sent.clear()
+    return found
+
+
+def test_meta_count_is_signed_11_bits():
+    for count in (-512, -1, 0, 1, 511, 512):
+        assert queue_fields(queue_meta(7, count, 6)) == (7, count, 6)
+
+
+def test_parked_reads_then_items_in_order_across_the_wrap():
+    tile = queue_tile(0)
+    for round_index in range(3):
+        reads = [PEER + 0x100 * round_index + 8 * index for index in range(6)]
+        for response in reads:
+            assert store(tile, WINDOW + 8, response) == OKAY
+        assert deliveries(tile) == []
+        for index in range(6):
+            assert store(tile, WINDOW, 0x70 + index) == OKAY
+        assert deliveries(tile) == [(response, 0x70 + index, 0) for index, response in enumerate(reads)]
+    head, count, code = tile.queue_state(WINDOW, 3)
+    assert (head, count, code) == (18 % 8, 0, 0)
+
+
+def test_full_on_both_sides():
+    tile = queue_tile(0)
+    for index in range(8):
+        assert store(tile, WINDOW, index) == OKAY
+    assert store(tile, WINDOW, 99) == SLVERR
+    assert tile.errors.status == 0
+    for index in range(8):
+        store(tile, WINDOW + 8, PEER + 8 * index)
+    assert [item for _, item, _ in deliveries(tile)] == list(range(8))
+    store(tile, WINDOW + 16, 0xFA11)
+    for index in range(9):
+        store(tile, WINDOW + 8, PEER + 0x200 + 8 * index)
+    assert deliveries(tile) == [(PEER + 0x200 + 64, 0xFA11, 1)]
+    assert queue_fields(tile.line(WINDOW, 3).meta)[1] == -8
+
+
+def test_network_enqueue_full_gets_failure_ack_and_stamps():
+    tile = queue_tile(0)
+    store(tile, WINDOW + 8, PEER + 8)
+    header = Header(dest_tile=TILE, source_tile=9, opcode=OP_WRITE, length=7, domain=DOMAIN, target=WINDOW,
+                    ack_addr=PEER + 0x40, incarnation=0x39)
+    tile.receive(header, (0x42).to_bytes(8, "little"))
+    kinds = {sent.header.opcode: sent.header for sent in tile.sent}
+    assert kinds[OP_RDATA].incarnation == 0x29 and kinds[OP_RDATA].target == PEER + 8
+    assert kinds[OP_ACK].failure == 0 and kinds[OP_ACK].incarnation == 0x39
+    tile.sent.clear()
+    for index in range(8):
+        store(tile, WINDOW, index)
+    tile.receive(header, (0x43).to_bytes(8, "little"))
+    (ack,) = tile.sent
+    assert ack.header.failure == 1 and ack.header.error == 0
+
+
+def test_rdata_on_a_queue_word_is_dropped_and_marks_the_counter():
+    tile = queue_tile(0)
+    counter = WINDOW + 0x1000
+    store(tile, counter | ALIAS, ST_COUNTER)
+    store(tile, counter + 8, 100)
+    header = Header(dest_tile=TILE, source_tile=9, opcode=OP_RDATA, length=7, domain=DOMAIN, target=WINDOW,
+                    ack_addr=counter, incarnation=0x11)
+    tile.receive(header, bytes(8))
+    assert tile.errors.first[ERR_REPLY_DROPPED].addr == WINDOW
+    assert tile.counter_value(counter, 3) == 100
+    assert tile.line(counter, 3).meta & 0x40
+    assert tile.queue_state(WINDOW, 3)[1] == 0 and not tile.sent
+
+
+def test_queue_order_accepts_fifo_and_finds_a_swap():
+    order = QueueOrder()
+    for index in range(3):
+        order.enqueue("p", index)
+        order.dequeue("c", 0x100 + index)
+    for index in range(3):
+        order.delivered(0x100 + index, index)
+    assert order.check() == []
+    swapped = QueueOrder()
+    for index in range(2):
+        swapped.enqueue("p", index)
+        swapped.dequeue("c", 0x100 + index)
+    swapped.delivered(0x100, 1)
+    swapped.delivered(0x101, 0)
+    assert swapped.check()
+
+
+def test_spm_lines_start_as_zeroed_scratchpad():
+    tile = SpmTileModel(TILE, 512, Release(network=True))
+    assert tile.state_of(WINDOW + 0x7FC0, 15) == ST_SCRATCHPAD
+    assert tile.peek(WINDOW + 0x40, 9, 64) == bytes(64)

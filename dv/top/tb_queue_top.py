@@ -1,0 +1,428 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from dv.model import registers as reg
+from dv.model.link_tile import QueueOrder, queue_meta
+from dv.model.params import (
+    ERR_LOCAL_ACCESS,
+    ERR_REPLY_DROPPED,
+    ERR_STALE_REPLY,
+    OKAY,
+    SLVERR,
+    ST_COMMAND,
+    ST_COUNTER,
+    ST_QUEUE,
+    ST_SCRATCHPAD,
+)
+from dv.model.tile import region_for
+from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, Header
+from dv.net.packet import window as tile_window
+
+from .env import SETS, TILE_ID, WatchdogExpired, window
+from .link_env import LinkTest
+from .tb_cache_top import ALIAS, DOMAIN, CoreTest
+
+WAY_BYTES = SETS * 64
+WAY_LOG2 = WAY_BYTES.bit_length() - 1
+QUEUE_BASE = window() + 0x0000  # queue region, way 5
+SLOT_BASE = window() + WAY_BYTES  # local response slots and event lines, way 6
+EVENT_BASE = SLOT_BASE + WAY_BYTES // 2
+INCARNATION = 0x11
+PEER_STAMPS = {9: 0x29, 10: 0x2A, 11: 0x2B}  # this tile's table entries for the peers
+PEER_OWN = {9: 0x39, 10: 0x3A, 11: 0x3B}  # what a peer stamps for replies to itself
+
+
+def word(value):
+    return (value & (2**64 - 1)).to_bytes(8, "little")
+
+
+class QueueTest(LinkTest, CoreTest):
+    """Queue regions, stamps and queue ops from the core and from peer tiles."""
+
+    async def open_queue_regions(self):
+        env = self.env
+        regions = [
+            region_for(QUEUE_BASE, WAY_LOG2, 5, DOMAIN, 1, 1, 1, 1),
+            region_for(SLOT_BASE, WAY_LOG2, 6, DOMAIN, 1, 1, 1, 1),
+        ]
+        for index, region in enumerate(regions, start=1):
+            await env.make_scratchpad(index, region)
+            env.require_locked(region)
+        await env.regs.write(reg.INCARNATION, INCARNATION)
+        for tile, stamp in PEER_STAMPS.items():
+            await env.regs.write(reg.INC_TABLE_INDEX, tile)
+            await env.regs.write(reg.INC_TABLE_DATA, stamp)
+
+    async def make_queue(self, line, code, expect=OKAY):
+        answer = await self.store_word(line | ALIAS, ST_QUEUE | code << 3)
+        assert answer.resp == expect, f"QUEUE with size code {code} at {line:#x}: {answer.resp}"
+
+    def network_op(self, peer, queue, kind, value, ack=0, incarnation=None):
+        """Header of an enqueue (kind 0) or dequeue (kind 1) WRITE from a peer."""
+        if incarnation is None:
+            incarnation = PEER_OWN[peer]
+        header = Header(dest_tile=TILE_ID, source_tile=peer, opcode=OP_WRITE, length=7, domain=DOMAIN,
+                        target=queue + 8 * kind, ack_addr=ack, incarnation=incarnation)
+        return header, word(value)
+
+    async def run_ops(self, queue, ops, rng):
+        """Queue ops in one known order: core stores back to back, a network op only once the ones before it
+        took effect, and the next op only once it took effect (the descriptor shows it)."""
+        env = self.env
+        pending = []
+        for op in ops:
+            if op[0] == "core":
+                _, kind, value = op
+                pending.append(self.issue_write(queue + 8 * kind, word(value), ident=rng.randrange(8), size=3))
+                continue
+            for event in pending:
+                await env.wait_for(event, "queue store")
+            pending = []
+            _, peer, kind, value, ack, incarnation = op
+            env.send(*self.network_op(peer, queue, kind, value, ack, incarnation))
+            await env.poll_until_model(queue | ALIAS, 8, size=3)
+        for event in pending:
+            await env.wait_for(event, "queue store")
+
+    def reader(self, rng, slots, peer_base, core_share=0.8):
+        """A dequeue op with a fresh response address: local slot, peer window, or a network dequeue."""
+        choice = rng.random()
+        if choice < core_share / 2:
+            return ("core", 1, slots.pop(0))
+        if choice < core_share:
+            return ("core", 1, peer_base.pop(0))
+        peer = rng.choice((10, 11))
+        if rng.random() < 0.5:
+            # the delivery loops back into this tile, so the dequeue carries this tile's incarnation
+            return ("net", peer, 1, slots.pop(0), 0, INCARNATION)
+        return ("net", peer, 1, tile_window(peer) + 0x1000 + 8 * rng.randrange(1 << 12), 0, PEER_OWN[peer])
+
+    def writer(self, rng, item, core_share=0.8):
+        if rng.random() < core_share:
+            return ("core", 0, item)
+        peer = rng.choice((9, 10))
+        ack = rng.choice((0, tile_window(peer) + 0x40))
+        return ("net", peer, 0, item, ack, PEER_OWN[peer])
+
+
+@pyuvm.test()
+class QueueWrap(QueueTest):
+    """TOP-QUEUE-WRAP: at every size code, reads arrive before any write while the body wraps; local and network
+    readers and writers in one known order, deliveries to local slots and to peers against the model."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        rng = random.Random(env.seed * 31 + 7)
+        item = 0x1000
+        queue = QUEUE_BASE
+        for code in range(7):
+            entries = 8 << code
+            # the line is set up again at each size code
+            await self.make_queue(queue, code)
+            # reads first, then as many items; the rounds add up past the body, so its entries wrap
+            counts = [rng.randint(entries // 2 + 1, entries) for _ in range(3 if code < 5 else 2)]
+            counts.append(rng.randint(1, entries))
+            for round_index, count in enumerate(counts):
+                items_first = round_index == len(counts) - 1
+                slots = [SLOT_BASE + 8 * index for index in range(512)]
+                peer_base = [tile_window(9) + 0x8000 * code + 0x1000 * round_index + 8 * index
+                             for index in range(count)]
+                env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
+                reads = [self.reader(rng, slots, peer_base) for _ in range(count)]
+                writes = []
+                for _ in range(count):
+                    item += 1
+                    writes.append(self.writer(rng, item | code << 40))
+                ops = writes + reads if items_first else reads + writes
+                await self.run_ops(queue, ops, rng)
+                await self.read(queue | ALIAS, 8, size=3)
+                await env.check_sent()
+                env.scoreboard.settle(SLOT_BASE)
+                used = 512 - len(slots)
+                if used:
+                    await env.poll_until_model(SLOT_BASE, 8 * used)
+            env.log.info("size code %d: %d rounds, head and count %s", code, len(counts),
+                         env.model.queue_state(queue, 5))
+        await env.regs.read(reg.ERR_STATUS)
+        await env.settle()
+
+
+@pyuvm.test()
+class QueueFull(QueueTest):
+    """TOP-QUEUE-FULL, review row R6: a 512-entry queue filled, one more enqueue refused on both sides, drained
+    in order; 512 reads parked, one more dequeue answered with the failure value, then matched in order."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        rng = random.Random(env.seed * 17 + 3)
+        queue = QUEUE_BASE
+        entries = 512
+        await self.make_queue(queue, 6)
+        failure_value = 0xFA11_0000_DEAD_BEEF
+        await self.store_word(queue + 16, failure_value)
+        await self.read(queue, 64)
+
+        # fill: 512 items, count 512 and not -512
+        items = [0x5100_0000 + index for index in range(entries)]
+        await self.run_ops(queue, [self.writer(rng, value, 0.9) for value in items], rng)
+        await self.read(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        answer = await self.store_word(queue, 0xBAD)
+        assert answer.resp == SLVERR, f"enqueue to a full queue answered {answer.resp}"
+        env.send(*self.network_op(9, queue, 0, 0xBAD2, ack=tile_window(9) + 0x40))
+        await env.check_sent()
+        await self.read(queue | ALIAS, 8, size=3)
+
+        # drain in order, to peers and to local slots
+        slots = [SLOT_BASE + 8 * index for index in range(512)]
+        peer_base = [tile_window(9) + 0x10000 + 8 * index for index in range(entries)]
+        env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
+        await self.run_ops(queue, [self.reader(rng, slots, peer_base, 0.9) for _ in range(entries)], rng)
+        await self.read(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        env.scoreboard.settle(SLOT_BASE)
+        await env.poll_until_model(SLOT_BASE, 8 * (512 - len(slots)))
+
+        # park 512 reads, then one more from the core and one from a peer: the failure value, nothing changes
+        peer_base = [tile_window(9) + 0x20000 + 8 * index for index in range(entries + 1)]
+        slots = [SLOT_BASE + 8 * index for index in range(512)]
+        env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
+        await self.run_ops(queue, [self.reader(rng, slots, peer_base, 0.9) for _ in range(entries)], rng)
+        await self.read(queue | ALIAS, 8, size=3)
+        await self.store_word(queue + 8, peer_base.pop())
+        env.send(*self.network_op(11, queue, 1, tile_window(11) + 0x3000))
+        await env.check_sent()
+        await self.read(queue | ALIAS, 8, size=3)
+
+        # 512 items meet the parked reads in order
+        items = [0x5200_0000 + index for index in range(entries)]
+        await self.run_ops(queue, [self.writer(rng, value, 0.9) for value in items], rng)
+        await self.read(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        env.scoreboard.settle(SLOT_BASE)
+        await env.poll_until_model(SLOT_BASE, 8 * (512 - len(slots)))
+
+        # a full queue is not an error
+        assert await env.regs.read(reg.ERR_STATUS) == 0
+        await env.settle()
+
+
+@pyuvm.test()
+class QueueAtRegionEnd(QueueTest):
+    """Review row R6: entering QUEUE is accepted when the body ends exactly at its region's end and refused one
+    line later, at every size code; size code 7 is refused; a refused store changes nothing."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        small = region_for(window() + 2 * WAY_BYTES, 10, 7, DOMAIN, 1, 1, 1, 1)
+        await env.make_scratchpad(3, small)
+        env.require_locked(small)
+        for base, size_log2 in ((QUEUE_BASE, WAY_LOG2), (small.base, 10)):
+            end = base + (1 << size_log2)
+            for code in range(7):
+                body = 8 << (code + 3)
+                fits = end - 64 - body
+                if fits >= base:
+                    await self.make_queue(fits, code)
+                    await self.read(fits | ALIAS, 8, size=3)
+                    await self.store_word(fits | ALIAS, ST_SCRATCHPAD)
+                late = fits + 64
+                if late >= base:
+                    await self.make_queue(late, code, expect=SLVERR)
+                    await self.read(late | ALIAS, 8, size=3)
+                    await self.check_error_log(ERR_LOCAL_ACCESS, addr=late | ALIAS)
+        await self.make_queue(QUEUE_BASE, 7, expect=SLVERR)
+        await self.read(QUEUE_BASE | ALIAS, 8, size=3)
+        await self.check_error_log(ERR_LOCAL_ACCESS, addr=QUEUE_BASE | ALIAS)
+        await env.settle()
+
+
+@pyuvm.test()
+class ReplyToQueueWord(QueueTest):
+    """TOP-REPLY-QUEUE, review row R7: RDATAs and queue deliveries aimed at queue and command words are dropped,
+    logged as dropped replies and credit nothing; nothing leaves the tile because of them."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        first = QUEUE_BASE
+        second = QUEUE_BASE + 0x100
+        command = EVENT_BASE + 0x200
+        counter = EVENT_BASE + 0x240
+        await self.make_queue(first, 0)
+        await self.make_queue(second, 1)
+        await self.store_word(command | ALIAS, ST_COMMAND)
+        await self.store_word(command + 8, 0x1234)
+        await self.store_word(counter | ALIAS, ST_COUNTER)
+        await self.store_word(counter + 8, 1000)
+
+        # RDATA from a peer at each queue word and a command word, crediting a local counter
+        targets = [second, second + 8, command, command + 8]
+        for index, target in enumerate(targets):
+            header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_RDATA, length=7, domain=DOMAIN,
+                            target=target, ack_addr=counter, incarnation=INCARNATION)
+            env.send(header, word(0xEE00 + index))
+            await env.poll_until_model(counter | ALIAS, 8, size=3)
+            await env.poll_until_model(counter, 8, size=3)
+            await self.check_error_log(ERR_REPLY_DROPPED, addr=target)
+            await self.read(second | ALIAS, 8, size=3)
+            await self.read(command | ALIAS, 8, size=3)
+            # entering COUNTER again clears the sticky bit
+            await self.store_word(counter | ALIAS, ST_SCRATCHPAD)
+            await self.store_word(counter | ALIAS, ST_COUNTER)
+            await self.store_word(counter + 8, 1000)
+        await self.read(command, 32)
+
+        # queue deliveries aimed at the second queue's words and at the command line: parked reads on the first
+        # queue, from the core and from a peer, then items that meet them
+        aims = [second, second + 8, command + 16]
+        await self.store_word(first + 8, aims[0])
+        env.send(*self.network_op(10, first, 1, aims[1], incarnation=INCARNATION))
+        await env.poll_until_model(first | ALIAS, 8, size=3)
+        await self.store_word(first + 8, aims[2])
+        await self.read(first | ALIAS, 8, size=3)
+        for index, aim in enumerate(aims):
+            await self.store_word(first, 0xD0 + index)
+            await self.read(first | ALIAS, 8, size=3)
+            await ClockCycles(env.dut.clk_i, 40)
+            await self.check_error_log(ERR_REPLY_DROPPED, addr=aim)
+        await self.read(second | ALIAS, 8, size=3)
+        await self.read(command, 64)
+        await self.read(command | ALIAS, 8, size=3)
+
+        # a delivery with a stale incarnation lands nowhere
+        slot = SLOT_BASE + 0x80
+        env.send(*self.network_op(11, first, 1, slot, incarnation=INCARNATION ^ 0xFF))
+        await env.poll_until_model(first | ALIAS, 8, size=3)
+        await self.store_word(first, 0xD9)
+        await ClockCycles(env.dut.clk_i, 40)
+        await self.check_error_log(ERR_STALE_REPLY, addr=slot)
+        await self.read(slot, 8, size=3)
+        await env.check_sent()
+        await env.settle()
+
+
+@pyuvm.test()
+class QueueOrderMixed(QueueTest):
+    """TOP-QUEUE-ORDER: the core (one AXI ID) and peer tiles enqueue and dequeue on one queue at once, in a free
+    order. Every item reaches exactly one read, and the matches fit FIFO order on both sides."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        rng = random.Random(env.seed * 101 + 5)
+        queue = QUEUE_BASE
+        await self.make_queue(queue, 3)
+        env.model.free_order.add(queue)
+        order = QueueOrder()
+        core_items = [0xC000 + index for index in range(16)]
+        core_reads = [tile_window(9) + 0x4000 + 8 * index for index in range(12)]
+        producer_items = {10: [0xA000 + index for index in range(16)]}
+        consumer_reads = {11: [tile_window(11) + 0x5000 + 8 * index for index in range(10)],
+                          9: [tile_window(9) + 0x6000 + 8 * index for index in range(10)]}
+        stamps = {}
+        for response in core_reads:
+            stamps[response] = PEER_STAMPS[9]
+
+        async def core_agent():
+            ops = [(0, value) for value in core_items] + [(1, value) for value in core_reads]
+            rng.shuffle(ops)
+            events = []
+            for kind, value in ops:
+                events.append(self.issue_write(queue + 8 * kind, word(value), ident=0, size=3))
+                await ClockCycles(env.dut.clk_i, rng.randrange(0, 24))
+            for event in events:
+                await env.wait_for(event, "core queue store")
+
+        async def producer(peer, values):
+            ack = tile_window(peer) + 0x40
+            for value in values:
+                order.enqueue(peer, value)
+                count = len(env.peers[peer].received)
+                env.inject(*self.network_op(peer, queue, 0, value, ack=ack))
+                packet = await self.next_packet(peer, count)
+                header = packet.header
+                assert (header.opcode, header.target, header.nbytes, header.failure, header.incarnation) == (
+                    OP_ACK, ack, 8, 0, PEER_OWN[peer]), f"ACK of an enqueue: {header}"
+                await ClockCycles(env.dut.clk_i, rng.randrange(0, 30))
+
+        async def consumer(peer, responses):
+            for response in responses:
+                order.dequeue(peer, response)
+                stamps[response] = PEER_OWN[peer]
+                count = len(env.peers[peer].received)
+                env.inject(*self.network_op(peer, queue, 1, response))
+                while True:
+                    packet = await self.next_packet(peer, count)
+                    count += 1
+                    if packet.header.target == response:
+                        break
+                await ClockCycles(env.dut.clk_i, rng.randrange(0, 30))
+
+        agents = [cocotb.start_soon(core_agent())]
+        agents += [cocotb.start_soon(producer(peer, values)) for peer, values in producer_items.items()]
+        agents += [cocotb.start_soon(consumer(peer, responses)) for peer, responses in consumer_reads.items()]
+        for agent in agents:
+            await agent
+        total = len(core_items) + sum(map(len, producer_items.values()))
+        for _ in range(20000):
+            deliveries = [packet for packet in env.received() if packet.header.opcode == OP_RDATA]
+            if len(deliveries) >= total and env.network.idle():
+                break
+            await RisingEdge(env.dut.clk_i)
+
+        # the core's ops in the order the core port issued them
+        for agent, kind, value, _ in env.model.queue_log:
+            if kind == 0:
+                order.enqueue("core", value)
+            else:
+                order.dequeue("core reader", value)
+        problems = []
+        for packet in env.received():
+            header = packet.header
+            if header.opcode != OP_RDATA:
+                continue
+            data, _ = packet.payload()
+            item = int.from_bytes(data, "little")
+            order.delivered(header.target, item)
+            expected = (OP_RDATA, TILE_ID, 8, DOMAIN, 0, 0, 0, stamps.get(header.target))
+            seen = (header.opcode, header.source_tile, header.nbytes, header.domain, header.ack_addr,
+                    header.failure, header.error, header.incarnation)
+            if seen != expected:
+                problems.append(f"delivery {header}: expected (opcode, source, bytes, domain, ack, failure, "
+                                f"error, incarnation) {expected}")
+        problems += order.check()
+        items, reads = order.unmatched()
+        if items or reads:
+            problems.append(f"{len(items)} items and {len(reads)} reads never matched")
+        for peer in env.peers.values():
+            peer.received.clear()
+        assert not problems, "\n".join(problems[:8])
+        cocotb.log.info("queue order: %d matches fit FIFO order", len(order.matches))
+
+        # head and count do not depend on the order
+        env.model.free_order.discard(queue)
+        line = env.model.line(queue, 5)
+        line.meta = queue_meta(total % 64, 0, 3)
+        await self.read(queue | ALIAS, 8, size=3)
+        assert await env.regs.read(reg.ERR_STATUS) == 0
+        await env.settle()
+
+    async def next_packet(self, peer, count, limit=20000):
+        received = self.env.peers[peer].received
+        for _ in range(limit):
+            if len(received) > count:
+                return received[count]
+            await RisingEdge(self.env.dut.clk_i)
+        raise WatchdogExpired(f"peer {peer}: no packet {count + 1} in {limit} cycles")

@@ -1,0 +1,354 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from dv.model import registers as reg
+from dv.model.params import (
+    ERR_LOCAL_ACCESS,
+    ERR_REMOTE_ACCESS,
+    ERR_STALE_REPLY,
+    ID_VALUE,
+    KIND_CACHEABLE,
+    KIND_NONCACHEABLE,
+    NUM_WAYS,
+    OKAY,
+    ST_COMMAND,
+    ST_COUNTER,
+    ST_QUEUE,
+    ST_SCRATCHPAD,
+)
+from dv.model.spm import SpmTileModel
+from dv.model.tile import Region, region_for
+from dv.net.packet import OP_ACK, OP_READ, OP_WRITE, Header
+from dv.net.packet import window as tile_window
+
+from .env import SETS, TILE_ID, user, window
+from .link_env import MEMORY_TILE, LinkTest, LinkTopEnv
+from .tb_cache_top import ALIAS, DOMAIN, CoreTest, RandomTraffic
+
+WAY_BYTES = SETS * 64
+WAY_LOG2 = WAY_BYTES.bit_length() - 1
+INCARNATION = 0x21
+DRAM_BASE = 0x1000_0000
+DRAM_CACHEABLE = 0x2000_0000
+
+
+class SpmEnv(LinkTopEnv):
+    model_class = SpmTileModel
+    memory_port = False
+
+
+class SpmTest(LinkTest, CoreTest):
+    env_class = SpmEnv
+
+    async def open_ways(self, ways=range(NUM_WAYS), remote=1):
+        """One region per way, way w at w spans into the window: the whole array."""
+        regions = []
+        for way in ways:
+            region = region_for(window() + way * WAY_BYTES, WAY_LOG2, way, DOMAIN, 1, 1, remote, remote)
+            await self.env.make_scratchpad(way, region)
+            self.env.require_locked(region)
+            regions.append(region)
+        return regions
+
+    async def word_of(self, addr):
+        value, resp = await self.load_word(addr)
+        assert resp == OKAY
+        return value
+
+
+@pyuvm.test()
+class SpmBringUp(SpmTest):
+    """After the zero walk all 512 KiB are zeroed SCRATCHPAD lines, in every way; any line can become an event
+    line and back; registers and credits as after reset."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        regs = env.regs
+        assert await regs.read(reg.ID) == ID_VALUE
+        assert await regs.read(reg.TILE) == TILE_ID
+        status = await regs.read(reg.STATUS)
+        assert status & reg.STATUS_SPM_BUILD and not status & (reg.STATUS_RECONF_PRESENT | reg.STATUS_MAINT_PRESENT)
+        await ClockCycles(env.dut.clk_i, 20)
+        assert env.monitor.credits == [8, 8], f"credits returned after the walk: {env.monitor.credits}"
+        regions = await self.open_ways()
+        env.backpressure(0.2)
+        # every byte, 4 KiB bursts with up to eight in flight
+        events = []
+        for region in regions:
+            for offset in range(0, WAY_BYTES, 4096):
+                events.append(self.issue_read(region.base + offset, 4096, ident=len(events) % 8))
+                if len(events) >= 8:
+                    await env.wait_for(events.pop(0), "read of the array")
+        for event in events:
+            await env.wait_for(event, "read of the array")
+        env.no_backpressure()
+        rng = random.Random(env.seed + 41)
+        # line states: the first, last and random lines of every way read SCRATCHPAD at the alias
+        for region in regions:
+            lines = [0, WAY_BYTES - 64] + [64 * rng.randrange(SETS) for _ in range(24)]
+            events = [self.issue_read((region.base + offset) | ALIAS, 8, ident=index % 8, size=3)
+                      for index, offset in enumerate(lines)]
+            for event in events:
+                await env.wait_for(event, "alias read")
+        # each way holds event lines too
+        for region in regions:
+            line = region.base + 64 * rng.randrange(SETS - 2)
+            for state in (ST_COMMAND, ST_COUNTER, ST_QUEUE, ST_SCRATCHPAD):
+                answer = await self.store_word(line | ALIAS, state)
+                assert answer.resp == OKAY, f"state {state} at {line:#x}: {answer.resp}"
+                await self.read(line | ALIAS, 8, size=3)
+            await self.read(line, 64)
+        assert env.monitor.noc_out_flits == 0
+        await env.settle()
+
+
+@pyuvm.test()
+class SpmAbsentUnits(SpmTest):
+    """Reconfiguration and maintenance are refused in the spm build and STATUS says they are absent; their
+    registers still answer as the map gives them; MEMORY_TILE is read and written."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        regs = env.regs
+        await regs.read(reg.STATUS)
+        legal = region_for(window() + 3 * WAY_BYTES, WAY_LOG2, 3, DOMAIN)
+        await regs.program(9, legal)
+        for control in ((9 << 8) | 1, (9 << 8) | 3):
+            await regs.write(reg.RECONF_CONTROL, control)
+            await ClockCycles(env.dut.clk_i, 4)
+            await regs.read(reg.RECONF_STATUS)
+            await regs.read(reg.RECONF_CONTROL)
+            await regs.read(reg.STATUS)
+        await regs.read(reg.ART_ACTIVE_CTL)
+        await regs.write(reg.MAINT_ADDR_LO, 0x12345678)
+        await regs.write(reg.MAINT_ADDR_HI, 0x9A)
+        for control in (0x3 | 0x4, 0x1, 0x9 | (5 << 8)):
+            await regs.write(reg.MAINT_CONTROL, control)
+            await ClockCycles(env.dut.clk_i, 4)
+            await regs.read(reg.MAINT_STATUS)
+            await regs.read(reg.MAINT_CONTROL)
+        for offset in (reg.MAINT_ADDR_LO, reg.MAINT_ADDR_HI):
+            await regs.read(offset)
+        await regs.write(reg.MEMORY_TILE, 0xFF)
+        await regs.read(reg.MEMORY_TILE)
+        # a region named by the refused start is untouched, and a commit makes it usable at once
+        await regs.commit(9)
+        await self.write(legal.base + 0x40, bytes(range(32)))
+        await self.read(legal.base, 128)
+        await regs.read(reg.ERR_STATUS)
+        await env.settle()
+
+
+class SpmRandom(SpmTest, RandomTraffic):
+    """Scratchpad and counter traffic of every burst kind, random R and B ready, against the model."""
+
+
+@pyuvm.test()
+class SpmRandomShort(SpmRandom):
+    operations = 500
+
+
+@pyuvm.test()
+class SpmRandomLong(SpmRandom):
+    operations = 20000
+    watchdog_cycles = 3000000
+
+
+@pyuvm.test()
+class SpmEventLines(SpmTest):
+    """Command buffers whose RDMA loops back through the own tile, acknowledgments into a counter, zero
+    crossings that notify a peer and an own-tile address; ACKs from a peer, failure and stale ACKs."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await env.regs.write(reg.INCARNATION, INCARNATION)
+        (region,) = await self.open_ways([2])
+        base = region.base
+        peer_space = Region(1, KIND_NONCACHEABLE, 32, tile_window(9), 0, DOMAIN, 1, 1, 0, 0)
+        await env.regs.program(20, peer_space)
+        await env.regs.commit(20)
+        rng = random.Random(env.seed + 5)
+        source = base + 0x1003
+        command = base + 0x6000
+        counter = base + 0x7000
+        notified = base + 0x7F00
+        await self.write(source, bytes(rng.randrange(256) for _ in range(2000)))
+        await self.store_word(command | ALIAS, ST_COMMAND)
+        await self.store_word(counter | ALIAS, ST_COUNTER)
+        await self.store_word(counter + 16, 0x5EED_0001)
+        await self.write(counter + 32, (tile_window(9) + 0x800).to_bytes(8, "little")
+                         + notified.to_bytes(8, "little"), size=3)
+
+        # two transfers, arguments stored in reverse order, then one stored again after the fire
+        for size, dest in ((1000, base + 0x3005), (777, base + 0x4100)):
+            await self.store_word(counter + 8, -size)
+            self.unsettle_transfer(dest, size, counter, notified)
+            await self.store_word(command + 24, counter)
+            await self.store_word(command + 16, dest)
+            await self.store_word(command + 8, source)
+            await self.read(command | ALIAS, 8, size=3)
+            await self.store_word(command, size)
+            await self.read(command | ALIAS, 8, size=3)
+            await self.settle_transfer(dest, size, counter, notified)
+        await self.store_word(command + 8, source + 64)
+        await self.read(command | ALIAS, 8, size=3)
+        await self.read(command, 64)
+
+        # ACKs from a peer: adds, a crossing that notifies, a failure ACK marks the sticky bit, a stale one is dropped
+        await self.store_word(counter + 8, -96)
+        for length, failure, stamp in ((64, 0, INCARNATION), (16, 1, INCARNATION), (8, 0, INCARNATION ^ 1),
+                                       (32, 0, INCARNATION)):
+            header = Header(dest_tile=TILE_ID, source_tile=10, opcode=OP_ACK, length=length - 1, domain=DOMAIN,
+                            target=counter, incarnation=stamp, failure=failure, error=failure)
+            env.scoreboard.unsettle(counter | ALIAS, 8)
+            env.scoreboard.unsettle(counter, 8)
+            env.send(header)
+            await ClockCycles(env.dut.clk_i, 30)
+            await env.poll_until_model(counter | ALIAS, 8, size=3)
+            await env.poll_until_model(counter, 8, size=3)
+        await self.check_error_log(ERR_STALE_REPLY, addr=counter)
+        await env.check_sent()
+
+        # core adds that cross zero notify as well
+        await self.store_word(counter + 40, 0)
+        for amount in (5, -5, 7, -3, -4):
+            await self.store_word(counter, amount)
+        await self.read(counter, 64)
+        await env.check_sent()
+        await env.settle()
+
+    def unsettle_transfer(self, dest, size, counter, notified):
+        board = self.env.scoreboard
+        board.unsettle(dest, size)
+        board.unsettle(counter, 8)
+        board.unsettle(notified, 8)
+
+    async def settle_transfer(self, dest, size, counter, notified):
+        env = self.env
+        await env.poll_until_model(counter, 8, size=3, limit=400)
+        env.scoreboard.settle(dest)
+        env.scoreboard.settle(notified)
+        await self.read(dest, size)
+        await self.read(notified, 8, size=3)
+        await self.read(counter | ALIAS, 8, size=3)
+        await env.check_sent()
+
+
+@pyuvm.test()
+class SpmResetInTraffic(SpmTest):
+    """Reset while core bursts, a loopback transfer and peer packets are in flight; every port takes an access
+    in the first cycle it opens after the walk; everything reads zero again."""
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        await env.reset()
+        regions = await self.open_ways([4, 5], remote=1)
+        rng = random.Random(env.seed + 77)
+        command = regions[1].base + 0x40
+        await self.store_word(command | ALIAS, ST_COMMAND)
+        await self.write(regions[0].base, bytes(rng.randrange(256) for _ in range(4096)))
+        env.backpressure(0.3)
+        # the transfer lands at 0x1000 and the peer's packets at 0x4000 of the second region, which the core
+        # reads only at 0x2000 to 0x3000
+        for _ in range(16):
+            offset = rng.randrange(0, WAY_BYTES // 64) * 64
+            self.issue_write(regions[0].base + offset, bytes(64), ident=rng.randrange(8))
+            self.issue_read(regions[1].base + 0x2000 + offset % 0x1000, 128, ident=rng.randrange(8))
+        self.issue_write(command, b"".join(value.to_bytes(8, "little") for value in (
+            4096, regions[0].base, regions[1].base + 0x1000, 0)), ident=2)
+        for index in range(6):
+            header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=255, domain=DOMAIN,
+                            target=regions[1].base + 0x4000 + 256 * index)
+            env.inject(header, bytes(range(256)))
+        await ClockCycles(dut.clk_i, rng.randrange(20, 60))
+        env.drive_reset(True)
+        await ClockCycles(dut.clk_i, 4)
+        env.reset_models()
+        for peer in env.peers.values():
+            peer.received.clear()
+            peer.outbox.clear()
+        await ClockCycles(dut.clk_i, 2)
+        env.no_backpressure()
+        env.drive_reset(False)
+
+        # accesses waiting for the first open cycle: a core read and write, an APB read, a packet at the first
+        # credit; the regions are gone, so the core beats fault and the packet fails
+        read = self.issue_read(regions[0].base, 32, ident=3)
+        write = self.issue_write(regions[0].base + 64, bytes(32), ident=4)
+        packet = cocotb.start_soon(self.packet_at_first_credit(regions[1].base))
+        assert await env.regs.read(reg.ID) == ID_VALUE
+        await env.wait_for(read, "read offered in the first cycle after reset")
+        await env.wait_for(write, "write offered in the first cycle after reset")
+        await packet
+        await env.check_sent()
+        await env.settle()
+        # which fault is captured first is free, so only status and counts are compared
+        await env.regs.read(reg.ERR_STATUS)
+        await env.regs.read(reg.err_count(ERR_LOCAL_ACCESS))
+        await env.regs.read(reg.err_count(ERR_REMOTE_ACCESS))
+
+        # the array is zero again
+        regions = await self.open_ways([4, 5], remote=1)
+        for region in regions:
+            await self.read(region.base, 4096)
+            await self.read(region.base + 0x4000, 2048)
+        await self.read(command | ALIAS, 8, size=3)
+        await env.settle()
+
+    async def packet_at_first_credit(self, target):
+        env = self.env
+        dut = env.dut
+        while not int(dut.noc_in_credit.value):
+            await RisingEdge(dut.clk_i)
+        header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=31, domain=DOMAIN,
+                        target=target, ack_addr=tile_window(9) + 0x80, incarnation=0x39)
+        env.send(header, bytes(32))
+
+
+@pyuvm.test()
+class SpmDramThroughMemoryTile(SpmTest):
+    """Core beats to DRAM space become remote ops to the memory tile named in MEMORY_TILE: single beats and
+    bursts, narrow and unaligned, a cacheable entry served as non-cacheable."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await env.regs.write(reg.INCARNATION, INCARNATION)
+        await env.regs.write(reg.MEMORY_TILE, MEMORY_TILE)
+        rng = random.Random(env.seed + 9)
+        for base in (DRAM_BASE, DRAM_CACHEABLE):
+            preload = bytes(rng.randrange(256) for _ in range(8192))
+            env.memory_tile.write(base, preload)
+            env.model.preload(base, preload)
+        await env.regs.program(0, Region(1, KIND_NONCACHEABLE, 20, DRAM_BASE, 0, DOMAIN, 1, 1, 0, 0))
+        await env.regs.commit(0)
+        await env.regs.program(1, Region(1, KIND_CACHEABLE, 20, DRAM_CACHEABLE, 0, DOMAIN, 1, 1, 0, 0))
+        await env.regs.commit(1)
+        for base in (DRAM_BASE, DRAM_CACHEABLE):
+            await self.read(base + 0x100, 32)
+            await self.write(base + 0x200, bytes(range(32)))
+            await self.read(base + 0x200, 32)
+            await self.read(base + 0x3F8, 8, size=3)
+            await self.write(base + 0x405, bytes([1, 2, 3]), size=0)
+            await self.read(base + 0x400, 16, size=2)
+            await self.read(base + 0x1000, 256)
+            await self.write(base + 0x1800, bytes(rng.randrange(256) for _ in range(256)))
+            await self.read(base + 0x1800, 256)
+        await env.settle()
+        problems = []
+        for _, packet in env.memory_tile.received:
+            header = packet.header
+            seen = (header.dest_tile, header.source_tile, header.core, header.domain, header.incarnation)
+            if header.opcode not in (OP_READ, OP_WRITE) or seen != (MEMORY_TILE, TILE_ID, 1, DOMAIN, INCARNATION):
+                problems.append(str(packet))
+        assert env.memory_tile.received, "no packet reached the memory tile"
+        assert not problems, f"packets to the memory tile: {problems[:4]}"
+        for base in (DRAM_BASE, DRAM_CACHEABLE):
+            assert env.memory_tile.read(base + 0x1800, 256) == env.model.dram_bytes(base + 0x1800, 256)

@@ -1,0 +1,33 @@
+import pytest
+
+from .runs import cases, run_top
+from .test_cache_top import sources
+
+# The model applies the queue rules of the specification whatever the release
+RELEASE = "reconfig,network,queues"
+
+TESTS = [
+    "QueueAtRegionEnd",
+    "QueueWrap",
+    "QueueFull",
+    "ReplyToQueueWord",
+    "QueueOrderMixed",
+]
+
+QUEUE_DATA = "queue data ops are not built: an enqueue or dequeue on a QUEUE line answers SLVERR or fails"
+KNOWN_ISSUES = {
+    "QueueWrap": QUEUE_DATA,
+    "QueueFull": QUEUE_DATA,
+    "ReplyToQueueWord": QUEUE_DATA,
+    "QueueOrderMixed": QUEUE_DATA,
+}
+
+
+def run(tests, seed):
+    run_top("scn_cache_top", sources(), "dv.top.tb_queue_top", "cache_top_queue", 128, RELEASE, tests, seed)
+
+
+# One simulation per test, so that an assertion stopping one run leaves the others standing
+@pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))
+def test_queue_top(name):
+    run([name], seed=1)
