@@ -10,7 +10,8 @@ seeds, start from a random initial RAM state where the specification allows it, 
 every ready the testbench owns. The crossbar, the tag pipe, the data bank, the event unit, the core port,
 the network input, the network output, the link, the region table, the registers and the reconfiguration
 unit each have a unit testbench under ``dv/unit``. The reference model and the network model have pytest
-checks of their own (``dv/model/test_model.py``, ``dv/model/test_cached.py``, ``dv/net/test_network.py``).
+checks of their own (``dv/model/test_model.py``, ``dv/model/test_cached.py``, ``dv/model/test_link_tile.py``,
+``dv/net/test_network.py``).
 
 A test marked "exists" is in the suite, in the file and test function or class given; the others are
 planned. "Exists" does not say that it passes: a test that fails stays in the suite and in the
@@ -68,7 +69,7 @@ Region table and registers
      - maintenance starts are refused while the miss unit is absent, reconfiguration starts in the spm
        build, and STATUS says so
      - directed
-     - planned
+     - exists for the spm build, ``dv/top/tb_spm_top.py`` ``SpmAbsentUnits``
 
 Crossbar
 --------
@@ -269,10 +270,11 @@ Core port
      - directed
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``remote_and_dram``, ``remote_waits_without_ni``
    * - CA-QUEUE-END
-     - entering QUEUE with a body that ends exactly at the region end is accepted, one entry more is refused
+     - entering QUEUE with a body that ends exactly at the region end is accepted, one line later is refused,
+       at every size code
      - directed
-     - exists for the refused case, ``dv/unit/core_port/tb_core_port.py`` ``control_alias``; the exact fit
-       planned
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``control_alias`` (refused case);
+       ``dv/top/tb_queue_top.py`` ``QueueAtRegionEnd``
 
 Network interface
 -----------------
@@ -458,7 +460,11 @@ Top-level tests
 ===============
 
 Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model
-(``dv/system``). Single-tile tests of the cache top (``dv/top``) check core-port traffic against the model.
+(``dv/system``). Single-tile tests of the cache top and of the spm top (``dv/top``) check core-port traffic
+against the model. In the queue and spm tests the tile's link is joined to the network model, and three peer
+tiles and a memory tile are played by the testbench: they send packets built from the specification's header
+layout, and every packet the tile sends must match one the model expects. The spm top is simulated at the
+full size, so that its bring-up test covers the whole 512 KiB.
 Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
 and a memory that answers after 150 cycles, in any order across IDs, with random backpressure on every
 channel. It is not reset with the tile. A monitor checks each handshake of the port against the memory port
@@ -512,21 +518,30 @@ and the monitor have a self-test of their own against a plain AXI master (``dv/t
      - directed
      - planned
    * - TOP-QUEUE-ORDER
-     - several producers and consumers on one queue, core and network, same AXI ID: FIFO order on both sides
+     - several producers and consumers on one queue, core and network, same AXI ID: FIFO order on both sides.
+       The order of the agents is free, so the check is that one order of the matched pairs keeps every
+       agent's items and every agent's reads in program order, and that each item and read is matched once
      - random
-     - planned
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueOrderMixed``
    * - TOP-QUEUE-FULL
-     - fill a 512-entry queue, fail one more enqueue, drain it; park 512 reads, fail one more dequeue
+     - fill a 512-entry queue, fail one more enqueue from the core and from a peer, drain it; park 512 reads,
+       fail one more dequeue from each, then match them; nothing logged
      - directed
-     - planned
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueFull``
    * - TOP-QUEUE-WRAP
-     - reads arriving before any write while the body wraps, at every size code
+     - reads arriving before any write while the body wraps, at every size code, from local and network
+       readers and writers, deliveries to local slots and to peers
      - random
-     - planned
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueWrap``
    * - TOP-REPLY-QUEUE
-     - an RDATA and a queue delivery aimed at a queue word are dropped, logged and credit nothing
+     - an RDATA and a queue delivery aimed at a queue or command word are dropped, logged and credit nothing;
+       a delivery with a stale incarnation lands nowhere
      - directed
-     - planned
+     - exists, ``dv/top/tb_queue_top.py`` ``ReplyToQueueWord``
+   * - TOP-QUEUE-LEAVE
+     - leaving QUEUE while reads are parked
+     - directed
+     - planned; the specification does not yet say what becomes of the parked reads
    * - TOP-COUNTER-LEAVE
      - a zero crossing while the transfer table is full, then an immediate state change of the counter line
      - directed
@@ -549,8 +564,9 @@ and the monitor have a self-test of their own against a plain AXI master (``dv/t
    * - TOP-RESET-FIRST
      - an access on each port in the first cycle it opens after a reset
      - directed
-     - exists for the core port, ``dv/top/tb_cache_top.py`` ``ResetInTraffic``, and for the memory port,
-       ``dv/top/tb_cache_memory.py`` ``ResetMidMiss``; other ports planned
+     - exists for the core port, ``dv/top/tb_cache_top.py`` ``ResetInTraffic``, for the memory port,
+       ``dv/top/tb_cache_memory.py`` ``ResetMidMiss``, and for the core port, registers and link of the spm
+       build, ``dv/top/tb_spm_top.py`` ``SpmResetInTraffic``
    * - TOP-RESET-PORTS
      - during reset and the walk no AXI ready, no PREADY and no credit is given
      - assertion
@@ -575,6 +591,31 @@ and the monitor have a self-test of their own against a plain AXI master (``dv/t
      - region tables over APB and scratchpad traffic on all four tiles at once
      - directed
      - exists, ``dv/system/tb_four_tile.py`` ``Smoke``
+   * - TOP-SPM-UP
+     - spm build bring-up: registers and credits after reset, all 512 KiB read zero after the walk, lines of
+       every way SCRATCHPAD at the alias and able to become each event line and back
+     - directed
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmBringUp``
+   * - TOP-SPM-TRAFFIC
+     - spm build scratchpad and counter traffic of every burst kind with random R and B ready
+     - random
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmRandomShort``, ``SpmRandomLong``
+   * - TOP-SPM-EVENT
+     - spm build command buffers whose transfers loop back through the own tile, acknowledgments into a
+       counter, zero crossings notifying a peer and an own-tile address, ACKs from a peer (failure and stale
+       ones included), core adds that cross zero
+     - directed
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmEventLines``
+   * - TOP-SPM-RESET
+     - spm build reset with core bursts, a loopback transfer and peer packets in flight; an access on the
+       core port, the registers and the link in the first cycle each opens; the array zero again
+     - directed
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmResetInTraffic``
+   * - TOP-SPM-DRAM
+     - spm build core beats to DRAM space become remote ops to the memory tile in ``MEMORY_TILE``, for
+       non-cacheable and cacheable entries, single beats, bursts and narrow beats
+     - directed
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmDramThroughMemoryTile``
 
 
 Requirements corner cases
