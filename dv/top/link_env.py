@@ -171,7 +171,7 @@ class LinkTopEnv(TopEnv):
         self.scoreboard.unsettle(addr, nbytes)
         data = None
         for _ in range(limit):
-            length = (nbytes + (1 << size) - 1) >> size
+            length = _beats(addr, nbytes, size)
             event = self.axi.init_read(addr, nbytes, arid=7, size=size, user=domain)
             await self.wait_for(event, f"poll of {addr:#x}")
             data = event.data.data
@@ -218,8 +218,12 @@ def _lanes_equal(addr, data, expected, size):
     return True
 
 
+def _beats(addr, nbytes, size):
+    return (addr % (1 << size) + nbytes + (1 << size) - 1) >> size
+
+
 def _expected_hex(addr, nbytes, model, size, domain):
-    length = (nbytes + (1 << size) - 1) >> size
+    length = _beats(addr, nbytes, size)
     beats = model.read_burst(addr, length - 1, size, axb.INCR, domain, False, False)
     out = bytearray()
     for resp, lanes, mask, _ in beats:

@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.model import registers as reg
 from dv.model.params import (
+    ERR_COMMAND_REFUSED,
     ERR_LOCAL_ACCESS,
     ERR_REMOTE_ACCESS,
     ERR_STALE_REPLY,
@@ -199,6 +200,16 @@ class SpmEventLines(SpmTest):
         await self.store_word(command + 8, source + 64)
         await self.read(command | ALIAS, 8, size=3)
         await self.read(command, 64)
+
+        # a command of size 0 is refused: nothing is sent and the counter keeps its value
+        await self.store_word(command, 0)
+        await self.store_word(command + 16, base + 0x5000)
+        await self.store_word(command + 24, counter)
+        await ClockCycles(env.dut.clk_i, 40)
+        await self.read(counter, 8, size=3)
+        await env.regs.read(reg.ERR_STATUS)
+        await env.regs.read(reg.err_count(ERR_COMMAND_REFUSED))
+        await env.regs.write(reg.ERR_STATUS, 0xFFF)
 
         # ACKs from a peer: adds, a crossing that notifies, a failure ACK marks the sticky bit, a stale one is dropped
         await self.store_word(counter + 8, -96)

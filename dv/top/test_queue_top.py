@@ -31,3 +31,9 @@ def run(tests, seed):
 @pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))
 def test_queue_top(name):
     run([name], seed=1)
+
+
+@pytest.mark.parametrize("seed", [2, 3])
+@pytest.mark.parametrize("name", cases(["QueueOrderMixed"], KNOWN_ISSUES))
+def test_queue_top_seeds(name, seed):
+    run([name], seed=seed)
