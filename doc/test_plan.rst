@@ -538,6 +538,11 @@ and the monitor have a self-test of their own against a plain AXI master (``dv/t
        a delivery with a stale incarnation lands nowhere
      - directed
      - exists, ``dv/top/tb_queue_top.py`` ``ReplyToQueueWord``
+   * - TOP-QUEUE-WORDS
+     - descriptor writes: exactly one whole enqueue or dequeue word, else SLVERR from the core and a failure
+       ACK to a peer; other words plain data; a dequeue packet with an ack address malformed
+     - directed
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueWordRules``
    * - TOP-QUEUE-LEAVE
      - leaving QUEUE while reads are parked
      - directed

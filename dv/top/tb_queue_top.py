@@ -8,6 +8,8 @@ from dv.model import registers as reg
 from dv.model.link_tile import QueueOrder, queue_meta
 from dv.model.params import (
     ERR_LOCAL_ACCESS,
+    ERR_MALFORMED,
+    ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
     ERR_STALE_REPLY,
     OKAY,
@@ -243,6 +245,53 @@ class QueueAtRegionEnd(QueueTest):
         await self.make_queue(QUEUE_BASE, 7, expect=SLVERR)
         await self.read(QUEUE_BASE | ALIAS, 8, size=3)
         await self.check_error_log(ERR_LOCAL_ACCESS, addr=QUEUE_BASE | ALIAS)
+        await env.settle()
+
+
+@pyuvm.test()
+class QueueWordRules(QueueTest):
+    """Writes to a descriptor: exactly one whole enqueue or dequeue word, else refused from the core and failed
+    from a peer; the other words are plain data; a dequeue packet with an ack address is malformed."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        queue = QUEUE_BASE + 0x400
+        await self.make_queue(queue, 1)
+        await self.write(queue + 16, bytes(range(16)), size=4)
+        await self.write(queue + 32, bytes(range(100, 132)))
+        await self.read(queue, 64)
+        refused = [
+            (queue, bytes(16), 4),  # both words
+            (queue, bytes(4), 2),  # part of the enqueue word
+            (queue + 8, bytes(8) + bytes(range(8)), 5),  # dequeue word and the failure word, one beat
+            (queue, bytes(32), 5),  # the whole row
+        ]
+        for addr, data, size in refused:
+            answer = await self.write(addr, data, size=size)
+            assert answer.resp == SLVERR, f"{len(data)} bytes at {addr:#x}: {answer.resp}"
+            await self.check_error_log(ERR_LOCAL_ACCESS, addr=addr)
+        await self.read(queue | ALIAS, 8, size=3)
+
+        # from a peer: a WRITE over both words fails, a dequeue with an ack address is malformed
+        header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=15, domain=DOMAIN,
+                        target=queue, ack_addr=tile_window(9) + 0x40, incarnation=PEER_OWN[9])
+        env.send(header, bytes(range(16)))
+        await env.check_sent()
+        await self.check_error_log(ERR_REMOTE_ACCESS, addr=queue)
+        header, payload = self.network_op(9, queue, 1, tile_window(9) + 0x100, ack=tile_window(9) + 0x40)
+        env.send(header, payload)
+        await ClockCycles(env.dut.clk_i, 60)
+        await env.check_sent()
+        await self.check_error_log(ERR_MALFORMED, addr=queue + 8)
+        # a plain WRITE of the status word lands
+        header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=7, domain=DOMAIN,
+                        target=queue + 24, ack_addr=tile_window(9) + 0x40, incarnation=PEER_OWN[9])
+        env.send(header, word(0x5747))
+        await env.check_sent()
+        await self.read(queue, 64)
+        await self.read(queue | ALIAS, 8, size=3)
         await env.settle()
 
 

@@ -8,6 +8,7 @@ RELEASE = "reconfig,network,queues"
 
 TESTS = [
     "QueueAtRegionEnd",
+    "QueueWordRules",
     "QueueWrap",
     "QueueFull",
     "ReplyToQueueWord",
@@ -16,6 +17,7 @@ TESTS = [
 
 QUEUE_DATA = "queue data ops are not built: an enqueue or dequeue on a QUEUE line answers SLVERR or fails"
 KNOWN_ISSUES = {
+    "QueueWordRules": QUEUE_DATA,
     "QueueWrap": QUEUE_DATA,
     "QueueFull": QUEUE_DATA,
     "ReplyToQueueWord": QUEUE_DATA,
