@@ -540,13 +540,15 @@ and the monitor have a self-test of their own against a plain AXI master (``dv/t
      - exists, ``dv/top/tb_queue_top.py`` ``ReplyToQueueWord``
    * - TOP-QUEUE-WORDS
      - descriptor writes: exactly one whole enqueue or dequeue word, else SLVERR from the core and a failure
-       ACK to a peer; other words plain data; a dequeue packet with an ack address malformed
+       ACK to a peer; other words plain data; a dequeue packet with an ack address, and a response address
+       outside the tile windows, refused; bits 2:0 of a response address ignored
      - directed
      - exists, ``dv/top/tb_queue_top.py`` ``QueueWordRules``
    * - TOP-QUEUE-LEAVE
-     - leaving QUEUE while reads are parked
+     - leaving QUEUE refused while reads are parked, the parked reads still answered in order, a set-up again
+       forgetting them, and leaving with items waiting, which stay in the body as plain data
      - directed
-     - planned; the specification does not yet say what becomes of the parked reads
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueLeave``
    * - TOP-COUNTER-LEAVE
      - a zero crossing while the transfer table is full, then an immediate state change of the counter line
      - directed

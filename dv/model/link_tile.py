@@ -14,7 +14,6 @@ from .params import (
     ALIAS_BIT,
     ERR_COMMAND_REFUSED,
     ERR_LOCAL_ACCESS,
-    ERR_MALFORMED,
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
     ERR_STALE_REPLY,
@@ -57,6 +56,10 @@ def queue_entries(code):
     return 1 << (code + 3)
 
 
+def payload_word(payload):
+    return int.from_bytes(payload, "little") & ADDR_MASK
+
+
 def parked_entry(response, incarnation, domain):
     return (response & ADDR_MASK) | (incarnation << 40) | (domain << 48)
 
@@ -79,6 +82,9 @@ class LinkTileModel(TileModel):
     lets several agents meet on one queue names it in free_order; its ops are then logged in queue_log
     instead of executed, because the order of agents is free.
     """
+
+    # Parts not yet built: a local core dequeue answers SLVERR unless its response address is in the own window
+    core_dequeue_any_tile = False
 
     def __init__(self, tile_id=0, sets=512, release=None, spm=False):
         self.registers = None
@@ -137,8 +143,13 @@ class LinkTileModel(TileModel):
         region = self._lookup(addr, True, domain, privileged, False)
         if word == ENQUEUE_WORD:
             return OKAY if self.enqueue_item(line_addr, region.way, value) else SLVERR
-        tile = tile_of(value & ADDR_MASK)
-        self.dequeue_read(line_addr, region.way, value & ADDR_MASK, domain, self.stamp_for(tile))
+        response = value & ADDR_MASK
+        tile = tile_of(response)
+        if tile is None or (tile != self.tile_id and not self.core_dequeue_any_tile):
+            self._fault(addr, domain)
+            return SLVERR
+        # a local core dequeue carries the domain of the queue's owner
+        self.dequeue_read(line_addr, region.way, response, region.owner, self.stamp_for(tile))
         return OKAY
 
     def _queue_line(self, addr, write, domain, privileged):
@@ -220,6 +231,7 @@ class LinkTileModel(TileModel):
 
     def deliver(self, response, value, domain, incarnation, failure_flag=False):
         """A queue delivery: an 8-byte RDATA with no acknowledgment."""
+        response &= ~(WORD_BYTES - 1)
         header = Header(
             dest_tile=tile_of(response),
             source_tile=self.tile_id,
@@ -317,9 +329,8 @@ class LinkTileModel(TileModel):
         line_addr = target - target % LINE_BYTES
         lanes = sum(1 << (target % ROW_BYTES + index) for index in range(len(payload)))
         word = self._queue_word((target % LINE_BYTES) // ROW_BYTES, lanes)
-        if word == DEQUEUE_WORD and header.ack_addr:
-            self._report(ERR_MALFORMED, target, REQ_NI_IN, header.source_tile, header.domain)
-            return
+        if word == DEQUEUE_WORD and (header.ack_addr or header.core or tile_of(payload_word(payload)) is None):
+            word = None
         if word is None:
             self._report(ERR_REMOTE_ACCESS, target, REQ_NI_IN, header.source_tile, header.domain)
             self._ack(header, error=True)
@@ -396,6 +407,19 @@ class LinkTileModel(TileModel):
             counter.meta |= COUNTER_STICKY
         else:
             self._add(header.target, counter, header.nbytes)
+
+    # LEAVING QUEUE
+
+    def _control_store(self, addr, line, region, row, data, strobes, domain):
+        """A QUEUE line leaves QUEUE only while no read is parked; setting it up again is always allowed."""
+        lane = addr % ROW_BYTES
+        new_state = data[lane] & 0x7
+        parked = line.state == ST_QUEUE and queue_fields(line.meta)[1] < 0
+        full_word = (strobes >> lane) & 0xFF == 0xFF
+        if self.release.queues and parked and full_word and ST_SCRATCHPAD <= new_state < ST_QUEUE:
+            self._fault(addr, domain)
+            return SLVERR
+        return super()._control_store(addr, line, region, row, data, strobes, domain)
 
     # COUNTER FIRES AND NOTIFICATIONS
 

@@ -1,5 +1,5 @@
 from dv.model.link_tile import LinkTileModel, QueueOrder, queue_fields, queue_meta
-from dv.model.params import ERR_REPLY_DROPPED, OKAY, SLVERR, ST_COUNTER, ST_QUEUE, ST_SCRATCHPAD
+from dv.model.params import ERR_LOCAL_ACCESS, ERR_REMOTE_ACCESS, ERR_REPLY_DROPPED, OKAY, SLVERR, ST_COUNTER, ST_QUEUE, ST_SCRATCHPAD
 from dv.model.registers import Registers
 from dv.model.spm import SpmTileModel
 from dv.model.tile import Release, region_for
@@ -12,8 +12,9 @@ ALIAS = 1 << 31
 DOMAIN = 3
 
 
-def queue_tile(code=0):
+def queue_tile(code=0, any_tile=True):
     tile = LinkTileModel(TILE, 128, Release(reconfig=True, queues=True, network=True))
+    tile.core_dequeue_any_tile = any_tile
     tile.registers = Registers(tile)
     tile.registers.incarnation = 0x11
     tile.registers.inc_table[9] = 0x29
@@ -124,3 +125,38 @@ def test_spm_lines_start_as_zeroed_scratchpad():
     tile = SpmTileModel(TILE, 512, Release(network=True))
     assert tile.state_of(WINDOW + 0x7FC0, 15) == ST_SCRATCHPAD
     assert tile.peek(WINDOW + 0x40, 9, 64) == bytes(64)
+
+
+def test_this_release_refuses_core_dequeues_to_other_tiles():
+    tile = queue_tile(0, any_tile=False)
+    assert store(tile, WINDOW + 8, PEER + 8) == SLVERR
+    assert store(tile, WINDOW + 8, 0x1000) == SLVERR
+    assert tile.queue_state(WINDOW, 3)[1] == 0
+    assert store(tile, WINDOW + 8, WINDOW + 0x1005) == OKAY
+    assert store(tile, WINDOW, 0x77) == OKAY
+    assert tile.peek(WINDOW + 0x1000, 3, 8) == (0x77).to_bytes(8, "little")
+
+
+def test_leaving_queue_waits_for_no_parked_read():
+    tile = queue_tile(0, any_tile=False)
+    store(tile, WINDOW + 8, WINDOW + 0x1000)
+    for state in (ST_SCRATCHPAD, ST_COUNTER):
+        assert store(tile, WINDOW | ALIAS, state) == SLVERR
+    assert tile.errors.count[ERR_LOCAL_ACCESS] == 2
+    assert store(tile, WINDOW | ALIAS, ST_QUEUE) == OKAY
+    store(tile, WINDOW, 0x55)
+    store(tile, WINDOW, 0x56)
+    assert tile.queue_state(WINDOW, 3)[1] == 2
+    assert store(tile, WINDOW | ALIAS, ST_SCRATCHPAD) == OKAY
+    assert tile.peek(WINDOW + 64, 3, 16) == (0x55).to_bytes(8, "little") + (0x56).to_bytes(8, "little")
+
+
+def test_dequeue_packet_with_ack_fails_as_access_error():
+    tile = queue_tile(0)
+    header = Header(dest_tile=TILE, source_tile=9, opcode=OP_WRITE, length=7, domain=DOMAIN, target=WINDOW + 8,
+                    ack_addr=PEER + 0x40, incarnation=0x39)
+    tile.receive(header, (PEER + 8).to_bytes(8, "little"))
+    (ack,) = tile.sent
+    assert ack.header.failure == 1 and ack.header.error == 1
+    assert tile.errors.first[ERR_REMOTE_ACCESS].addr == WINDOW + 8
+    assert tile.queue_state(WINDOW, 3)[1] == 0

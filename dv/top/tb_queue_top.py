@@ -8,7 +8,6 @@ from dv.model import registers as reg
 from dv.model.link_tile import QueueOrder, queue_meta
 from dv.model.params import (
     ERR_LOCAL_ACCESS,
-    ERR_MALFORMED,
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
     ERR_STALE_REPLY,
@@ -89,15 +88,13 @@ class QueueTest(LinkTest, CoreTest):
         for event in pending:
             await env.wait_for(event, "queue store")
 
-    def reader(self, rng, slots, peer_base, core_share=0.8):
-        """A dequeue op with a fresh response address: local slot, peer window, or a network dequeue."""
-        choice = rng.random()
-        if choice < core_share / 2:
+    def reader(self, rng, slots, core_share=0.7):
+        """A dequeue op with a fresh response address. The core's go to local slots, since this release refuses
+        a local core dequeue that answers to another tile; a peer's go to a local slot or to itself."""
+        if slots and rng.random() < core_share:
             return ("core", 1, slots.pop(0))
-        if choice < core_share:
-            return ("core", 1, peer_base.pop(0))
         peer = rng.choice((10, 11))
-        if rng.random() < 0.5:
+        if slots and rng.random() < 0.5:
             # the delivery loops back into this tile, so the dequeue carries this tile's incarnation
             return ("net", peer, 1, slots.pop(0), 0, INCARNATION)
         return ("net", peer, 1, tile_window(peer) + 0x1000 + 8 * rng.randrange(1 << 12), 0, PEER_OWN[peer])
@@ -132,10 +129,8 @@ class QueueWrap(QueueTest):
             for round_index, count in enumerate(counts):
                 items_first = round_index == len(counts) - 1
                 slots = [SLOT_BASE + 8 * index for index in range(512)]
-                peer_base = [tile_window(9) + 0x8000 * code + 0x1000 * round_index + 8 * index
-                             for index in range(count)]
                 env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
-                reads = [self.reader(rng, slots, peer_base) for _ in range(count)]
+                reads = [self.reader(rng, slots) for _ in range(count)]
                 writes = []
                 for _ in range(count):
                     item += 1
@@ -184,24 +179,26 @@ class QueueFull(QueueTest):
 
         # drain in order, to peers and to local slots
         slots = [SLOT_BASE + 8 * index for index in range(512)]
-        peer_base = [tile_window(9) + 0x10000 + 8 * index for index in range(entries)]
         env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
-        await self.run_ops(queue, [self.reader(rng, slots, peer_base, 0.9) for _ in range(entries)], rng)
+        await self.run_ops(queue, [self.reader(rng, slots) for _ in range(entries)], rng)
         await self.read(queue | ALIAS, 8, size=3)
         await env.check_sent()
         env.scoreboard.settle(SLOT_BASE)
         await env.poll_until_model(SLOT_BASE, 8 * (512 - len(slots)))
 
         # park 512 reads, then one more from the core and one from a peer: the failure value, nothing changes
-        peer_base = [tile_window(9) + 0x20000 + 8 * index for index in range(entries + 1)]
-        slots = [SLOT_BASE + 8 * index for index in range(512)]
+        slots = [SLOT_BASE + 8 * index for index in range(511)]
+        failed_slot = SLOT_BASE + 8 * 511
         env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
-        await self.run_ops(queue, [self.reader(rng, slots, peer_base, 0.9) for _ in range(entries)], rng)
+        await self.run_ops(queue, [self.reader(rng, slots) for _ in range(entries)], rng)
         await self.read(queue | ALIAS, 8, size=3)
-        await self.store_word(queue + 8, peer_base.pop())
+        await self.store_word(queue + 8, failed_slot)
         env.send(*self.network_op(11, queue, 1, tile_window(11) + 0x3000))
         await env.check_sent()
         await self.read(queue | ALIAS, 8, size=3)
+        env.scoreboard.settle(SLOT_BASE)
+        await env.poll_until_model(failed_slot, 8, size=3)
+        env.scoreboard.unsettle(SLOT_BASE, 8 * 512)
 
         # 512 items meet the parked reads in order
         items = [0x5200_0000 + index for index in range(entries)]
@@ -209,7 +206,7 @@ class QueueFull(QueueTest):
         await self.read(queue | ALIAS, 8, size=3)
         await env.check_sent()
         env.scoreboard.settle(SLOT_BASE)
-        await env.poll_until_model(SLOT_BASE, 8 * (512 - len(slots)))
+        await env.poll_until_model(SLOT_BASE, 8 * 512)
 
         # a full queue is not an error
         assert await env.regs.read(reg.ERR_STATUS) == 0
@@ -251,7 +248,8 @@ class QueueAtRegionEnd(QueueTest):
 @pyuvm.test()
 class QueueWordRules(QueueTest):
     """Writes to a descriptor: exactly one whole enqueue or dequeue word, else refused from the core and failed
-    from a peer; the other words are plain data; a dequeue packet with an ack address is malformed."""
+    from a peer; the other words are plain data; a dequeue with an ack address or a response address outside
+    the tile windows fails; bits 2:0 of a response address are ignored."""
 
     async def body(self):
         env = self.env
@@ -280,11 +278,30 @@ class QueueWordRules(QueueTest):
         env.send(header, bytes(range(16)))
         await env.check_sent()
         await self.check_error_log(ERR_REMOTE_ACCESS, addr=queue)
+        # a dequeue packet with an ack address breaks the line rule: failure ACK, nothing parked
         header, payload = self.network_op(9, queue, 1, tile_window(9) + 0x100, ack=tile_window(9) + 0x40)
         env.send(header, payload)
-        await ClockCycles(env.dut.clk_i, 60)
         await env.check_sent()
-        await self.check_error_log(ERR_MALFORMED, addr=queue + 8)
+        await self.check_error_log(ERR_REMOTE_ACCESS, addr=queue + 8)
+        # response addresses outside the tile windows are refused from both sides
+        env.send(*self.network_op(10, queue, 1, 0x1000))
+        await ClockCycles(env.dut.clk_i, 60)
+        await self.check_error_log(ERR_REMOTE_ACCESS, addr=queue + 8)
+        answer = await self.store_word(queue + 8, 0x2000)
+        assert answer.resp == SLVERR
+        await self.check_error_log(ERR_LOCAL_ACCESS, addr=queue + 8)
+        # this release refuses a local core dequeue that answers to another tile; its log entry is not compared
+        answer = await self.store_word(queue + 8, tile_window(9) + 0x100)
+        assert answer.resp == SLVERR
+        await env.regs.write(reg.ERR_STATUS, 0xFFF)
+        await env.regs.write(reg.err_count(ERR_LOCAL_ACCESS), 0)
+        await self.read(queue | ALIAS, 8, size=3)
+        # bits 2:0 of a response address are ignored
+        slot = SLOT_BASE + 0x300
+        await self.store_word(queue + 8, slot + 5)
+        env.scoreboard.unsettle(slot, 8)
+        await self.store_word(queue, 0x1234_5678)
+        await env.poll_until_model(slot, 8, size=3)
         # a plain WRITE of the status word lands
         header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=7, domain=DOMAIN,
                         target=queue + 24, ack_addr=tile_window(9) + 0x40, incarnation=PEER_OWN[9])
@@ -292,6 +309,51 @@ class QueueWordRules(QueueTest):
         await env.check_sent()
         await self.read(queue, 64)
         await self.read(queue | ALIAS, 8, size=3)
+        await env.settle()
+
+
+@pyuvm.test()
+class QueueLeave(QueueTest):
+    """Leaving QUEUE is refused while reads are parked and changes nothing; setting the queue up again forgets
+    them; with items waiting the line leaves QUEUE and the items stay in the body as plain data."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        queue = QUEUE_BASE + 0x800
+        await self.make_queue(queue, 0)
+        slots = [SLOT_BASE + 0x400 + 8 * index for index in range(4)]
+        await self.store_word(queue + 8, slots[0])
+        env.send(*self.network_op(10, queue, 1, tile_window(10) + 0x200))
+        await env.poll_until_model(queue | ALIAS, 8, size=3)
+        await self.store_word(queue + 8, slots[1])
+        for state in (ST_SCRATCHPAD, ST_COMMAND, ST_COUNTER):
+            answer = await self.store_word(queue | ALIAS, state)
+            assert answer.resp == SLVERR, f"leaving QUEUE for state {state} with reads parked: {answer.resp}"
+            await self.read(queue | ALIAS, 8, size=3)
+            await self.check_error_log(ERR_LOCAL_ACCESS, addr=queue | ALIAS)
+        # the parked reads still answer in order
+        env.scoreboard.unsettle(slots[0], 16)
+        await self.store_word(queue, 0xA1)
+        await self.store_word(queue, 0xA2)
+        await env.check_sent()
+        await env.poll_until_model(slots[0], 8, size=3)
+        await self.read(queue | ALIAS, 8, size=3)
+        # set up again: the last parked read is forgotten, the next item waits
+        await self.make_queue(queue, 0)
+        await self.store_word(queue, 0xB1)
+        await self.store_word(queue, 0xB2)
+        await self.read(queue | ALIAS, 8, size=3)
+        await ClockCycles(env.dut.clk_i, 40)
+        await env.poll_until_model(slots[0], 16)
+        await env.check_sent()
+        # items waiting do not hold the line: they stay in the body as plain data
+        answer = await self.store_word(queue | ALIAS, ST_SCRATCHPAD)
+        assert answer.resp == OKAY
+        await self.read(queue, 128)
+        await self.read(queue | ALIAS, 8, size=3)
+        assert await env.regs.read(reg.ERR_STATUS) == 0
         await env.settle()
 
 
@@ -376,13 +438,13 @@ class QueueOrderMixed(QueueTest):
         env.model.free_order.add(queue)
         order = QueueOrder()
         core_items = [0xC000 + index for index in range(16)]
-        core_reads = [tile_window(9) + 0x4000 + 8 * index for index in range(12)]
+        # the core's reads answer to local slots, which are read back once every item has arrived
+        core_reads = [SLOT_BASE + 0x800 + 8 * index for index in range(12)]
+        env.scoreboard.unsettle(SLOT_BASE + 0x800, 8 * len(core_reads))
         producer_items = {10: [0xA000 + index for index in range(16)]}
         consumer_reads = {11: [tile_window(11) + 0x5000 + 8 * index for index in range(10)],
                           9: [tile_window(9) + 0x6000 + 8 * index for index in range(10)]}
         stamps = {}
-        for response in core_reads:
-            stamps[response] = PEER_STAMPS[9]
 
         async def core_agent():
             ops = [(0, value) for value in core_items] + [(1, value) for value in core_reads]
@@ -425,9 +487,17 @@ class QueueOrderMixed(QueueTest):
         for agent in agents:
             await agent
         total = len(core_items) + sum(map(len, producer_items.values()))
+        local = {}
+        for _ in range(200):
+            data = await self.read(SLOT_BASE + 0x800, 8 * len(core_reads), ident=7)
+            local = {SLOT_BASE + 0x800 + offset: int.from_bytes(data.data[offset : offset + 8], "little")
+                     for offset in range(0, len(data.data), 8)}
+            if all(local.values()):
+                break
+            await ClockCycles(env.dut.clk_i, 20)
         for _ in range(20000):
             deliveries = [packet for packet in env.received() if packet.header.opcode == OP_RDATA]
-            if len(deliveries) >= total and env.network.idle():
+            if len(deliveries) + len(core_reads) >= total and env.network.idle():
                 break
             await RisingEdge(env.dut.clk_i)
 
@@ -438,6 +508,9 @@ class QueueOrderMixed(QueueTest):
             else:
                 order.dequeue("core reader", value)
         problems = []
+        for response, item in local.items():
+            if item:
+                order.delivered(response, item)
         for packet in env.received():
             header = packet.header
             if header.opcode != OP_RDATA:

@@ -9,6 +9,7 @@ RELEASE = "reconfig,network,queues"
 TESTS = [
     "QueueAtRegionEnd",
     "QueueWordRules",
+    "QueueLeave",
     "QueueWrap",
     "QueueFull",
     "ReplyToQueueWord",
@@ -18,6 +19,7 @@ TESTS = [
 QUEUE_DATA = "queue data ops are not built: an enqueue or dequeue on a QUEUE line answers SLVERR or fails"
 KNOWN_ISSUES = {
     "QueueWordRules": QUEUE_DATA,
+    "QueueLeave": QUEUE_DATA,
     "QueueWrap": QUEUE_DATA,
     "QueueFull": QUEUE_DATA,
     "ReplyToQueueWord": QUEUE_DATA,
