@@ -437,13 +437,13 @@ class QueueOrderMixed(QueueTest):
         await self.make_queue(queue, 3)
         env.model.free_order.add(queue)
         order = QueueOrder()
-        core_items = [0xC000 + index for index in range(16)]
+        core_items = [0xC000 + index for index in range(24)]
         # the core's reads answer to local slots, which are read back once every item has arrived
-        core_reads = [SLOT_BASE + 0x800 + 8 * index for index in range(12)]
+        core_reads = [SLOT_BASE + 0x800 + 8 * index for index in range(18)]
         env.scoreboard.unsettle(SLOT_BASE + 0x800, 8 * len(core_reads))
-        producer_items = {10: [0xA000 + index for index in range(16)]}
-        consumer_reads = {11: [tile_window(11) + 0x5000 + 8 * index for index in range(10)],
-                          9: [tile_window(9) + 0x6000 + 8 * index for index in range(10)]}
+        producer_items = {10: [0xA000 + index for index in range(24)]}
+        consumer_reads = {11: [tile_window(11) + 0x5000 + 8 * index for index in range(15)],
+                          9: [tile_window(9) + 0x6000 + 8 * index for index in range(15)]}
         stamps = {}
 
         async def core_agent():

@@ -17,9 +17,10 @@ TESTS = [
 ]
 
 QUEUE_DATA = "queue data ops are not built: an enqueue or dequeue on a QUEUE line answers SLVERR or fails"
+UNLOGGED = QUEUE_DATA + "; the queue RTL under way answers refused core queue stores with SLVERR and logs nothing"
 KNOWN_ISSUES = {
-    "QueueWordRules": QUEUE_DATA,
-    "QueueLeave": QUEUE_DATA,
+    "QueueWordRules": UNLOGGED,
+    "QueueLeave": UNLOGGED,
     "QueueWrap": QUEUE_DATA,
     "QueueFull": QUEUE_DATA,
     "ReplyToQueueWord": QUEUE_DATA,
