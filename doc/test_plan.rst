@@ -461,15 +461,17 @@ Top-level tests
 
 Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model
 (``dv/system``). Single-tile tests of the cache top and of the spm top (``dv/top``) check core-port traffic
-against the model. In the queue and spm tests the tile's link is joined to the network model, and three peer
-tiles and a memory tile are played by the testbench: they send packets built from the specification's header
-layout, and every packet the tile sends must match one the model expects. The spm top is simulated at the
-full size, so that its bring-up test covers the whole 512 KiB.
-Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
+against the model. Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
 and a memory that answers after 150 cycles, in any order across IDs, with random backpressure on every
 channel. It is not reset with the tile. A monitor checks each handshake of the port against the memory port
 rules, and after a flush by set and way the memory must hold the model's value of every line. The memory side
 and the monitor have a self-test of their own against a plain AXI master (``dv/top/tb_memory_side.py``).
+
+In the queue and spm tests the tile's link is joined to the network model, and three peer tiles and a memory
+tile are played by the testbench. They send packets built from the specification's header layout, and every
+packet the tile sends must match one that the model expects. Bytes that a reply or a looped-back packet may
+still be changing are left out of the core-port checks until a poll reads them as the model has them. The
+spm top is simulated at the full size, so that its bring-up test reads the whole 512 KiB.
 
 .. list-table::
    :header-rows: 1
@@ -599,8 +601,8 @@ and the monitor have a self-test of their own against a plain AXI master (``dv/t
      - directed
      - exists, ``dv/system/tb_four_tile.py`` ``Smoke``
    * - TOP-SPM-UP
-     - spm build bring-up: registers and credits after reset, all 512 KiB read zero after the walk, lines of
-       every way SCRATCHPAD at the alias and able to become each event line and back
+     - spm build bring-up: registers and credits after reset, all 512 KiB read zero after the walk, 26 lines
+       of every way SCRATCHPAD at the alias, one line of every way made each event line and back
      - directed
      - exists, ``dv/top/tb_spm_top.py`` ``SpmBringUp``
    * - TOP-SPM-TRAFFIC
