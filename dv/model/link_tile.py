@@ -13,7 +13,6 @@ from dv.net.packet import (
 from .params import (
     ALIAS_BIT,
     ERR_COMMAND_REFUSED,
-    ERR_LOCAL_ACCESS,
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
     ERR_STALE_REPLY,

@@ -25,7 +25,7 @@ from dv.model.tile import Region, region_for
 from dv.net.packet import OP_ACK, OP_READ, OP_WRITE, Header
 from dv.net.packet import window as tile_window
 
-from .env import SETS, TILE_ID, user, window
+from .env import SETS, TILE_ID, window
 from .link_env import MEMORY_TILE, LinkTest, LinkTopEnv
 from .tb_cache_top import ALIAS, DOMAIN, CoreTest, RandomTraffic
 
