@@ -8,7 +8,7 @@ from dv.common.sim import check
 from dv.top.test_cache_top import DEFINES, sources
 
 HERE = Path(__file__).resolve().parent
-BUILD_NAME = "cache_memory"
+BUILD_NAME = "cache_top"
 MODULE = "dv.top.tb_cache_memory"
 # The model expects the miss unit and DRAM transfers, as the specification has them
 RELEASE = "reconfig,network,miss"

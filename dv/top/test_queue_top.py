@@ -29,7 +29,7 @@ KNOWN_ISSUES = {
 
 
 def run(tests, seed):
-    run_top("scn_cache_top", sources(), "dv.top.tb_queue_top", "cache_top_queue", 128, RELEASE, tests, seed)
+    run_top("scn_cache_top", sources(), "dv.top.tb_queue_top", "cache_top", 128, RELEASE, tests, seed)
 
 
 # One simulation per test, so that an assertion stopping one run leaves the others standing
