@@ -237,8 +237,17 @@ four flags claims a transfer slot in T2, becomes a command op, and clears the fl
 merged row is captured in D2 and sent to the event unit. Command lines take no write from any requester but
 the core. A counter's value word store becomes an add op, and an acknowledgment an add of its byte count
 (``BopAckAdd``). A failure acknowledgment is the same op adding zero, which sets the counter's sticky error.
-The zero test in D2 bumps the slot's pending fires. Queue rules run in the same place once the queue
-follow-on path lands; until then the tag pipe answers error for queue ops.
+The zero test in D2 bumps the slot's pending fires.
+
+An enqueue or dequeue is decided whole in T2 (``scn_queue_rule``): the head and count come from the
+bypassed tag entry, the new ones go into the op's own tag write, and the op touches no data row. What the
+op leaves to do, a body write or a row read that ends in a delivery, becomes one follow-on record that T2
+pushes into its bank's follow-on FIFO. A core queue op claims its entry in T2 and is nacked when the bank has
+none free, which also drops the younger core ops of the bank in X and T1, so two enqueues of one ID keep
+their order. NI-in reserves the entry before it issues any 8-byte WRITE of word 0 or 1 of a line, marks the
+op in its return tag, and T2 gives the entry back when the op turns out to be no queue op. A full queue
+answers error to the core and miss to NI-in, which NI-in sends as a failure ACK without the error flag.
+Leaving QUEUE with parked reads answers error, and so does a walk op on such a line.
 
 Errors in the pipeline
 ----------------------
@@ -272,6 +281,14 @@ while a slot is free, so two pipes never take the last slot.
 Captured commands go to the network output in reserved transfer slots and never wait. For each pending fire
 the unit asks the network output to drain the slot: it reads the notification word and addresses and sends
 the notifications, then reports the drain done.
+
+Queue follow-on entries are split per bank, two per bank (``scn_queue_follow``), so the eight pipes never
+compete for one entry. A bank's count of free entries is taken by an NI-in reservation first and by its own
+pipe's claim second. The FIFOs drain one record at a time, rotating among the banks, into NI-in. There a
+small engine issues the body write, or the row read followed by the delivery, through NI-in's own bank port
+with the reply-class return tag, and sends the delivery on the reply output between whole replies of
+requests. Because every record of one queue sits in one bank's FIFO and the engine takes them in order,
+body writes and reads of one queue reach the body banks in the order of the queue's ops.
 
 
 Network interface

@@ -35,8 +35,8 @@ contain.
      - wrong result
      - A T2 nack drops every core op of that bank in X and T1 as well, and the core queue is replayed from
        the nacked op.
-     - tag pipe ``counter_leave_busy``; crossbar ``nack_keeps_core_order``; ``scn_pipe`` model;
-       TOP-QUEUE-ORDER not yet written
+     - tag pipe ``counter_leave_busy``, ``queue_nack_keeps_order``; crossbar ``nack_keeps_core_order``;
+       ``scn_pipe`` model; TOP-QUEUE-ORDER not yet written
    * - R3
      - A stream of stores to one missing line fills an MSHR's merge slots. The next store is nacked and,
        under the old rule, blocks the younger refill of that line, which then never lands.
@@ -65,7 +65,8 @@ contain.
        another domain's lines.
      - data corruption
      - The count has 11 bits. Entering QUEUE is refused unless descriptor and body lie in its region.
-     - core port ``control_alias`` (queue past its region's end); TOP-QUEUE-FULL not yet written
+     - core port ``control_alias`` (queue past its region's end); tag pipe ``queue_fifo_wrap``;
+       TOP-QUEUE-FULL not yet written
    * - R7
      - Each of two tiles has a queue whose parked read answers to the other's enqueue word. Replies landing
        on enqueue words must send replies, both reply inputs fill, and replies stop sinking. An RDATA dropped
@@ -73,8 +74,9 @@ contain.
      - hang, lost data
      - Replies land only on SCRATCHPAD and COUNTER lines. Anything else is dropped, logged and credits
        nothing.
-     - ``scn_msg`` model; NI-in ``stale_poison_and_malformed`` (RDATA to command and enqueue words);
-       TOP-REPLY-QUEUE not yet written
+     - ``scn_msg`` model; NI-in ``stale_poison_and_malformed`` (RDATA to command and enqueue words),
+       ``queue_reply_on_queue_word``; tag pipe ``queue_replies_and_plain_words``; TOP-REPLY-QUEUE not yet
+       written
    * - R8
      - A sender resets after the head and three data flits of a WRITE, and the receiver waits forever for the
        tail, blocking its request input. A source row with an uncorrectable word is sent in a packet whose
@@ -134,7 +136,7 @@ contain.
      - All eight bank pipelines claim the last free transfer or follow-on slot in one cycle.
      - lost command (minor)
      - Shared pools are claimed through one allocator per cycle or split per bank.
-     - event ``test_eight_banks_claim``, ``test_transfer_slots_and_commands``
+     - event ``test_eight_banks_claim``, ``test_transfer_slots_and_commands``, ``test_follow_entries``
    * - R17
      - A remote store times out and frees its line guard. A newer store to that line overtakes it while the
        old one is still in the network.

@@ -617,7 +617,7 @@ A read burst returns one R beat per beat with its own RRESP. A write burst retur
 any beat failed and OKAY otherwise. Beats of a burst that passed take effect even if another beat failed.
 
 SLVERR means one of: the beat had no matching region or permission, it met a line state that refuses it, a
-state change was refused, its read data or the word it modified was uncorrectable, its remote op failed or
+state change was refused, a full queue refused an enqueue, its read data or the word it modified was uncorrectable, its remote op failed or
 timed out, or its memory port transaction failed. Apart from the uncorrectable and timeout cases, a beat
 with SLVERR had no effect. A store that meets an uncorrectable word answers SLVERR although its bytes were
 merged (see Errors). A remote store that timed out may still land later.
@@ -785,6 +785,13 @@ changes the line's state from any locked state to any locked state:
        A line that already is QUEUE is set up again the same way, and its waiting items and parked reads
        are forgotten.
 
+A QUEUE line leaves QUEUE only while no read is parked (count 0 or above). A store that names another
+state while the count is negative answers SLVERR and changes nothing, because a parked read is a finished
+request that only the queue can answer. Software first matches the parked reads with enqueues, or sets
+the queue up again. With no read parked, a store that leaves QUEUE forgets the waiting items, and their body
+entries stay as plain data. The reconfiguration walk treats a QUEUE line with parked reads like a busy
+counter: its op is refused and retried until no read is parked.
+
 A line that leaves COUNTER frees its slot. While the slot has pending fires, a notification drain in
 progress, or an add that has not finished its zero test, the store waits (it is retried until the slot is
 idle) and then takes effect.
@@ -883,8 +890,8 @@ Queue
 
 A QUEUE line is a descriptor. Its body is a ring of 2^(code+3) 8-byte entries (8 to 512, 64 bytes to 4 KiB)
 held in the lines that follow the descriptor in the address space, starting at the descriptor address plus
-64. Entry e is at descriptor address + 64 + 8e. The body lines must be SCRATCHPAD lines; the queue writes
-them as data without applying any event rule, and software must not access them while the queue exists.
+64. Entry e is at descriptor address + 64 + 8e. The body lines must stay SCRATCHPAD lines while the queue
+exists, and software must not access them then. The queue reads and writes them as plain data.
 
 .. list-table::
    :header-rows: 1
@@ -939,21 +946,35 @@ their data in the descriptor. Reads return the stored words. With N entries, hea
      - c = -N
      - full of parked reads: the failure value is delivered to r; nothing changes
 
-A parked entry holds the response address in [39:0], the incarnation to reply with in [47:40] and the domain
-in [51:48]. A delivery is an 8-byte RDATA reply to the response address, with no acknowledgment, carrying
-the dequeue's domain and incarnation (for a parked read, the ones stored with it). The delivery of the
+A response address must lie in a tile window. Its bits [2:0] are ignored, so a delivery fills one aligned
+8-byte word. A dequeue whose response address lies outside the tile windows answers SLVERR (core) or fails
+(packet) and changes nothing. A parked entry holds the response address in [39:0], the incarnation to reply
+with in [47:40] and the domain in [51:48], and its bits [63:52] are zero. A delivery is an 8-byte RDATA reply to the response address, with no acknowledgment, carrying
+the dequeue's domain and incarnation (for a parked read, the ones stored with it). The domain of a local
+core dequeue is the owner of the queue's region, and that of a packet is its header's. The delivery of the
 failure value is a failure reply: it has the failure flag set and the error flag clear, and its data lands
 like any delivery, so software finds the failure value it chose at the response address. Queues therefore match
 items and reads in FIFO order on both sides.
 
 An enqueue is answered by an ACK to its ack address when it has one (8 bytes, or a failure ACK when the
 queue is full) and, when it meets a parked read, also by the delivery to that read. A dequeue is answered by
-exactly one reply, the item or the failure value at its response address. It carries no ack address, and a
-dequeue packet with a nonzero ack address is malformed.
+exactly one reply, the item or the failure value at its response address. It carries no ack address. A
+dequeue packet with a nonzero ack address, or with the core flag set, breaks the line rule: it changes
+nothing and gets a failure ACK as an access error. A remote core may enqueue (its ACK completes the store, a
+failure ACK answers SLVERR when the queue is full) but not dequeue.
+
+The core store or packet that carries an enqueue or dequeue takes effect in the descriptor's bank, in the
+order of the line's ops. Its delivery follows from the queue's tile later. Deliveries caused by ops on one
+queue leave that tile in the order of those ops, and the network may reorder them like any replies.
+
+A body row that holds an uncorrectable word is reported by its bank. An item read from such a row is
+delivered with its data flit poisoned. A parked read whose entry cannot be read has no address to answer, so
+its delivery is lost. An item or parked read that a dequeue or enqueue matched is then used up either way.
 
 A dequeue is stamped with the incarnation of its response address's tile, taken from the sender's
 incarnation table (the own ``INCARNATION`` when that tile is the sender itself), so its delivery is dropped
-as stale if that tile was reset after the entry was written.
+as stale if that tile was reset after the entry was written. A local core dequeue's response address lies
+in the own window (see Parts not yet built), so the own ``INCARNATION`` stamps it.
 
 
 Network
@@ -1260,15 +1281,15 @@ Cache to scratchpad (lock): software writes the shadow entry (kind scratchpad, i
 permissions) and starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets
 stops, and the walk waits until no MSHR targets it. It then issues one maintenance op by set and way for
 each line of the way in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds
-the line DIRTY or EVICTING, or a COUNTER line whose slot is busy, is refused and retried until the line is
-clean or the slot idle (a COUNTER line's slot is freed). Finally the walk commits the shadow entry as it
+the line DIRTY or EVICTING, a COUNTER line whose slot is busy, or a QUEUE line with parked reads, is refused
+and retried until the line is clean, the slot idle or no read parked (a COUNTER line's slot is freed). Finally the walk commits the shadow entry as it
 was checked at the start. A shadow write to that index while the walk runs does not reach the commit.
 Accesses to the region fault until the commit.
 
 Scratchpad to cache (unlock): the active entry at the index is removed first (shadow and active become
 invalid), so later accesses fault. The walk then issues one op by set and way per line, which makes a
 locked line INVALID. An op on a COUNTER line is refused and retried until its slot is idle, and then frees
-the slot. When every line is done, allocation into the way resumes.
+the slot. An op on a QUEUE line is refused and retried while reads are parked. When every line is done, allocation into the way resumes.
 
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
@@ -1647,8 +1668,8 @@ current release expects them:
 
 - miss unit: a cacheable beat that misses and a non-cacheable DRAM beat answer SLVERR, the latter without a
   log entry; maintenance commands are refused and ``STATUS.MAINT_PRESENT`` reads 0;
-- queues: a control alias store naming QUEUE sets the line up, but every other op on a QUEUE line except
-  control alias loads and stores answers SLVERR or fails;
+- queues: a local core dequeue whose response address lies outside the own window answers SLVERR and
+  changes nothing, because its stamp would need the incarnation table;
 - memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access
   error for a request (with a failure reply) and as a dropped reply for a reply;
 - patrol scrubber: a correctable data error stays in the RAM until an op rewrites its row;

@@ -10,8 +10,10 @@ check/scn_bank_xbar_checker.sv
 check/scn_xbar_bank_arbiter_checker.sv
 check/scn_xbar_queue_checker.sv
 check/scn_tag_pipe_checker.sv
+check/scn_queue_checker.sv
 check/scn_data_bank_checker.sv
 check/scn_event_checker.sv
+check/scn_queue_follow_checker.sv
 check/scn_noc_if_checker.sv
 check/scn_ni_in_checker.sv
 check/scn_ni_out_checker.sv

@@ -7,6 +7,7 @@ if/scn_bank_rsp_if.sv
 if/scn_bank_port_if.sv
 if/scn_data_pipe_if.sv
 if/scn_event_if.sv
+if/scn_queue_follow_if.sv
 if/scn_bank_event_if.sv
 if/scn_ni_command_if.sv
 if/scn_remote_if.sv
@@ -33,11 +34,13 @@ xbar/scn_bank_xbar.sv
 bank/scn_row_encode.sv
 bank/scn_row_decode.sv
 bank/scn_bank_fifo.sv
+event/scn_queue_rule.sv
 bank/scn_tag_decode.sv
 bank/scn_tag_pipe.sv
 bank/scn_data_bank.sv
 event/scn_event_arbiter.sv
 event/scn_counter_slots.sv
+event/scn_queue_follow.sv
 event/scn_event.sv
 noc/scn_noc_fifo.sv
 noc/scn_noc_in_buffer.sv
@@ -49,6 +52,7 @@ ni/scn_ni_in_tracker.sv
 ni/scn_ni_in_align.sv
 ni/scn_ni_in_adds.sv
 ni/scn_ni_in_err.sv
+ni/scn_ni_in_follow.sv
 ni/scn_ni_in_request.sv
 ni/scn_ni_in_reply.sv
 ni/scn_ni_in.sv

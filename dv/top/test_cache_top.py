@@ -41,6 +41,7 @@ SEED_TESTS = ["BringUp", "ResetInTraffic", "ManyIdsInFlight", "RandomShort"]
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
     "CommitUnderTraffic": "a write answered OKAY while the entry's write permission flips is missing from the later read",
+    "ControlAlias": "its queue steps expect the SLVERR of the release without queues; the tile model has no queue rules yet",
 }
 
 

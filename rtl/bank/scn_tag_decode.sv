@@ -24,15 +24,20 @@ module scn_tag_decode
     input logic [CounterSlotW-1:0] slot_granted_i,
     input logic                    busy_i,
     input logic                    xfer_grant_i,
+    input logic                    follow_grant_i,
 
     // Event unit claims
-    output logic                    slot_claim_o,
-    output logic [      PaddrW-1:0] slot_line_o,
-    output logic [CounterSlotW-1:0] busy_slot_o,
-    output logic                    xfer_claim_o,
-    output logic                    slot_free_o,
-    output logic [CounterSlotW-1:0] slot_freed_o,
-    output logic                    slot_denied_o,
+    output logic                             slot_claim_o,
+    output logic          [      PaddrW-1:0] slot_line_o,
+    output logic          [CounterSlotW-1:0] busy_slot_o,
+    output logic                             xfer_claim_o,
+    output logic                             slot_free_o,
+    output logic          [CounterSlotW-1:0] slot_freed_o,
+    output logic                             slot_denied_o,
+    output logic                             follow_claim_o,   // core queue op
+    output logic                             follow_push_o,
+    output queue_follow_t                    follow_record_o,
+    output logic                             follow_release_o, // NI-in entry left unused
 
     // Outcome
     output logic                    nack_o,
@@ -117,8 +122,35 @@ module scn_tag_decode
   end
 
   assign alias_word_ok = |alias_word;
-  assign alias_state = line_state_e'(alias_value[StateW-1:0]);
-  assign counter_meta = counter_meta_t'(current.tag);
+  assign alias_state   = line_state_e'(alias_value[StateW-1:0]);
+  assign counter_meta  = counter_meta_t'(current.tag);
+
+  // QUEUE RULE
+  queue_meta_t queue_meta;
+  data_op_e    queue_op;
+  bank_resp_e  queue_resp;
+  queue_meta_t queue_next;
+  logic        queue_follow;
+  logic        queue_parked;
+  logic        queue_reserved;
+
+  assign queue_meta = queue_meta_t'(current.tag);
+  assign queue_parked = (current.state == StQueue) && (queue_meta.count < 0);
+  assign queue_reserved = (requester_i == ReqNiIn) && !req_i.rtag[NiInReplyTagBit]
+      && req_i.rtag[NiInQueueTagBit];
+
+  scn_queue_rule u_queue (
+      .requester_i(requester_i),
+      .req_i      (req_i),
+      .meta_i     (queue_meta),
+      .line_i     (slot_line_o),
+      .tile_id_i  (tile_id_i),
+      .op_o       (queue_op),
+      .resp_o     (queue_resp),
+      .meta_o     (queue_next),
+      .follow_o   (queue_follow),
+      .record_o   (follow_record_o)
+  );
 
   // LINE ADDRESS, own window
   assign slot_line_o = {
@@ -141,6 +173,7 @@ module scn_tag_decode
   tag_payload_t next;
   logic nack;
   logic core;
+  logic follow;
 
   assign core = (requester_i == ReqCore);
 
@@ -155,6 +188,8 @@ module scn_tag_decode
     xfer_claim_o = 1'b0;
     slot_free_o = 1'b0;
     slot_denied_o = 1'b0;
+    follow_claim_o = 1'b0;
+    follow = 1'b0;
 
     if (req_i.op == BopMaint) begin
       // Region walk by set and way: never nacked, a refused line is retried by the walk
@@ -165,6 +200,8 @@ module scn_tag_decode
             next.tag = '0;
             op = DopZero;
           end else if (current.state inside {StDirty, StEvicting}) begin
+            resp = BrspError;
+          end else if (queue_parked) begin
             resp = BrspError;
           end else if ((current.state == StCounter) && slot_busy) begin
             resp = BrspError;
@@ -180,7 +217,7 @@ module scn_tag_decode
           if (current_poison) begin
             next.state = StInvalid;
             next.tag   = '0;
-          end else if ((current.state == StCounter) && slot_busy) begin
+          end else if (((current.state == StCounter) && slot_busy) || queue_parked) begin
             resp = BrspError;
           end else if (state_locked(current.state)) begin
             slot_free_o = (current.state == StCounter);
@@ -225,11 +262,7 @@ module scn_tag_decode
       // Locked op
       unique case (req_i.op)
         BopRead: begin
-          if (current.state == StQueue) begin
-            resp = BrspError;
-          end else begin
-            op = DopRead;
-          end
+          op = DopRead;
         end
 
         BopWrite: begin
@@ -255,6 +288,24 @@ module scn_tag_decode
               end else begin
                 op = DopMerge;
                 next.tag[CommandArgs-1:0] = args_after;
+              end
+            end
+
+            StQueue: begin
+              op   = queue_op;
+              resp = queue_resp;
+              if (queue_follow && core) begin
+                // A core queue op needs its follow-on entry now, or it retries.
+                follow_claim_o = 1'b1;
+                if (follow_grant_i) begin
+                  follow   = 1'b1;
+                  next.tag = TagW'(queue_next);
+                end else begin
+                  nack = 1'b1;
+                end
+              end else if (queue_follow) begin
+                follow   = 1'b1;
+                next.tag = TagW'(queue_next);
               end
             end
 
@@ -312,6 +363,9 @@ module scn_tag_decode
             op = DopNone;
           end else if ((current.state == StCounter) && slot_busy) begin
             nack = 1'b1;
+          end else if (queue_parked && (alias_state != StQueue)) begin
+            // Parked reads are finished requests that only the queue can answer.
+            resp = BrspError;
           end else if (alias_state == StCounter) begin
             slot_claim_o = 1'b1;
             if (slot_grant_i) begin
@@ -351,8 +405,14 @@ module scn_tag_decode
       xfer_claim_o = 1'b0;
       slot_free_o = 1'b0;
       slot_denied_o = 1'b0;
+      follow_claim_o = 1'b0;
+      follow = 1'b0;
     end
   end
+
+  // A queue write from NI-in holds a follow-on entry, which it gives back unless it used it.
+  assign follow_push_o = follow && !nack;
+  assign follow_release_o = valid_i && queue_reserved && !follow_push_o;
 
   assign nack_o = nack;
   assign slot_freed_o = counter_meta.slot;

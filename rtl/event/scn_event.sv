@@ -1,34 +1,40 @@
-// Event unit: counter slot allocation and drain, transfer slot claims, command hand-off to NI-out.
+// Event unit: counter slots and their drain, transfer slot claims, commands and queue follow-on entries.
 module scn_event
   import scn_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-          scn_event_if.event_unit      pipes [NumBanks],
-          scn_bank_event_if.event_unit banks [NumBanks],
-          scn_ni_command_if.event_unit ni,
-          scn_err_if.reporter          err
+    input logic                          clk_i,
+    input logic                          rst_ni,
+          scn_event_if.event_unit        pipes [NumBanks],
+          scn_bank_event_if.event_unit   banks [NumBanks],
+          scn_ni_command_if.event_unit   ni,
+          scn_queue_follow_if.event_unit follow,
+          scn_err_if.reporter            err
 );
 
   localparam int unsigned XferCountW = $clog2(NumXferSlots + 1);
 
   // BANK SIGNALS
-  logic     [    NumBanks-1:0] claim;
-  logic     [      PaddrW-1:0] claim_line     [NumBanks];
-  logic     [    NumBanks-1:0] claim_grant;
-  logic     [    NumBanks-1:0] release_valid;
-  logic     [CounterSlotW-1:0] release_slot   [NumBanks];
-  logic     [CounterSlotW-1:0] busy_slot      [NumBanks];
-  logic     [    NumBanks-1:0] table_busy;
-  logic     [    NumBanks-1:0] xfer_request;
-  logic     [    NumBanks-1:0] xfer_grant;
-  logic     [    NumBanks-1:0] fire;
-  logic     [CounterSlotW-1:0] fire_slot      [NumBanks];
-  logic     [    NumBanks-1:0] command_valid;
-  logic     [    NumBanks-1:0] command_poison;
-  command_t                    command        [NumBanks];
-  logic     [CounterSlotW-1:0] free_slot;
-  logic                        none_free;
+  logic          [    NumBanks-1:0] claim;
+  logic          [      PaddrW-1:0] claim_line     [NumBanks];
+  logic          [    NumBanks-1:0] claim_grant;
+  logic          [    NumBanks-1:0] release_valid;
+  logic          [CounterSlotW-1:0] release_slot   [NumBanks];
+  logic          [CounterSlotW-1:0] busy_slot      [NumBanks];
+  logic          [    NumBanks-1:0] table_busy;
+  logic          [    NumBanks-1:0] xfer_request;
+  logic          [    NumBanks-1:0] xfer_grant;
+  logic          [    NumBanks-1:0] fire;
+  logic          [CounterSlotW-1:0] fire_slot      [NumBanks];
+  logic          [    NumBanks-1:0] command_valid;
+  logic          [    NumBanks-1:0] command_poison;
+  command_t                         command        [NumBanks];
+  logic          [CounterSlotW-1:0] free_slot;
+  logic                             none_free;
+  logic          [    NumBanks-1:0] follow_claim;
+  logic          [    NumBanks-1:0] follow_grant;
+  logic          [    NumBanks-1:0] follow_push;
+  queue_follow_t                    follow_record  [NumBanks];
+  logic          [    NumBanks-1:0] follow_release;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic add_busy;
@@ -55,6 +61,12 @@ module scn_event
     assign pipes[bank].slot_granted = free_slot;
     assign pipes[bank].busy = table_busy[bank] || add_busy;
     assign pipes[bank].xfer_grant = xfer_grant[bank];
+
+    assign follow_claim[bank] = pipes[bank].follow_claim;
+    assign follow_push[bank] = pipes[bank].follow_push;
+    assign follow_record[bank] = pipes[bank].follow_record;
+    assign follow_release[bank] = pipes[bank].follow_release;
+    assign pipes[bank].follow_grant = follow_grant[bank];
   end
 
   // COUNTER SLOT CLAIMS
@@ -161,5 +173,22 @@ module scn_event
 
   assign ni.command_valid = (command_live != '0);
   assign ni.xfer_claimed  = ni.command_valid;
+
+  // QUEUE FOLLOW-ON ENTRIES
+  scn_queue_follow u_follow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .claim_i        (follow_claim),
+      .grant_o        (follow_grant),
+      .push_i         (follow_push),
+      .record_i       (follow_record),
+      .release_i      (follow_release),
+      .reserve_i      (follow.reserve),
+      .reserve_bank_i (follow.reserve_bank),
+      .reserve_ready_o(follow.reserve_ready),
+      .valid_o        (follow.valid),
+      .record_o       (follow.record),
+      .ready_i        (follow.ready)
+  );
 
 endmodule

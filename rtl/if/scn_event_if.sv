@@ -1,25 +1,32 @@
-// One tag pipe to the event unit: counter slot claims and frees, busy query and transfer slot claims.
+// One tag pipe to the event unit: counter and transfer slots, busy query and queue follow-on entries.
 interface scn_event_if;
   import scn_pkg::*;
 
   // T2: claim a counter slot for a line entering COUNTER
-  logic                    slot_claim;
-  logic                    slot_grant;
+  logic slot_claim;
+  logic slot_grant;
   logic [CounterSlotW-1:0] slot_granted;
-  logic [      PaddrW-1:0] slot_line;  // line address kept for the drain
-  logic                    slot_none_free;  // a denied claim is final only when no slot is free
+  logic [PaddrW-1:0] slot_line;  // line address kept for the drain
+  logic slot_none_free;  // a denied claim is final only when no slot is free
 
   // D1: slot freed by a line leaving COUNTER
-  logic                    slot_free;
+  logic slot_free;
   logic [CounterSlotW-1:0] slot_freed;
 
   // T2: may this slot leave COUNTER now
   logic [CounterSlotW-1:0] busy_slot;
-  logic                    busy;  // fires pending, drain active or add in D1/D2
+  logic busy;  // fires pending, drain active or add in D1/D2
 
   // T2: claim a transfer slot for a firing command
-  logic                    xfer_claim;
-  logic                    xfer_grant;
+  logic xfer_claim;
+  logic xfer_grant;
+
+  // T2: queue follow-on entries of this bank
+  logic follow_claim;  // core queue op asks for an entry
+  logic follow_grant;
+  logic follow_push;  // record of a passing queue op
+  queue_follow_t follow_record;
+  logic follow_release;  // NI-in entry reserved and not used
 
   modport pipe(
       output slot_claim,
@@ -32,7 +39,12 @@ interface scn_event_if;
       output busy_slot,
       input busy,
       output xfer_claim,
-      input xfer_grant
+      input xfer_grant,
+      output follow_claim,
+      input follow_grant,
+      output follow_push,
+      output follow_record,
+      output follow_release
   );
   modport event_unit(
       input slot_claim,
@@ -45,6 +57,11 @@ interface scn_event_if;
       input busy_slot,
       output busy,
       input xfer_claim,
-      output xfer_grant
+      output xfer_grant,
+      input follow_claim,
+      output follow_grant,
+      input follow_push,
+      input follow_record,
+      input follow_release
   );
 endinterface

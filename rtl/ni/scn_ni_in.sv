@@ -1,4 +1,4 @@
-// Network input: executes received requests and replies and sends every reply.
+// Network input: executes received requests, replies and queue follow-on work, and sends every reply.
 module scn_ni_in
   import scn_pkg::*;
 (
@@ -14,6 +14,7 @@ module scn_ni_in
     scn_bank_rsp_if.requester bank_rsp,
     scn_art_lookup_if.client  art_lookup,
     scn_core_reply_if.ni_in   core_reply,
+    scn_queue_follow_if.ni_in follow,
     scn_err_if.reporter       err
 );
 
@@ -63,6 +64,11 @@ module scn_ni_in
   logic      [BankW-1:0] reply_op_bank;
   bank_req_t             reply_op;
   logic                  reply_op_taken;
+  logic                  follow_op_valid;
+  logic      [BankW-1:0] follow_op_bank;
+  bank_req_t             follow_op;
+  logic                  follow_op_taken;
+  logic                  local_op_valid;  // request class or follow-on
   logic                  bank_turn_q;  // 1: the reply side wins a conflict
   logic                  port_take;
   logic                  port_pop;
@@ -72,12 +78,26 @@ module scn_ni_in
   logic      [BankW-1:0] take_bank;
   bank_req_t             take_req;
 
-  // Two entries, so taking an op never waits on the crossbar's ready in the same cycle.
+  // Two entries, so taking an op never waits on the crossbar's ready in the same cycle. Follow-on
+  // ops go before requests, which may be waiting for the entries they free.
   assign port_take = port_count_q != 2'd2;
-  assign reply_op_taken = port_take && reply_op_valid && (!request_op_valid || bank_turn_q);
-  assign request_op_taken = port_take && request_op_valid && !reply_op_taken;
-  assign take_bank = reply_op_taken ? reply_op_bank : request_op_bank;
-  assign take_req = reply_op_taken ? reply_op : request_op;
+  assign local_op_valid = request_op_valid || follow_op_valid;
+  assign reply_op_taken = port_take && reply_op_valid && (!local_op_valid || bank_turn_q);
+  assign follow_op_taken = port_take && follow_op_valid && !reply_op_taken;
+  assign request_op_taken = port_take && request_op_valid && !reply_op_taken && !follow_op_valid;
+
+  always_comb begin
+    if (reply_op_taken) begin
+      take_bank = reply_op_bank;
+      take_req  = reply_op;
+    end else if (follow_op_taken) begin
+      take_bank = follow_op_bank;
+      take_req  = follow_op;
+    end else begin
+      take_bank = request_op_bank;
+      take_req  = request_op;
+    end
+  end
   assign port_pop = bank_req.valid && bank_req.ready;
 
   always_ff @(posedge clk_i) begin
@@ -85,9 +105,10 @@ module scn_ni_in
       port_count_q <= '0;
       bank_turn_q  <= 1'b1;
     end else begin
-      port_count_q <= port_count_q + 2'(reply_op_taken || request_op_taken) - 2'(port_pop);
-      if (port_take && request_op_valid && reply_op_valid) begin
-        bank_turn_q <= request_op_taken;
+      port_count_q <= port_count_q + 2'(reply_op_taken || follow_op_taken || request_op_taken)
+          - 2'(port_pop);
+      if (port_take && local_op_valid && reply_op_valid) begin
+        bank_turn_q <= !reply_op_taken;
       end
     end
   end
@@ -98,7 +119,7 @@ module scn_ni_in
       port_bank_q[0] <= port_bank_q[1];
       port_req_q[0]  <= port_req_q[1];
     end
-    if (reply_op_taken || request_op_taken) begin
+    if (reply_op_taken || follow_op_taken || request_op_taken) begin
       if (port_count_q == 2'(port_pop)) begin
         port_bank_q[0] <= take_bank;
         port_req_q[0]  <= take_req;
@@ -113,13 +134,82 @@ module scn_ni_in
   assign bank_req.bank  = port_bank_q[0];
   assign bank_req.req   = port_req_q[0];
 
-  // Responses go back by the class bit of the return tag.
+  // Responses go back by the class bit of the return tag, then by the follow-on bit.
   logic request_rsp;
   logic reply_rsp;
+  logic follow_rsp;
 
   assign bank_rsp.ready = 1'b1;
-  assign request_rsp = bank_rsp.valid && !bank_rsp.rsp.rtag[ReqTagW-1];
-  assign reply_rsp = bank_rsp.valid && bank_rsp.rsp.rtag[ReqTagW-1];
+  assign request_rsp = bank_rsp.valid && !bank_rsp.rsp.rtag[NiInReplyTagBit];
+  assign reply_rsp = bank_rsp.valid && bank_rsp.rsp.rtag[NiInReplyTagBit]
+      && !bank_rsp.rsp.rtag[NiInFollowTagBit];
+  assign follow_rsp = bank_rsp.valid && bank_rsp.rsp.rtag[NiInReplyTagBit]
+      && bank_rsp.rsp.rtag[NiInFollowTagBit];
+
+  // REPLY OUTPUT
+  // Requests' replies and queue deliveries share the output a whole packet at a time.
+  logic  request_out_valid;
+  flit_t request_out_flit;
+  logic  request_out_ready;
+  logic  follow_out_valid;
+  flit_t follow_out_flit;
+  logic  follow_out_ready;
+  logic  out_locked_q;
+  logic  out_owner_q;  // 1: follow-on delivery holds the output
+  logic  out_turn_q;  // 1: a delivery goes first when both wait
+  logic  out_follow;
+
+  always_comb begin
+    if (out_locked_q) begin
+      out_follow = out_owner_q;
+    end else if (request_out_valid && follow_out_valid) begin
+      out_follow = out_turn_q;
+    end else begin
+      out_follow = !request_out_valid;
+    end
+  end
+
+  assign reply_out.valid = out_follow ? follow_out_valid : request_out_valid;
+  assign reply_out.flit = out_follow ? follow_out_flit : request_out_flit;
+  assign request_out_ready = reply_out.ready && !out_follow;
+  assign follow_out_ready = reply_out.ready && out_follow;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_locked_q <= 1'b0;
+      out_owner_q  <= 1'b0;
+      out_turn_q   <= 1'b0;
+    end else if (reply_out.valid) begin
+      // A shown flit stays until taken, and a packet keeps the output to its tail.
+      out_locked_q <= !(reply_out.ready && reply_out.flit.tail);
+      out_owner_q  <= out_follow;
+      if (!out_locked_q) begin
+        out_turn_q <= !out_follow;
+      end
+    end
+  end
+
+  // QUEUE FOLLOW-ON
+  scn_ni_in_follow u_follow (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
+      .incarnation_i (config_i.incarnation),
+      .record_valid_i(follow.valid),
+      .record_i      (follow.record),
+      .record_ready_o(follow.ready),
+      .op_valid_o    (follow_op_valid),
+      .op_bank_o     (follow_op_bank),
+      .op_req_o      (follow_op),
+      .op_taken_i    (follow_op_taken),
+      .rsp_valid_i   (follow_rsp),
+      .rsp_i         (bank_rsp.rsp),
+      .out_valid_o   (follow_out_valid),
+      .out_flit_o    (follow_out_flit),
+      .out_ready_i   (follow_out_ready)
+  );
+
+  assign follow.reserve_bank = request_op_bank;
 
   // ERROR REPORTS
   logic        [NumReports-1:0] report_valid;
@@ -154,11 +244,13 @@ module scn_ni_in
       .op_bank_o       (request_op_bank),
       .op_req_o        (request_op),
       .op_taken_i      (request_op_taken),
+      .follow_reserve_o(follow.reserve),
+      .follow_ready_i  (follow.reserve_ready),
       .rsp_valid_i     (request_rsp),
       .rsp_i           (bank_rsp.rsp),
-      .reply_valid_o   (reply_out.valid),
-      .reply_flit_o    (reply_out.flit),
-      .reply_ready_i   (reply_out.ready),
+      .reply_valid_o   (request_out_valid),
+      .reply_flit_o    (request_out_flit),
+      .reply_ready_i   (request_out_ready),
       .head_err_valid_o(report_valid[0]),
       .head_err_o      (report[0]),
       .head_err_ready_i(report_ready[0]),

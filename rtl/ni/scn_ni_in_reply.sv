@@ -243,6 +243,7 @@ module scn_ni_in_reply
   logic             land_head_ready;
   logic             land_head_error;
   logic             land_head_ecc;
+  logic             land_head_refused;  // never set: replies meet no queue rule
   logic             land_pop;
   logic             land_rsp;
 
@@ -251,25 +252,26 @@ module scn_ni_in_reply
   scn_ni_in_tracker #(
       .Depth(NumLandings)
   ) u_landings (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (land_push),
-      .push_closed_i(land_push_closed),
-      .full_o       (land_full),
-      .push_index_o (land_push_index),
-      .issue_i      (land_issue),
-      .issue_index_i(ctx_entry_q),
-      .close_i      (land_close),
-      .close_index_i(ctx_entry_q),
-      .done_i       (land_rsp),
-      .done_index_i (rsp_i.rtag[LandW-1:0]),
-      .done_resp_i  (rsp_i.resp),
-      .head_valid_o (land_head_valid),
-      .head_index_o (land_head),
-      .head_ready_o (land_head_ready),
-      .head_error_o (land_head_error),
-      .head_ecc_o   (land_head_ecc),
-      .pop_i        (land_pop)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (land_push),
+      .push_closed_i (land_push_closed),
+      .full_o        (land_full),
+      .push_index_o  (land_push_index),
+      .issue_i       (land_issue),
+      .issue_index_i (ctx_entry_q),
+      .close_i       (land_close),
+      .close_index_i (ctx_entry_q),
+      .done_i        (land_rsp),
+      .done_index_i  (rsp_i.rtag[LandW-1:0]),
+      .done_resp_i   (rsp_i.resp),
+      .head_valid_o  (land_head_valid),
+      .head_index_o  (land_head),
+      .head_ready_o  (land_head_ready),
+      .head_error_o  (land_head_error),
+      .head_ecc_o    (land_head_ecc),
+      .head_refused_o(land_head_refused),
+      .pop_i         (land_pop)
   );
 
   noc_header_t                land_header   [NumLandings];
@@ -618,6 +620,6 @@ module scn_ni_in_reply
   assign core_data_o  = core_data_q;
 
   logic unused;
-  assign unused = ^{land_head_valid, rsp_i.requester};
+  assign unused = ^{land_head_valid, land_head_refused, rsp_i.requester};
 
 endmodule

@@ -23,6 +23,10 @@ module scn_ni_in_request
     output bank_req_t             op_req_o,
     input  logic                  op_taken_i,
 
+    // Follow-on entry of a write that may be a queue op
+    output logic follow_reserve_o,
+    input  logic follow_ready_i,
+
     // Bank responses of this class
     input logic      rsp_valid_i,
     input bank_rsp_t rsp_i,
@@ -140,8 +144,14 @@ module scn_ni_in_request
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign c_header = noc_header_t'(c_flit_q.data);
-  assign c_read = (c_header.opcode == OpRead);
+  assign c_read   = (c_header.opcode == OpRead);
   assign c_region = c_region_q.region;
+  // An 8-byte WRITE of word 0 or 1 of a line may meet a queue descriptor.
+  logic c_queue;
+
+  assign c_queue = !c_read && (c_header.length == PacketLenW'(WordW / 8 - 1))
+      && (c_header.target[LineOffsetW-1:0] inside {LineOffsetW'(0), LineOffsetW'(WordW / 8)});
+
   assign c_land = c_region_q.hit && (c_region.kind == KindScratchpad)
       && (c_region.owner == c_header.domain)
       && (c_read ? c_region.remote_perm.read : c_region.remote_perm.write)
@@ -161,6 +171,7 @@ module scn_ni_in_request
   logic                    job_head_ready;
   logic                    job_head_error;
   logic                    job_head_ecc;
+  logic                    job_head_refused;
   logic                    job_pop;
   logic [NumReadSlots-1:0] slot_busy_q;
   logic                    slot_free;
@@ -185,6 +196,7 @@ module scn_ni_in_request
   logic [      WayW-1:0] ctx_way_q;
   logic [   DomainW-1:0] ctx_domain_q;
   logic                  ctx_slot_q;
+  logic                  ctx_queue_q;
 
   // READ issue
   logic                  read_active_q;
@@ -224,14 +236,20 @@ module scn_ni_in_request
     end
   end
 
+  // Queue write side word; only the ack address, core flag and incarnation are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t                ctx_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [    RowW-1:0] write_data;
+
   // C: ACTION
-  logic                c_head_drop;
-  logic                c_head_job;
-  logic                c_data;
-  logic                c_read_issue;
+  logic                       c_head_drop;
+  logic                       c_head_job;
+  logic                       c_data;
+  logic                       c_read_issue;
   // Bit 39 is never part of a bank op
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RowAddrW-1:0] op_row;
+  logic        [RowAddrW-1:0] op_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign c_head_drop = c_valid_q && c_start_q && c_drop;
@@ -271,8 +289,8 @@ module scn_ni_in_request
         job_close = 1'b1;
       end
     end else if (c_data) begin
-      op_valid_o = data_write;
-      c_done = !data_write || op_taken_i;
+      op_valid_o = data_write && (!ctx_queue_q || follow_ready_i);
+      c_done = !data_write || (op_valid_o && op_taken_i);
       job_close = c_done && c_flit_q.tail;
     end else if (c_valid_q) begin
       // Rest of a dropped packet
@@ -281,6 +299,7 @@ module scn_ni_in_request
   end
 
   assign job_issue = op_valid_o && op_taken_i;
+  assign follow_reserve_o = op_valid_o && op_taken_i && !read_active_q && ctx_queue_q;
   assign job_issue_index = ctx_job_q;
 
   // Bank op of the current row
@@ -294,12 +313,12 @@ module scn_ni_in_request
           row: op_row[0],
           owner: ctx_domain_q,
           strb: read_active_q ? '1 : data_strb,
-          data: read_active_q ? '0 : c_flit_q.data,
+          data: read_active_q ? '0 : write_data,
           rtag: {
             1'b0,
             ctx_job_q,
             ctx_slot_q,
-            1'b0,
+            ctx_queue_q && !read_active_q,
             read_active_q ? read_index_q : RowIndexW'(ctx_index_q)
           }
       };
@@ -340,6 +359,7 @@ module scn_ni_in_request
       ctx_way_q        <= c_region.way;
       ctx_domain_q     <= c_header.domain;
       ctx_slot_q       <= slot_pick;
+      ctx_queue_q      <= c_queue && c_land;
     end else if (c_data && c_done) begin
       ctx_index_q  <= ctx_index_q + FlitIndexW'(1);
       ctx_bad_q    <= data_mismatch;
@@ -351,25 +371,26 @@ module scn_ni_in_request
   scn_ni_in_tracker #(
       .Depth(NumJobs)
   ) u_jobs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (job_push),
-      .push_closed_i(job_push_closed),
-      .full_o       (job_full),
-      .push_index_o (job_push_index),
-      .issue_i      (job_issue),
-      .issue_index_i(job_issue_index),
-      .close_i      (job_close),
-      .close_index_i(job_close_index),
-      .done_i       (rsp_valid_i),
-      .done_index_i (rsp_i.rtag[ReqTagW-2-:JobW]),
-      .done_resp_i  (rsp_i.resp),
-      .head_valid_o (job_head_valid),
-      .head_index_o (job_head),
-      .head_ready_o (job_head_ready),
-      .head_error_o (job_head_error),
-      .head_ecc_o   (job_head_ecc),
-      .pop_i        (job_pop)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (job_push),
+      .push_closed_i (job_push_closed),
+      .full_o        (job_full),
+      .push_index_o  (job_push_index),
+      .issue_i       (job_issue),
+      .issue_index_i (job_issue_index),
+      .close_i       (job_close),
+      .close_index_i (job_close_index),
+      .done_i        (rsp_valid_i),
+      .done_index_i  (rsp_i.rtag[ReqTagW-2-:JobW]),
+      .done_resp_i   (rsp_i.resp),
+      .head_valid_o  (job_head_valid),
+      .head_index_o  (job_head),
+      .head_ready_o  (job_head_ready),
+      .head_error_o  (job_head_error),
+      .head_ecc_o    (job_head_ecc),
+      .head_refused_o(job_head_refused),
+      .pop_i         (job_pop)
   );
 
   noc_header_t job_header   [NumJobs];
@@ -377,6 +398,19 @@ module scn_ni_in_request
   logic        job_slot     [NumJobs];
   logic        job_poison   [NumJobs];
   logic        job_malformed[NumJobs];
+
+  // The unused word 3 of a queue write carries what a parked read keeps: {ack used, incarnation}.
+
+  assign ctx_header = job_header[ctx_job_q];
+
+  always_comb begin
+    write_data = c_flit_q.data;
+    if (ctx_queue_q) begin
+      write_data[QueueSideWord*WordW+:WordW] = WordW'({
+        (ctx_header.ack_addr != '0) || ctx_header.flags.core, ctx_header.incarnation
+      });
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (job_push) begin
@@ -435,6 +469,7 @@ module scn_ni_in_request
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         head_read;
   logic                         head_failure;
+  logic                         head_error;
   logic                         head_send;
   logic                         head_report;
   err_class_e                   head_class;
@@ -451,8 +486,10 @@ module scn_ni_in_request
 
   assign head_job = job_header[job_head];
   assign head_read = (head_job.opcode == OpRead);
-  assign head_failure = !job_land[job_head] || job_head_error || job_poison[job_head]
+  assign head_error = !job_land[job_head] || job_head_error || job_poison[job_head]
       || (!head_read && job_head_ecc);
+  // A full queue refuses an enqueue without an error.
+  assign head_failure = head_error || job_head_refused;
   assign head_send = !job_malformed[job_head]
       && (head_read || head_job.flags.core || (head_job.ack_addr != '0));
 
@@ -493,7 +530,7 @@ module scn_ni_in_request
     reply_header.core_tag = head_job.core_tag;
     reply_header.incarnation = head_job.incarnation;
     reply_header.flags.core = head_job.flags.core;
-    reply_header.flags.error = head_failure;
+    reply_header.flags.error = head_error;
     reply_header.flags.failure = head_failure;
   end
 

@@ -31,16 +31,18 @@ module scn_ni_in_tracker
     output logic              head_ready_o,
     output logic              head_error_o,
     output logic              head_ecc_o,
+    output logic              head_refused_o,  // a queue refused the op: not an error
     input  logic              pop_i
 );
 
   localparam int unsigned CountW = $clog2(MaxPacketFlits + 1) + 1;
 
-  logic [ Depth-1:0] used_q;
-  logic [ Depth-1:0] closed_q;
-  logic [ Depth-1:0] error_q;
-  logic [ Depth-1:0] ecc_q;
-  logic [CountW-1:0] count_q  [Depth];
+  logic [Depth-1:0] used_q;
+  logic [Depth-1:0] closed_q;
+  logic [Depth-1:0] error_q;
+  logic [Depth-1:0] ecc_q;
+  logic [Depth-1:0] refused_q;
+  logic [CountW-1:0] count_q[Depth];
   logic [IndexW-1:0] head_q;
   logic [IndexW-1:0] tail_q;
 
@@ -51,6 +53,7 @@ module scn_ni_in_tracker
   assign head_ready_o = used_q[head_q] && closed_q[head_q] && (count_q[head_q] == '0);
   assign head_error_o = error_q[head_q];
   assign head_ecc_o = ecc_q[head_q];
+  assign head_refused_o = refused_q[head_q];
 
   // POINTERS
   always_ff @(posedge clk_i) begin
@@ -81,12 +84,14 @@ module scn_ni_in_tracker
         closed_q[entry] <= 1'b0;
         error_q[entry]  <= 1'b0;
         ecc_q[entry]    <= 1'b0;
+        refused_q[entry] <= 1'b0;
         count_q[entry]  <= '0;
       end else if (push_i && (tail_q == IndexW'(entry))) begin
         used_q[entry]   <= 1'b1;
         closed_q[entry] <= push_closed_i;
         error_q[entry]  <= 1'b0;
         ecc_q[entry]    <= 1'b0;
+        refused_q[entry] <= 1'b0;
         count_q[entry]  <= '0;
       end else begin
         if (pop_i && (head_q == IndexW'(entry))) begin
@@ -97,7 +102,8 @@ module scn_ni_in_tracker
         end
         if (dec) begin
           error_q[entry] <= error_q[entry] || (done_resp_i == BrspError);
-          ecc_q[entry]   <= ecc_q[entry] || (done_resp_i == BrspEcc);
+          ecc_q[entry] <= ecc_q[entry] || (done_resp_i == BrspEcc);
+          refused_q[entry] <= refused_q[entry] || (done_resp_i == BrspMiss);
         end
         count_q[entry] <= count_q[entry] + CountW'(inc) - CountW'(dec);
       end

@@ -126,6 +126,28 @@ package scn_pkg;
     logic [QueueHeadW-1:0]                                 head;
   } queue_meta_t;
 
+  // Queue body entry of a parked read
+  typedef struct packed {
+    logic [WordW-PaddrW-IncarnationW-DomainW-1:0] unused;
+    logic [DomainW-1:0]                           domain;
+    logic [IncarnationW-1:0]                      incarnation;
+    logic [PaddrW-1:0]                            addr;
+  } queue_entry_t;
+
+  localparam int unsigned QueueFollowDepth = 2;  // follow-on entries per bank
+
+  // Follow-on work of a queue op: a body write, or a row read that ends in a delivery
+  typedef struct packed {
+    logic               deliver;
+    logic               from_entry;  // read word is a parked read; value is the item
+    logic               failure;     // delivery of the failure value
+    logic               own_stamp;   // stamp with the own incarnation
+    logic [PaddrW-1:0]  addr;        // word written or read
+    logic [WayW-1:0]    way;
+    logic [DomainW-1:0] owner;
+    logic [WordW-1:0]   value;
+  } queue_follow_t;
+
   localparam int unsigned CommandArgs = 4;
 
   typedef struct packed {
@@ -146,6 +168,13 @@ package scn_pkg;
   localparam int unsigned QueueDequeueWord = 1;
   localparam int unsigned QueueFailureWord = 2;
   localparam int unsigned QueueStatusWord = 3;
+  localparam int unsigned QueueSideWord = 3;  // NI-in passes {ack used, incarnation} of a queue write here
+
+  // NI-in return tags: bit 7 marks the reply class, which bit 5 splits into replies and queue
+  // follow-on ops; in the request class bit 3 marks a write that holds a follow-on entry
+  localparam int unsigned NiInReplyTagBit = ReqTagW - 1;
+  localparam int unsigned NiInFollowTagBit = 5;
+  localparam int unsigned NiInQueueTagBit = 3;
 
   // REGION TABLE
   typedef enum logic [1:0] {

@@ -132,6 +132,7 @@ module scn_tile
   scn_event_if event_port[NumBanks] ();
   scn_bank_event_if bank_events[NumBanks] ();
   scn_ni_command_if ni_command ();
+  scn_queue_follow_if queue_follow ();
   scn_remote_if remote ();
   scn_err_if err_reports[NumErrReporters] ();
 
@@ -359,6 +360,7 @@ module scn_tile
       .pipes (event_port),
       .banks (bank_events),
       .ni    (ni_command),
+      .follow(queue_follow),
       .err   (err_reports[ErrEvent])
   );
 
@@ -407,6 +409,7 @@ module scn_tile
       .bank_rsp  (bank_rsp[ReqNiIn]),
       .art_lookup(ni_in_lookup),
       .core_reply(core_reply),
+      .follow    (queue_follow),
       .err       (err_reports[ErrNiIn])
   );
 

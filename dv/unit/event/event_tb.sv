@@ -2,45 +2,57 @@
 module event_tb
   import scn_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic [                 NumBanks-1:0] slot_claim,
-    input  logic [          NumBanks*PaddrW-1:0] slot_line,
-    output logic [                 NumBanks-1:0] slot_grant,
-    output logic [             CounterSlotW-1:0] slot_granted,
-    output logic                                 slot_none_free,
-    input  logic [                 NumBanks-1:0] slot_free,
-    input  logic [    NumBanks*CounterSlotW-1:0] slot_freed,
-    input  logic [    NumBanks*CounterSlotW-1:0] busy_slot,
-    output logic [                 NumBanks-1:0] busy,
-    input  logic [                 NumBanks-1:0] xfer_claim,
-    output logic [                 NumBanks-1:0] xfer_grant,
-    input  logic [                 NumBanks-1:0] add_d1,
-    input  logic [    NumBanks*CounterSlotW-1:0] add_d1_slot,
-    input  logic [                 NumBanks-1:0] add_d2,
-    input  logic [    NumBanks*CounterSlotW-1:0] add_d2_slot,
-    input  logic [                 NumBanks-1:0] fire,
-    input  logic [    NumBanks*CounterSlotW-1:0] fire_slot,
-    input  logic [                 NumBanks-1:0] command_valid,
-    input  logic [                 NumBanks-1:0] command_poison,
-    input  logic [NumBanks*$bits(command_t)-1:0] command,
-    output logic                                 ni_command_valid,
-    output logic [         $bits(command_t)-1:0] ni_command,
-    input  logic                                 xfer_available,
-    output logic                                 xfer_claimed,
-    input  logic                                 xfer_released,
-    output logic                                 notify_valid,
-    input  logic                                 notify_ready,
-    output logic [             CounterSlotW-1:0] notify_slot,
-    output logic [                   PaddrW-1:0] notify_line,
-    input  logic                                 notify_done,
-    input  logic [             CounterSlotW-1:0] notify_done_slot,
-    output logic                                 err_valid,
-    output logic [                          3:0] err_cls,
-    output logic [                   PaddrW-1:0] err_addr
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic [                      NumBanks-1:0] slot_claim,
+    input  logic [               NumBanks*PaddrW-1:0] slot_line,
+    output logic [                      NumBanks-1:0] slot_grant,
+    output logic [                  CounterSlotW-1:0] slot_granted,
+    output logic                                      slot_none_free,
+    input  logic [                      NumBanks-1:0] slot_free,
+    input  logic [         NumBanks*CounterSlotW-1:0] slot_freed,
+    input  logic [         NumBanks*CounterSlotW-1:0] busy_slot,
+    output logic [                      NumBanks-1:0] busy,
+    input  logic [                      NumBanks-1:0] xfer_claim,
+    output logic [                      NumBanks-1:0] xfer_grant,
+    input  logic [                      NumBanks-1:0] add_d1,
+    input  logic [         NumBanks*CounterSlotW-1:0] add_d1_slot,
+    input  logic [                      NumBanks-1:0] add_d2,
+    input  logic [         NumBanks*CounterSlotW-1:0] add_d2_slot,
+    input  logic [                      NumBanks-1:0] fire,
+    input  logic [         NumBanks*CounterSlotW-1:0] fire_slot,
+    input  logic [                      NumBanks-1:0] command_valid,
+    input  logic [                      NumBanks-1:0] command_poison,
+    input  logic [     NumBanks*$bits(command_t)-1:0] command,
+    output logic                                      ni_command_valid,
+    output logic [              $bits(command_t)-1:0] ni_command,
+    input  logic                                      xfer_available,
+    output logic                                      xfer_claimed,
+    input  logic                                      xfer_released,
+    output logic                                      notify_valid,
+    input  logic                                      notify_ready,
+    output logic [                  CounterSlotW-1:0] notify_slot,
+    output logic [                        PaddrW-1:0] notify_line,
+    input  logic                                      notify_done,
+    input  logic [                  CounterSlotW-1:0] notify_done_slot,
+    input  logic [                      NumBanks-1:0] follow_claim,
+    output logic [                      NumBanks-1:0] follow_grant,
+    input  logic [                      NumBanks-1:0] follow_push,
+    input  logic [NumBanks*$bits(queue_follow_t)-1:0] follow_record,
+    input  logic [                      NumBanks-1:0] follow_release,
+    input  logic                                      reserve,
+    input  logic [                         BankW-1:0] reserve_bank,
+    output logic                                      reserve_ready,
+    output logic                                      drain_valid,
+    output logic [         $bits(queue_follow_t)-1:0] drain_record,
+    input  logic                                      drain_ready,
+    output logic                                      err_valid,
+    output logic [                               3:0] err_cls,
+    output logic [                        PaddrW-1:0] err_addr
 );
 
   localparam int unsigned CommandW = $bits(command_t);
+  localparam int unsigned FollowW = $bits(queue_follow_t);
 
   // Simulation starts from random inputs, so the checkers stay off until the first clock edge has passed.
   logic started = 1'b0;
@@ -58,6 +70,7 @@ module event_tb
   scn_event_if pipes[NumBanks] ();
   scn_bank_event_if banks[NumBanks] ();
   scn_ni_command_if ni ();
+  scn_queue_follow_if follow ();
   scn_err_if err ();
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -70,6 +83,11 @@ module event_tb
     assign slot_grant[bank] = pipes[bank].slot_grant;
     assign busy[bank] = pipes[bank].busy;
     assign xfer_grant[bank] = pipes[bank].xfer_grant;
+    assign pipes[bank].follow_claim = follow_claim[bank];
+    assign pipes[bank].follow_push = follow_push[bank];
+    assign pipes[bank].follow_record = queue_follow_t'(follow_record[bank*FollowW+:FollowW]);
+    assign pipes[bank].follow_release = follow_release[bank];
+    assign follow_grant[bank] = pipes[bank].follow_grant;
 
     assign banks[bank].add_d1 = add_d1[bank];
     assign banks[bank].add_d1_slot = add_d1_slot[bank*CounterSlotW+:CounterSlotW];
@@ -97,6 +115,7 @@ module event_tb
       .pipes (pipes),
       .banks (banks),
       .ni    (ni),
+      .follow(follow),
       .err   (err)
   );
 
@@ -106,6 +125,13 @@ module event_tb
   assign notify_valid = ni.notify_valid;
   assign notify_slot = ni.notify.slot;
   assign notify_line = ni.notify.line_addr;
+  assign follow.reserve = reserve;
+  assign follow.reserve_bank = reserve_bank;
+  assign reserve_ready = follow.reserve_ready;
+  assign drain_valid = follow.valid;
+  assign drain_record = follow.record;
+  assign follow.ready = drain_ready;
+
   assign err_valid = err.valid;
   assign err_cls = err.report.cls;
   assign err_addr = err.report.addr;

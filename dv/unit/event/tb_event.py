@@ -6,12 +6,23 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from dv.model.event_model import NUM_BANKS, NUM_SLOTS, NUM_XFER, PENDING_MAX, EventInputs, EventModel
+from dv.model.event_model import NUM_BANKS, NUM_SLOTS, NUM_XFER, PENDING_MAX, EventInputs, EventModel, rotate_pick
 
 SLOT_W = 6
 PADDR_W = 40
 COMMAND_W = 4 + 4 * 64
 ERR_FIRE_OVERFLOW = 10
+
+
+FOLLOW_PINS = (
+    "follow_claim",
+    "follow_push",
+    "follow_record",
+    "follow_release",
+    "reserve",
+    "reserve_bank",
+    "drain_ready",
+)
 
 
 def pack(values, width):
@@ -63,6 +74,8 @@ class Bench:
         dut.notify_ready.value = inputs.notify_ready
         dut.notify_done.value = inputs.notify_done
         dut.notify_done_slot.value = inputs.notify_done_slot
+        for name in FOLLOW_PINS:
+            getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):
         self.dut.rst_ni.value = 0
@@ -389,3 +402,131 @@ async def test_random_with_reset(dut):
     assert bench.grants[-1] == 0
     await random_traffic(bench, 600, 0.0)
     assert bench.notified, "no notifications"
+
+
+# QUEUE FOLLOW-ON ENTRIES
+FOLLOW_DEPTH = 2
+FOLLOW_W = 116
+
+
+class FollowModel:
+    """Per-bank follow-on entries as the architecture gives them: a count of entries neither claimed
+    nor reserved, a FIFO of records, and a rotating drain that holds its pick until taken."""
+
+    def __init__(self):
+        self.free = [FOLLOW_DEPTH] * NUM_BANKS
+        self.fifo = [[] for _ in range(NUM_BANKS)]
+        self.start = 0
+        self.held = None
+
+    def step(self, claim, push, records, release, reserve, reserve_bank, ready):
+        reserve_ready = self.free[reserve_bank] > 0
+        hit = [int(reserve and reserve_ready and reserve_bank == bank) for bank in range(NUM_BANKS)]
+        grant = [int(claim[bank] and self.free[bank] > hit[bank]) for bank in range(NUM_BANKS)]
+        if self.held is not None:
+            pick = self.held
+        else:
+            pick = rotate_pick([bool(f) for f in self.fifo], self.start)
+            if pick is not None:
+                self.start = (pick + 1) % NUM_BANKS
+        shown = None if pick is None else self.fifo[pick][0]
+        pop = pick is not None and ready
+        self.held = None if (pick is None or ready) else pick
+        for bank in range(NUM_BANKS):
+            self.free[bank] += release[bank] + int(pop and pick == bank) - hit[bank] - grant[bank]
+            assert 0 <= self.free[bank] <= FOLLOW_DEPTH, "bench broke the entry protocol"
+        if pop:
+            self.fifo[pick].pop(0)
+        for bank in range(NUM_BANKS):
+            if push[bank]:
+                self.fifo[bank].append(records[bank])
+        return grant, reserve_ready, shown
+
+
+async def follow_cycle(bench, follow, claim, push, records, release, reserve, reserve_bank, ready):
+    dut = bench.dut
+    await RisingEdge(dut.clk_i)
+    bench.drive(EventInputs())
+    dut.follow_claim.value = pack(claim, 1)
+    dut.follow_push.value = pack(push, 1)
+    dut.follow_record.value = pack(records, FOLLOW_W)
+    dut.follow_release.value = pack(release, 1)
+    dut.reserve.value = int(reserve)
+    dut.reserve_bank.value = reserve_bank
+    dut.drain_ready.value = int(ready)
+    await FallingEdge(dut.clk_i)
+    grant, reserve_ready, shown = follow.step(claim, push, records, release, reserve, reserve_bank, ready)
+    assert int(dut.follow_grant.value) == pack(grant, 1), "follow-on grant"
+    assert int(dut.reserve_ready.value) == int(reserve_ready), "reservation ready"
+    assert int(dut.drain_valid.value) == int(shown is not None), "drain valid"
+    if shown is not None:
+        assert int(dut.drain_record.value) == shown, "drain record out of bank order"
+    return grant, reserve_ready, shown
+
+
+@cocotb.test()
+async def test_follow_entries(dut):
+    """Follow-on entries split per bank: a core claim and an NI-in reservation never take more than
+    the bank holds, records drain in each bank's order, and unused reservations come back."""
+    bench = await start(dut, 11)
+    follow = FollowModel()
+    rng = random.Random(11)
+    zero = [0] * NUM_BANKS
+
+    # Bank 3 down to one entry, then NI-in and the pipe want it in one cycle: NI-in wins.
+    records = [0] * NUM_BANKS
+    records[3] = 0x1234
+    await follow_cycle(bench, follow, [0, 0, 0, 1, 0, 0, 0, 0], [0, 0, 0, 1, 0, 0, 0, 0], records, zero, 0, 0, 0)
+    grant, ready, _ = await follow_cycle(bench, follow, [0, 0, 0, 1, 0, 0, 0, 0], zero, zero, zero, 1, 3, 0)
+    assert ready and grant[3] == 0, "the last entry went to both"
+    grant, ready, _ = await follow_cycle(bench, follow, [1] * NUM_BANKS, zero, zero, zero, 1, 3, 0)
+    assert not ready and grant[3] == 0 and sum(grant) == NUM_BANKS - 1
+    # Those seven grants push now; the reservation on bank 3 is given back unused.
+    records = [rng.getrandbits(FOLLOW_W) for _ in range(NUM_BANKS)]
+    push = [int(bank != 3) for bank in range(NUM_BANKS)]
+    release = [int(bank == 3) for bank in range(NUM_BANKS)]
+    await follow_cycle(bench, follow, zero, push, records, release, 0, 0, 0)
+    for _ in range(40):
+        await follow_cycle(bench, follow, zero, zero, zero, zero, 0, 0, 1)
+    assert all(not fifo for fifo in follow.fifo) and follow.free == [FOLLOW_DEPTH] * NUM_BANKS
+
+    # Random traffic: pipes push with their claim, reservations push or release later.
+    held = [0] * NUM_BANKS
+    pushed = 0
+    for cycle in range(3000):
+        claim = [int(rng.random() < 0.3) for _ in range(NUM_BANKS)]
+        reserve = rng.random() < 0.3
+        reserve_bank = rng.randrange(NUM_BANKS)
+        ready = rng.random() < 0.4
+        use = [int(held[bank] and rng.random() < 0.3) for bank in range(NUM_BANKS)]
+        release = [int(use[bank] and rng.random() < 0.3) for bank in range(NUM_BANKS)]
+        # Predict the grants from the model state so the pushes can ride with them.
+        reserve_ready = follow.free[reserve_bank] > 0
+        hit = [int(reserve and reserve_ready and reserve_bank == bank) for bank in range(NUM_BANKS)]
+        grant = [int(claim[bank] and follow.free[bank] > hit[bank]) for bank in range(NUM_BANKS)]
+        # A pipe pushes one record a cycle: its own claim, else a reserved op of NI-in.
+        push = [0] * NUM_BANKS
+        for bank in range(NUM_BANKS):
+            if grant[bank]:
+                push[bank] = 1
+                release[bank] = 0
+            elif use[bank]:
+                held[bank] -= 1
+                push[bank] = int(not release[bank])
+            else:
+                release[bank] = 0
+        records = [rng.getrandbits(FOLLOW_W) if push[bank] else 0 for bank in range(NUM_BANKS)]
+        pushed += sum(push)
+        await follow_cycle(bench, follow, claim, push, records, release, reserve, reserve_bank, ready)
+        for bank in range(NUM_BANKS):
+            held[bank] += hit[bank]
+    for bank in range(NUM_BANKS):
+        release = [0] * NUM_BANKS
+        while held[bank]:
+            release[bank] = 1
+            held[bank] -= 1
+            await follow_cycle(bench, follow, zero, zero, zero, release, 0, 0, 1)
+    for _ in range(40):
+        await follow_cycle(bench, follow, zero, zero, zero, zero, 0, 0, 1)
+    assert follow.free == [FOLLOW_DEPTH] * NUM_BANKS, "entries lost"
+    assert pushed > 500, f"only {pushed} records pushed"

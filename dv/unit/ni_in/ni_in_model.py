@@ -6,7 +6,7 @@ from packets import ACK, BLOCK, RDATA, READ, ROW, WRITE, Flit, Header, data_flit
 
 # Bank ops, responses, line states and error classes as the package numbers them
 BOP_READ, BOP_WRITE, BOP_ACK_ADD = 0, 1, 2
-OKAY, ERROR, ECC = 0, 1, 2
+OKAY, ERROR, ECC, REFUSED = 0, 1, 2, 3  # REFUSED: a full queue turned an enqueue away
 INVALID, SCRATCHPAD, COMMAND, COUNTER, QUEUE = 0, 4, 5, 6, 7
 KIND_SCRATCHPAD = 1
 REMOTE_ACCESS, REPLY_DROPPED, STALE_REPLY, POISON, MALFORMED = 3, 4, 5, 6, 7
@@ -96,6 +96,7 @@ class LineMemory:
         self.states = {}
         self.sticky = {}
         self.bad_rows = set()
+        self.queue_full = set()
 
     def copy(self):
         other = LineMemory()
@@ -103,6 +104,7 @@ class LineMemory:
         other.states = dict(self.states)
         other.sticky = dict(self.sticky)
         other.bad_rows = set(self.bad_rows)
+        other.queue_full = set(self.queue_full)
         return other
 
     def set_line(self, addr, way, state, row0=0, row1=0):
@@ -112,14 +114,15 @@ class LineMemory:
         self.rows[(bank, bank_set, way, 1)] = row1
         self.sticky[(bank, bank_set, way)] = 0
 
-    def apply(self, op):
+    def apply(self, op, reserved=False):
+        """reserved: a request-class write that holds a follow-on entry, the only kind a queue takes."""
         line = (op.bank, op.bank_set, op.way)
         key = line + (op.row,)
         state = self.states.get(line, INVALID)
         old = self.rows.get(key, 0)
         mask = strobe_mask(op.strb)
         if op.op == BOP_READ:
-            if state in (SCRATCHPAD, COMMAND, COUNTER):
+            if state in (SCRATCHPAD, COMMAND, COUNTER, QUEUE):
                 return (ECC if key in self.bad_rows else OKAY), old
             return ERROR, 0
         if op.op == BOP_ACK_ADD:
@@ -147,6 +150,9 @@ class LineMemory:
                     new = (new & ~set_mask) | ((op.data >> 64) & set_mask)
                 self.rows[key] = new
                 return OKAY, 0
+            if state == QUEUE and reserved and op.row == 0 and op.strb in (0xFF, 0xFF00):
+                # Queue words hold nothing; the tag pipe's rule is tested with the tag pipe.
+                return (REFUSED if op.strb == 0xFF and line in self.queue_full else OKAY), 0
             return ERROR, 0
         return ERROR, 0
 
@@ -173,6 +179,7 @@ class NiInModel:
         self.reply_marks = []  # request ops that must have answered before each reply
         self.core = []
         self.errors = []
+        self.reservations = 0
 
     # CHECKS
     def allowed(self, addr, domain, write):
@@ -230,9 +237,15 @@ class NiInModel:
             strb &= (1 << (last + 1)) - 1
         return strb
 
+    @staticmethod
+    def queue_candidate(header):
+        """An 8-byte WRITE of word 0 or 1 of a line holds a follow-on entry."""
+        return header.opcode == WRITE and header.length == 7 and header.target % 64 in (0, 8)
+
     def land_flits(self, header, flits, region, ops):
         """Cut-through writes of the data flits; returns (responses, poison, malformed)."""
         count = data_flit_count(header.target % ROW, header.length)
+        reserved = self.queue_candidate(header)
         bad = False
         poison = False
         responses = []
@@ -244,7 +257,9 @@ class NiInModel:
                 op = self.bank_op(BOP_WRITE, addr, region.way, header.domain,
                                   self.strobes(header, index, count), flit.data)
                 ops.append(op)
-                responses.append(self.memory.apply(op)[0])
+                if reserved:
+                    self.reservations += 1
+                responses.append(self.memory.apply(op, reserved)[0])
             bad = mismatch
             poison = poison or bool(flit.poison)
         return responses, poison, bad and not poison
@@ -276,12 +291,12 @@ class NiInModel:
         else:
             self.read(header)
 
-    def reply_header(self, header, opcode, target, ack_addr, failure):
+    def reply_header(self, header, opcode, target, ack_addr, failure, refused=False):
         dest = header.source_tile if header.core else bits(target, 38, 32)
         return Header(dest_tile=dest, source_tile=self.tile, opcode=opcode, length=header.length,
                       domain=header.domain, target=target, ack_addr=ack_addr,
                       core_tag=header.core_tag, incarnation=header.incarnation,
-                      core=header.core, error=int(failure), failure=int(failure))
+                      core=header.core, error=int(failure), failure=int(failure or refused))
 
     def write(self, header, flits):
         region = self.allowed(header.target, header.domain, True)
@@ -297,7 +312,7 @@ class NiInModel:
             self.report(REMOTE_ACCESS, header.target, header)
         if header.core or header.ack_addr:
             target = 0 if header.core else header.ack_addr
-            reply = self.reply_header(header, ACK, target, 0, failure)
+            reply = self.reply_header(header, ACK, target, 0, failure, REFUSED in responses)
             self.reply_marks.append(len(self.request_ops))
             self.replies.append([Flit(1, 1, 0, reply.pack())])
 

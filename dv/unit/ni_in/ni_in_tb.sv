@@ -59,6 +59,13 @@ module ni_in_tb
     output logic [CoreTagW-1:0] core_tag,
     output logic [    RowW-1:0] core_data,
 
+    output logic                             follow_reserve,
+    output logic [                BankW-1:0] follow_reserve_bank,
+    input  logic                             follow_reserve_ready,
+    input  logic                             follow_valid,
+    input  logic [$bits(queue_follow_t)-1:0] follow_record,
+    output logic                             follow_ready,
+
     output logic                  err_valid,
     output logic [           3:0] err_cls,
     output logic [    PaddrW-1:0] err_addr,
@@ -75,6 +82,7 @@ module ni_in_tb
   scn_art_lookup_if art_lookup ();
   scn_core_reply_if core_reply ();
   scn_err_if err ();
+  scn_queue_follow_if follow ();
 
   csr_config_t config_value;
 
@@ -136,6 +144,13 @@ module ni_in_tb
   assign core_tag = core_reply.tag;
   assign core_data = core_reply.data;
 
+  assign follow_reserve = follow.reserve;
+  assign follow_reserve_bank = follow.reserve_bank;
+  assign follow.reserve_ready = follow_reserve_ready;
+  assign follow.valid = follow_valid;
+  assign follow.record = queue_follow_t'(follow_record);
+  assign follow_ready = follow.ready;
+
   assign err_valid = err.valid;
   assign err_cls = err.report.cls;
   assign err_addr = err.report.addr;
@@ -187,6 +202,7 @@ module ni_in_tb
       .bank_rsp  (bank_rsp),
       .art_lookup(art_lookup),
       .core_reply(core_reply),
+      .follow    (follow),
       .err       (err)
   );
 

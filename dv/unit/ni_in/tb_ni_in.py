@@ -57,6 +57,11 @@ def regions():
     ]
 
 
+def queue_line(addr, way):
+    bank, bank_set, _, _ = row_key(addr, way)
+    return (bank, bank_set, way)
+
+
 def counter(index):
     return COUNTERS + 64 * index
 
@@ -88,6 +93,7 @@ class Bench:
         self.gap_rate = 0.2
         self.latency = (1, 8)
         self.out_blocked = False
+        self.follow_ready_rate = 1.0
         self.clock_started = False
         self.clear()
 
@@ -110,6 +116,11 @@ class Bench:
         self.errors = []
         self.add_order_faults = []
         self.reply_in_stalls = 0
+        self.reservations = []
+        self.reserved_sides = []
+        self.reserved_used = 0
+        self.follow_queue = deque()
+        self.seen_follow_ops = []
 
     # SETUP
     async def start(self, memory):
@@ -141,6 +152,9 @@ class Bench:
         dut.rsp_rtag.value = 0
         dut.rsp_resp.value = 0
         dut.rsp_data.value = 0
+        dut.follow_reserve_ready.value = 1
+        dut.follow_valid.value = 0
+        dut.follow_record.value = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -185,6 +199,10 @@ class Bench:
                 getattr(dut, f"{prefix}_data").value = current.data
         dut.bank_ready.value = int(rng.random() < self.bank_ready_rate)
         dut.out_ready.value = int(not self.out_blocked and rng.random() < self.out_ready_rate)
+        dut.follow_reserve_ready.value = int(rng.random() < self.follow_ready_rate)
+        dut.follow_valid.value = int(bool(self.follow_queue))
+        if self.follow_queue:
+            dut.follow_record.value = self.follow_queue[0]
 
         # One response a cycle, round robin over banks whose head is due
         self.rsp_now = None
@@ -218,6 +236,11 @@ class Bench:
                 self.reply_write_done[index] = True
             elif kind == "request":
                 self.request_done[index] = True
+        if int(dut.follow_reserve.value):
+            assert int(dut.follow_reserve_ready.value), "follow-on entry taken while none was free"
+            self.reservations.append(int(dut.follow_reserve_bank.value))
+        if int(dut.follow_valid.value) and int(dut.follow_ready.value):
+            self.follow_queue.popleft()
         if int(dut.bank_valid.value) and int(dut.bank_ready.value):
             self.take_op()
         if int(dut.out_valid.value) and int(dut.out_ready.value):
@@ -241,9 +264,19 @@ class Bench:
                     int(dut.bank_way.value), int(dut.bank_row.value), int(dut.bank_tag.value),
                     int(dut.bank_owner.value), int(dut.bank_strb.value), int(dut.bank_data.value))
         rtag = int(dut.bank_rtag.value)
-        resp, data = self.memory.apply(op)
+        reserved = not rtag >> 7 and (rtag >> 3) & 1
+        if reserved:
+            assert op.op == BOP_WRITE and op.row == 0 and op.strb in (0xFF, 0xFF00), "reserved op shape"
+            assert len(self.reservations) > self.reserved_used, "op issued without its entry"
+            assert self.reservations[self.reserved_used] == op.bank, "entry reserved in another bank"
+            self.reserved_used += 1
+            self.reserved_sides.append(op.data >> 192)
+        resp, data = self.memory.apply(op, reserved)
         track = ("add", None)
-        if rtag >> 7:
+        if rtag >> 7 and (rtag >> 5) & 1:
+            track = ("follow", None)
+            self.seen_follow_ops.append((op, rtag & 1))
+        elif rtag >> 7:
             if op.op == BOP_ACK_ADD:
                 self.seen_adds.append((op, list(self.reply_write_done)))
             else:
@@ -268,7 +301,7 @@ class Bench:
 
     def busy(self):
         return (self.request_queue or self.reply_queue or self.request_flit or self.reply_flit
-                or any(self.bank_fifos))
+                or any(self.bank_fifos) or self.follow_queue)
 
     async def run(self, request_packets, reply_packets, model, limit=20000, settle=60):
         for packet in request_packets:
@@ -306,6 +339,8 @@ class Bench:
             f"error reports differ:\n{sorted(self.errors)}\n{sorted(model.errors)}"
         assert self.memory.rows == model.memory.rows, self.memory_diff(model)
         assert self.memory.sticky == model.memory.sticky, "counter sticky errors differ"
+        assert len(self.reservations) == model.reservations, \
+            f"{len(self.reservations)} follow-on entries reserved, {model.reservations} expected"
 
     def check_add_order(self, model):
         """An RDATA's counter add leaves only after every write of that packet has answered."""
@@ -320,7 +355,7 @@ class Bench:
                     del pending[position]
                     break
 
-    def check_replies(self, model):
+    def out_packets(self):
         packets = []
         current = []
         for flit in self.out_flits:
@@ -329,6 +364,10 @@ class Bench:
                 packets.append(current)
                 current = []
         assert not current, "reply output ended inside a packet"
+        return packets
+
+    def check_replies(self, model):
+        packets = self.out_packets()
         assert len(packets) == len(model.replies), \
             f"{len(packets)} replies sent, {len(model.replies)} expected"
         for number, (seen, expected) in enumerate(zip(packets, model.replies)):
@@ -348,6 +387,17 @@ class Bench:
                     if 0 <= offset <= header.length:
                         mask |= 0xFF << (8 * out_lane)
                 assert got.data & mask == want.data & mask, f"reply {number} flit {index} data"
+
+    def split_deliveries(self):
+        """Take the RDATA packets (queue deliveries) out of the reply stream; checks their framing."""
+        packets = self.out_packets()
+        is_delivery = [Header.unpack(p[0].data).opcode == RDATA for p in packets]
+        deliveries = [p for p, flag in zip(packets, is_delivery) if flag]
+        self.out_flits = [flit for p, flag in zip(packets, is_delivery) if not flag for flit in p]
+        self.reply_heads_early = [
+            done for done, flag in zip(self.reply_heads_early, is_delivery) if not flag
+        ]
+        return deliveries
 
     @staticmethod
     def diff(what, seen, expected):
@@ -561,6 +611,7 @@ async def stale_poison_and_malformed(dut):
     """Every receive error of the specification, each followed by a good packet."""
     bench = Bench(dut, 16)
     memory = initial_memory(bench.rng)
+    memory.queue_full.add(queue_line(EVENTS + 64, 4))
     await bench.start(memory.copy())
     traffic = Traffic(bench.rng)
     good_write = lambda: traffic.write(SPM_A + 64 * bench.rng.randrange(100), 32, ack=traffic.remote_ack())
@@ -612,10 +663,10 @@ async def stale_poison_and_malformed(dut):
         traffic.write(window(TILE, 0x8000_8000), 32, ack=traffic.remote_ack()),  # control alias
         traffic.write(0x0000_4000, 32, ack=traffic.remote_ack()),  # DRAM space
         traffic.write(EVENTS + 8, 8, ack=traffic.remote_ack()),  # command line
-        traffic.write(EVENTS + 64, 8, ack=traffic.remote_ack()),  # queue line
+        traffic.write(EVENTS + 64, 8, ack=traffic.remote_ack()),  # full queue: failure, no error
         traffic.read(FOREIGN, 64, window(OTHER, 0x100)),
         traffic.read(window(TILE, 0x0700_0000), 8, window(OTHER, 0x100), core=1),
-        traffic.read(EVENTS + 64, 8, window(OTHER, 0x100)),  # queue line read
+        traffic.read(EVENTS + 64, 8, window(OTHER, 0x100)),  # queue line read returns the row
         traffic.write(SPM_A + 0x800, 8, ack=traffic.remote_ack(), incarnation=0),  # not checked
     ]
     for packet in bad_requests:
@@ -780,3 +831,230 @@ async def remote_write_latency(dut):
     bench.check(model)
     dut._log.info("WRITE head in to ACK out: %d cycles; ACK in to counter add on the bank port: %d cycles",
                   write_reply, ack_add)
+
+
+# QUEUE FOLLOW-ON
+FOLLOW_W = 116
+
+
+def follow_record(addr, way, value, deliver=0, from_entry=0, failure=0, own_stamp=0, owner=DOMAIN):
+    return (deliver << 115 | from_entry << 114 | failure << 113 | own_stamp << 112 | addr << 72
+            | way << 68 | owner << 64 | value)
+
+
+def queue_entry(addr, incarnation, domain):
+    return domain << 48 | incarnation << 40 | addr
+
+
+def row_word(memory, addr, way):
+    bank, bank_set, _, row = row_key(addr, way)
+    return (memory.rows[(bank, bank_set, way, row)] >> (64 * ((addr >> 3) & 3))) & ((1 << 64) - 1)
+
+
+@cocotb.test()
+async def queue_follow_and_refusal(dut):
+    """Queue work in NI-in: network queue writes reserve a follow-on entry before they issue (and
+    wait while none is free), a full queue's refusal is a failure ACK without the error flag and
+    without a report, follow-on records become body writes and row reads, and each read ends in one
+    8-byte RDATA on the reply class that never splits a request's reply."""
+    bench = Bench(dut, 31)
+    memory = initial_memory(bench.rng)
+    full_queue = EVENTS + 64
+    open_queue = EVENTS + 128
+    memory.set_line(open_queue, 4, QUEUE, row0=0x77 << 128)
+    memory.queue_full.add(queue_line(full_queue, 4))
+    bad_body = SPM_A + 0x3C0
+    memory.bad_rows.add(row_key(bad_body, 1)[:2] + (1, 0))
+    await bench.start(memory.copy())
+    traffic = Traffic(bench.rng)
+    bench.follow_ready_rate = 0.3
+    bench.out_ready_rate = 0.6
+
+    # Requests: enqueues and dequeues from the network among plain writes with acknowledgments
+    requests = []
+    for number in range(12):
+        requests.append(traffic.write(SPM_B + 64 * number, 40, ack=traffic.remote_ack()))
+        if number % 3 == 0:
+            requests.append(traffic.write(full_queue, 8, ack=traffic.remote_ack()))
+        elif number % 3 == 1:
+            requests.append(traffic.write(open_queue + 8, 8, incarnation=0x40 + number))
+        else:
+            requests.append(traffic.write(open_queue, 8, core=1))
+    # Follow-on records
+    records = []
+    expected_ops = []
+    expected_deliveries = []
+    other = window(OTHER, 0x2000)
+    own = window(TILE, 0x8100)
+    # Body write of an item, and of a local core's parked read stamped with the own incarnation
+    records.append(follow_record(SPM_A + 0x48, 1, 0xABCD))
+    expected_ops.append((BOP_WRITE, SPM_A + 0x48, 0xFF00, 0xABCD))
+    records.append(follow_record(SPM_A + 0x50, 1, queue_entry(own, 0, 2), own_stamp=1))
+    expected_ops.append((BOP_WRITE, SPM_A + 0x50, 0xFF0000, queue_entry(own, INCARNATION, 2)))
+    # Dequeue meeting an item: the item is read from the body
+    item_addr = SPM_A + 0x88
+    records.append(follow_record(item_addr, 1, queue_entry(other, 0x21, 5), deliver=1))
+    expected_ops.append((BOP_READ, item_addr, None, None))
+    expected_deliveries.append((other, 0x21, 5, 0, row_word(memory, item_addr, 1), 0))
+    # Enqueue meeting a parked read: the parked entry is read from the body
+    entry_addr = SPM_A + 0x1D8
+    entry_value = queue_entry(own + 0x18, 0x33, 6)
+    bank, bank_set, _, row = row_key(entry_addr, 1)
+    key = (bank, bank_set, 1, row)
+    word = (entry_addr >> 3) & 3
+    memory.rows[key] = (memory.rows[key] & ~(((1 << 64) - 1) << (64 * word))) | entry_value << (64 * word)
+    bench.memory.rows[key] = memory.rows[key]
+    records.append(follow_record(entry_addr, 1, 0x5151, deliver=1, from_entry=1))
+    expected_ops.append((BOP_READ, entry_addr, None, None))
+    expected_deliveries.append((own + 0x18, 0x33, 6, 0, 0x5151, 0))
+    # Failure value of a queue full of parked reads, for a local core's dequeue
+    records.append(follow_record(open_queue + 16, 4, queue_entry(own + 0x20, 0, 3), deliver=1,
+                                 failure=1, own_stamp=1))
+    expected_ops.append((BOP_READ, open_queue + 16, None, None))
+    expected_deliveries.append((own + 0x20, INCARNATION, 3, 1, 0x77, 0))
+    # An item in an uncorrectable row goes out poisoned; a parked read there is lost
+    records.append(follow_record(bad_body + 8, 1, queue_entry(other + 8, 0x22, 5), deliver=1))
+    expected_ops.append((BOP_READ, bad_body + 8, None, None))
+    expected_deliveries.append((other + 8, 0x22, 5, 0, None, 1))
+    records.append(follow_record(bad_body + 16, 1, 0x99, deliver=1, from_entry=1))
+    expected_ops.append((BOP_READ, bad_body + 16, None, None))
+    bench.follow_queue.extend(records)
+
+    model = model_for(memory, requests, [])
+    await bench.run(requests, [], model, settle=80)
+    deliveries = bench.split_deliveries()
+    # Follow-on writes landed in the bench's memory; the model takes them too.
+    for op, _ in bench.seen_follow_ops:
+        if op.op == BOP_WRITE:
+            model.memory.apply(op)
+    bench.check(model)
+
+    seen = [(op.op, op.strb if op.op == BOP_WRITE else None, op.data & ((1 << 64) - 1) if op.op == BOP_WRITE else None)
+            for op, _ in bench.seen_follow_ops]
+    assert len(bench.seen_follow_ops) == len(expected_ops), f"{len(bench.seen_follow_ops)} follow-on ops"
+    for (op, is_read), (kind, addr, strb, value) in zip(bench.seen_follow_ops, expected_ops):
+        bank, bank_set, tag, row = row_key(addr, 1)
+        assert (op.op, op.bank, op.bank_set, op.row) == (kind, bank, bank_set, row), f"follow-on op {op}"
+        assert is_read == int(kind == BOP_READ)
+        if kind == BOP_WRITE:
+            word = (addr >> 3) & 3
+            assert op.strb == strb, f"follow-on strobes {op.strb:#x}"
+            assert (op.data >> (64 * word)) & ((1 << 64) - 1) == value, "follow-on data"
+    assert len(deliveries) == len(expected_deliveries), f"{len(deliveries)} deliveries"
+    for packet, (target, incarnation, domain, failure, item, poison) in zip(deliveries, expected_deliveries):
+        header = Header.unpack(packet[0].data)
+        assert len(packet) == 2, "a delivery is a head and one data flit"
+        assert (header.dest_tile, header.source_tile, header.opcode, header.length) == (
+            (target >> 32) & 0x7F, TILE, RDATA, 7), f"delivery header {header}"
+        assert (header.target, header.incarnation, header.domain) == (target, incarnation, domain)
+        assert (header.failure, header.error, header.ack_addr, header.core) == (failure, 0, 0, 0)
+        assert packet[1].poison == poison
+        if item is not None:
+            lane = (target >> 3) & 3
+            assert (packet[1].data >> (64 * lane)) & ((1 << 64) - 1) == item, "delivered item"
+    # Every queue-word write reserved its entry; sides carry {ack used, incarnation}.
+    assert len(bench.reserved_sides) == 12
+    assert any(side >> 8 & 1 for side in bench.reserved_sides)
+    assert (0x40 + 1) in [side & 0x1FF for side in bench.reserved_sides]
+    refused = [Header.unpack(f.data) for f in bench.out_flits if f.head]
+    assert sum(h.failure and not h.error for h in refused) == 4, "full-queue refusals"
+
+
+def delivery(traffic, target, incarnation, item, domain=DOMAIN):
+    """A queue delivery as the queue's tile sends it: 8 bytes of RDATA, no ack address."""
+    header = Header(dest_tile=TILE, source_tile=TILE, opcode=RDATA, length=7, domain=domain,
+                    target=target, incarnation=incarnation)
+    return build(header, item.to_bytes(8, "little"), label="delivery")
+
+
+@cocotb.test()
+async def queue_reply_on_queue_word(dut):
+    """Protocol model counterexample, reply landing on a queue word: a delivery aimed at the own
+    enqueue word is dropped, logged and credits nothing, and the reply input keeps draining while
+    the reply output is blocked (a reply that waited for the output deadlocked the model)."""
+    bench = Bench(dut, 32)
+    memory = initial_memory(bench.rng)
+    await bench.start(memory.copy())
+    traffic = Traffic(bench.rng)
+    bench.out_blocked = True
+    # A delivery of the own queue waits for the blocked output, and a request's ACK behind it.
+    bench.follow_queue.append(follow_record(SPM_A + 0x88, 1, queue_entry(window(TILE, 0x1_0040), INCARNATION, DOMAIN), deliver=1))
+    requests = [traffic.write(SPM_B, 32, ack=traffic.remote_ack())]
+    replies = [
+        delivery(traffic, EVENTS + 64, INCARNATION, 0x1111),  # enqueue word
+        delivery(traffic, EVENTS + 72, INCARNATION, 0x2222),  # dequeue word
+        delivery(traffic, SPM_A + 0x200, INCARNATION, 0x3333),
+        traffic.rdata(EVENTS + 64, 8, ack=counter(2)),  # credits nothing, marks the counter
+    ]
+    for packet in requests:
+        bench.request_queue.extend(packet.flits)
+    for packet in replies:
+        bench.reply_queue.extend(packet.flits)
+    for _ in range(200):
+        await bench.step()
+    assert not bench.reply_queue and bench.reply_flit is None, "reply input stopped behind the output"
+    assert not bench.out_flits
+    bench.out_blocked = False
+    model = model_for(memory, requests, replies)
+    await bench.run([], [], model)
+    deliveries = bench.split_deliveries()
+    assert len(deliveries) == 1
+    bench.check(model)
+    dropped = [error for error in bench.errors if error[0] == 4]
+    assert len(dropped) == 3, f"dropped replies logged: {dropped}"
+
+
+@cocotb.test()
+async def queue_stale_delivery(dut):
+    """Protocol model counterexample, stale incarnation table: a delivery stamped before the tile's
+    reset is dropped and logged as stale; the same delivery with the new stamp lands."""
+    bench = Bench(dut, 33)
+    memory = initial_memory(bench.rng)
+    await bench.start(memory.copy())
+    traffic = Traffic(bench.rng)
+    replies = [
+        delivery(traffic, SPM_A + 0x100, (INCARNATION - 1) & 0xFF, 0xDEAD),
+        delivery(traffic, SPM_A + 0x108, INCARNATION, 0xBEEF),
+    ]
+    model = await run_case(bench, memory, [], replies)
+    assert [error[0] for error in bench.errors] == [5]
+    bank, bank_set, _, row = row_key(SPM_A + 0x108, 1)
+    assert (bench.memory.rows[(bank, bank_set, 1, row)] >> 64) & ((1 << 64) - 1) == 0xBEEF
+    assert model.errors == bench.errors
+
+
+@cocotb.test()
+async def queue_follow_space(dut):
+    """Protocol model counterexample, follow-on space: with no follow-on entry free and the reply
+    output blocked, an enqueue from the network waits in the request input; nothing issues and no
+    delivery is lost, and it proceeds once an entry frees."""
+    bench = Bench(dut, 34)
+    memory = initial_memory(bench.rng)
+    await bench.start(memory.copy())
+    traffic = Traffic(bench.rng)
+    bench.follow_ready_rate = 0.0
+    bench.out_blocked = True
+    bench.follow_queue.append(follow_record(SPM_A + 0x90, 1, queue_entry(window(OTHER, 0x80), 7, DOMAIN), deliver=1))
+    requests = [
+        traffic.write(EVENTS + 64, 8, ack=traffic.remote_ack()),
+        traffic.write(SPM_B + 0x40, 16, ack=traffic.remote_ack()),
+    ]
+    for packet in requests:
+        bench.request_queue.extend(packet.flits)
+    for _ in range(150):
+        await bench.step()
+    assert not bench.reservations and not bench.reserved_sides, "queue write issued without an entry"
+    assert not bench.seen_request_ops, "a request overtook the waiting enqueue"
+    assert len(bench.seen_follow_ops) == 1, "the follow-on read did not go ahead"
+    bench.follow_ready_rate = 1.0
+    bench.out_blocked = False
+    model = model_for(memory, requests, [])
+    await bench.run([], [], model)
+    deliveries = bench.split_deliveries()
+    assert len(deliveries) == 1 and Header.unpack(deliveries[0][0].data).target == window(OTHER, 0x80)
+    bench.check(model)
+    assert bench.reservations == [bits_bank(EVENTS + 64)]
+
+
+def bits_bank(addr):
+    return (addr >> 6) & 7

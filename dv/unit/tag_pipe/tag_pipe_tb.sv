@@ -39,17 +39,22 @@ module tag_pipe_tb
     output logic [        TagW-1:0] dp_meta_tag_o,
 
     // EVENT UNIT
-    output logic                    slot_claim_o,
-    input  logic                    slot_grant_i,
-    input  logic                    slot_none_free_i,
-    input  logic [CounterSlotW-1:0] slot_granted_i,
-    output logic [      PaddrW-1:0] slot_line_o,
-    output logic                    slot_free_o,
-    output logic [CounterSlotW-1:0] slot_freed_o,
-    output logic [CounterSlotW-1:0] busy_slot_o,
-    input  logic                    busy_i,
-    output logic                    xfer_claim_o,
-    input  logic                    xfer_grant_i,
+    output logic                             slot_claim_o,
+    input  logic                             slot_grant_i,
+    input  logic                             slot_none_free_i,
+    input  logic [         CounterSlotW-1:0] slot_granted_i,
+    output logic [               PaddrW-1:0] slot_line_o,
+    output logic                             slot_free_o,
+    output logic [         CounterSlotW-1:0] slot_freed_o,
+    output logic [         CounterSlotW-1:0] busy_slot_o,
+    input  logic                             busy_i,
+    output logic                             xfer_claim_o,
+    input  logic                             xfer_grant_i,
+    output logic                             follow_claim_o,
+    input  logic                             follow_grant_i,
+    output logic                             follow_push_o,
+    output logic [$bits(queue_follow_t)-1:0] follow_record_o,
+    output logic                             follow_release_o,
 
     // ERRORS
     output logic                  err_valid_o,
@@ -132,6 +137,11 @@ module tag_pipe_tb
   assign event_port.busy = busy_i;
   assign xfer_claim_o = event_port.xfer_claim;
   assign event_port.xfer_grant = xfer_grant_i;
+  assign follow_claim_o = event_port.follow_claim;
+  assign event_port.follow_grant = follow_grant_i;
+  assign follow_push_o = event_port.follow_push;
+  assign follow_record_o = event_port.follow_record;
+  assign follow_release_o = event_port.follow_release;
 
 
   // ERRORS

@@ -48,6 +48,51 @@ STRB_DATA_OPS = (D_MERGE, D_WRITE, D_ADD, D_COMMAND)
 
 SPM = os.environ.get("TAG_PIPE_SPM") == "1"
 
+# QUEUE, as the specification's Queue section gives it
+REPLY_TAG_BIT = 7  # NI-in reply class and follow-on ops
+QUEUE_TAG_BIT = 3  # NI-in request write holding a follow-on entry
+ENQUEUE, DEQUEUE, FAILURE_WORD = 0, 1, 2
+MASK40 = (1 << 40) - 1
+MASK64 = (1 << 64) - 1
+
+
+def queue_fields(meta):
+    """Head, signed count and size code of a queue descriptor's metadata."""
+    count = (meta >> 9) & 0x7FF
+    if count & 0x400:
+        count -= 0x800
+    return meta & 0x1FF, count, (meta >> 20) & 7
+
+
+def queue_meta(head, count, code):
+    return (code << 20) | ((count & 0x7FF) << 9) | head
+
+
+@dataclass
+class Follow:
+    """Expected follow-on record of a queue op."""
+
+    deliver: int = 0
+    from_entry: int = 0
+    failure: int = 0
+    own_stamp: int = 0
+    addr: int = 0
+    way: int = 0
+    owner: int = 0
+    value: int = 0
+
+    def pack(self):
+        return (
+            self.deliver << 115
+            | self.from_entry << 114
+            | self.failure << 113
+            | self.own_stamp << 112
+            | self.addr << 72
+            | self.way << 68
+            | self.owner << 64
+            | self.value
+        )
+
 
 # SECDED, extended Hamming as the specification gives it
 def _positions(count):
@@ -130,6 +175,9 @@ class Expect:
     write: bool = False
     report: int = None
     addr: int = 0
+    follow_claim: bool = False
+    follow: Follow = None
+    follow_release: bool = False
 
 
 @dataclass
@@ -139,6 +187,7 @@ class EventAnswer:
     slot_none_free: bool = False
     busy: bool = False
     xfer_grant: bool = False
+    follow_grant: bool = False
 
 
 @dataclass
@@ -151,6 +200,7 @@ class Stats:
     reports: list = field(default_factory=list)
     bypass_t2: int = 0
     bypass_t1: int = 0
+    follows: int = 0
 
 
 class TagModel:
@@ -188,6 +238,7 @@ class TagModel:
             state, meta = lines[way]
             slot = meta & (SLOTS - 1)
             busy = state == COUNTER and (answer.busy or slot in pending_adds)
+            busy = busy or (state == QUEUE and queue_fields(meta)[1] < 0)
             code = op.data & 7
             if code not in (0, 1):
                 exp.resp = ERROR
@@ -246,10 +297,7 @@ class TagModel:
             elif state < SCRATCHPAD:
                 exp.resp = ERROR
             elif op.op == B_READ:
-                if state == QUEUE:
-                    exp.resp = ERROR
-                else:
-                    exp.dop = D_READ
+                exp.dop = D_READ
             elif op.op == B_WRITE:
                 if state == SCRATCHPAD:
                     exp.dop = D_WRITE if full else D_MERGE
@@ -273,6 +321,8 @@ class TagModel:
                         else:
                             exp.dop = D_MERGE
                             new = (COMMAND, (meta & ~0xF) | flags)
+                elif state == QUEUE:
+                    new = self.queue_write(requester, op, meta, answer, exp)
                 elif state == COUNTER:
                     value = word_strobes(op.strb, 0)
                     setter = word_strobes(op.strb, 1)
@@ -317,6 +367,8 @@ class TagModel:
                     pass
                 elif state == COUNTER and (answer.busy or slot in pending_adds):
                     exp.nack = True
+                elif state == QUEUE and queue_fields(meta)[1] < 0 and target != QUEUE:
+                    exp.resp = ERROR
                 elif target == COUNTER:
                     exp.slot_claim = True
                     if answer.slot_grant:
@@ -335,6 +387,9 @@ class TagModel:
                         exp.dop = D_ZERO
             else:
                 exp.resp = ERROR
+
+        reserved = requester == NI_IN and not (op.rtag >> REPLY_TAG_BIT) & 1 and (op.rtag >> QUEUE_TAG_BIT) & 1
+        exp.follow_release = bool(reserved and exp.follow is None)
 
         if exp.way is not None:
             exp.meta = new if new is not None else lines[exp.way]
@@ -363,6 +418,81 @@ class TagModel:
                 poison[exp.way] = False
         return exp
 
+    def queue_write(self, requester, op, meta, answer, exp):
+        """A write to a QUEUE line: plain words, or the enqueue and dequeue rules of the table."""
+        core = requester == CORE
+        reply = requester == NI_IN and (op.rtag >> REPLY_TAG_BIT) & 1
+        reserved = requester == NI_IN and not reply and (op.rtag >> QUEUE_TAG_BIT) & 1
+        queue_words = op.row == 0 and op.strb & 0xFFFF
+        head, count, code = queue_fields(meta)
+        if reply:
+            exp.resp = ERROR
+            return None
+        if not queue_words:
+            if requester in (CORE, NI_IN):
+                exp.dop = D_WRITE if op.strb == FULL_ROW else D_MERGE
+            else:
+                exp.resp = ERROR
+            return None
+        enqueue = op.row == 0 and op.strb == 0xFF
+        dequeue = op.row == 0 and op.strb == 0xFF00
+        if not (enqueue or dequeue) or not (core or reserved) or code > 6:
+            exp.resp = ERROR
+            return None
+        entries = 8 << code
+        line = self.line_addr(op)
+        follow = Follow(way=op.way, owner=op.owner)
+
+        def entry_addr(index):
+            return line + 64 + 8 * (index % entries)
+
+        if enqueue:
+            item = op.data & MASK64
+            follow.value = item
+            if count == entries:
+                exp.resp = ERROR if core else MISSED
+                return None
+            if count < 0:
+                follow.deliver = 1
+                follow.from_entry = 1
+                follow.addr = entry_addr(head)
+                head, count = (head + 1) % entries, count + 1
+            else:
+                follow.addr = entry_addr(head + count)
+                count += 1
+        else:
+            response = (op.data >> 64) & MASK40
+            side = (op.data >> 192) & MASK64
+            if core:
+                ok = response >> 39 and (response >> 32) & 0x7F == TILE
+                stamp = 0
+            else:
+                ok = response >> 39 and not (side >> 8) & 1
+                stamp = side & 0xFF
+            if not ok:
+                exp.resp = ERROR
+                return None
+            follow.value = op.owner << 48 | stamp << 40 | (response & ~7)
+            follow.own_stamp = int(core)
+            if count > 0:
+                follow.deliver = 1
+                follow.addr = entry_addr(head)
+                head, count = (head + 1) % entries, count - 1
+            elif count == -entries:
+                follow.deliver = 1
+                follow.failure = 1
+                follow.addr = line + 8 * FAILURE_WORD
+            else:
+                follow.addr = entry_addr(head - count)
+                count -= 1
+        if core:
+            exp.follow_claim = True
+            if not answer.follow_grant:
+                exp.nack = True
+                return None
+        exp.follow = follow
+        return (QUEUE, queue_meta(head, count, code))
+
 
 class Bench:
     def __init__(self, dut, seed, limit=200000):
@@ -376,6 +506,7 @@ class Bench:
         self.p_slot = 0.7
         self.p_busy = 0.3
         self.p_xfer = 0.6
+        self.p_follow = 0.7
         self.p_idle = 0.0
         self.clear()
 
@@ -389,6 +520,7 @@ class Bench:
         self.pending_adds = [None, None]
         self.writes = deque()
         self.pool = set(range(SLOTS))
+        self.follows = []
 
     # RAM BACKDOOR
     def _macro(self, column):
@@ -461,6 +593,7 @@ class Bench:
         dut.slot_granted_i.value = 0
         dut.busy_i.value = 0
         dut.xfer_grant_i.value = 0
+        dut.follow_grant_i.value = 0
 
     async def reset(self, cycles=4):
         self.dut.rst_ni.value = 0
@@ -531,12 +664,14 @@ class Bench:
         )
         answer.busy = self.rng.random() < self.p_busy
         answer.xfer_grant = self.rng.random() < self.p_xfer
+        answer.follow_grant = self.rng.random() < self.p_follow
         dut = self.dut
         dut.slot_grant_i.value = int(answer.slot_grant)
         dut.slot_none_free_i.value = int(answer.slot_none_free)
         dut.slot_granted_i.value = answer.slot_granted
         dut.busy_i.value = int(answer.busy)
         dut.xfer_grant_i.value = int(answer.xfer_grant)
+        dut.follow_grant_i.value = int(answer.follow_grant)
         return answer
 
     async def cycle(self):
@@ -599,6 +734,9 @@ class Bench:
         valid = int(dut.dp_valid_o.value)
         slot_claim = int(dut.slot_claim_o.value)
         xfer_claim = int(dut.xfer_claim_o.value)
+        follow_claim = int(dut.follow_claim_o.value)
+        follow_push = int(dut.follow_push_o.value)
+        follow_release = int(dut.follow_release_o.value)
         op = self.t2
         self.d1_expect = None
         adds = [slot for slot in self.pending_adds if slot is not None]
@@ -607,6 +745,7 @@ class Bench:
         if op is None:
             assert not nack and not valid, "nack or data op without an op in T2"
             assert not slot_claim and not xfer_claim, "claim without an op in T2"
+            assert not (follow_claim or follow_push or follow_release), "follow-on without an op in T2"
         else:
             exp = self.model.decide(op.requester, op, answer, adds, self.from_ram(op))
             exp.requester = op.requester
@@ -615,6 +754,15 @@ class Bench:
             assert nack == int(exp.nack), f"nack {nack}, expected {exp.nack}: {tag}"
             assert slot_claim == int(exp.slot_claim), f"slot claim {slot_claim}: {tag}"
             assert xfer_claim == int(exp.xfer_claim), f"xfer claim {xfer_claim}: {tag}"
+            assert follow_claim == int(exp.follow_claim), f"follow claim {follow_claim}: {tag}"
+            want_push = exp.follow is not None and not exp.nack
+            assert follow_push == int(want_push), f"follow push {follow_push}: {tag}"
+            assert follow_release == int(exp.follow_release), f"follow release {follow_release}: {tag}"
+            if want_push:
+                record = int(dut.follow_record_o.value)
+                assert record == exp.follow.pack(), f"follow record {record:#x}, expected {exp.follow}: {tag}"
+                self.follows.append(exp.follow)
+                self.stats.follows += 1
             if slot_claim:
                 line = int(dut.slot_line_o.value)
                 want = self.model.line_addr(op)
@@ -726,7 +874,10 @@ class Bench:
                         self.pool.discard(slot)
                         meta = slot
                 elif state == QUEUE:
-                    meta = self.rng.randrange(1 << 23)
+                    code = self.rng.choice([0, 0, 1, 6])
+                    entries = 8 << code
+                    count = self.rng.choice([0, entries, -entries, self.rng.randrange(-entries, entries + 1)])
+                    meta = queue_meta(self.rng.randrange(entries), count, code)
                 lines.append((state, meta))
             else:
                 state = self.rng.choice([INVALID, CLEAN, DIRTY, CLEAN, DIRTY, EVICTING])
@@ -768,8 +919,17 @@ class Bench:
             op.op = B_READ
         elif kind < 0.45:
             op.op = B_WRITE
-            if rng.random() < 0.3:
+            if rng.random() < 0.5:
                 op.strb = 0xFF << (8 * rng.randrange(4))
+                if rng.random() < 0.5:
+                    op.strb = rng.choice([0xFF, 0xFF00])
+                    op.row = 0
+                # Response addresses in the own window and in other tiles' windows
+                response = 1 << 39 | rng.choice([TILE, rng.randrange(128)]) << 32 | rng.getrandbits(31)
+                op.data = (op.data & ~(MASK64 << 64)) | response << 64
+                if op.requester == NI_IN and rng.random() < 0.7:
+                    op.rtag = rng.getrandbits(8) & ~(1 << REPLY_TAG_BIT) | 1 << QUEUE_TAG_BIT
+                    op.data &= ~(1 << 200)
         elif kind < 0.55:
             op.op = B_ACK_ADD
             op.strb = 0xFF
@@ -811,6 +971,22 @@ def ctrl_write(bank_set, way, state, word=0, size_code=0, row=0):
         strb=0xFF << (8 * word),
         data=value << (64 * word),
     )
+
+
+def enqueue(bank_set, way, item, requester=CORE, rtag=0):
+    if requester == NI_IN:
+        rtag = rtag | 1 << QUEUE_TAG_BIT
+    return Op(requester=requester, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF, data=item, rtag=rtag)
+
+
+def dequeue(bank_set, way, response, requester=CORE, side=0):
+    data = response << 64 | side << 192
+    rtag = 1 << QUEUE_TAG_BIT if requester == NI_IN else 0
+    return Op(requester=requester, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF00, data=data, rtag=rtag)
+
+
+def own_address(offset):
+    return 1 << 39 | TILE << 32 | offset
 
 
 def ctrl_read(bank_set, way):
@@ -1093,5 +1269,162 @@ async def random_traffic(dut):
         f"resps {stats.resps} bypass T2 {stats.bypass_t2} T1 {stats.bypass_t1}"
     )
     assert stats.nacks >= 5 and stats.killed >= 5
+    assert stats.follows >= 20, f"only {stats.follows} queue follow-on records"
     for dop in (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO, D_META):
         assert stats.dops.get(dop, 0) > 0, f"data op {dop} never seen"
+
+
+async def queue_setup(dut, seed, bank_set, way, code):
+    bench = await setup(dut, seed)
+    bench.lock_set(bank_set)
+    bench.p_idle = 0.0
+    bench.p_follow = 1.0
+    bench.push(ctrl_write(bank_set, way, QUEUE, size_code=code))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (QUEUE, code << 20)
+    return bench
+
+
+def line_of(bank_set, way):
+    return 1 << 39 | TILE << 32 | (bank_set << BANK_W | BANK) << 6
+
+
+@cocotb.test()
+async def queue_fifo_wrap(dut):
+    """Reads park before any write, the body fills with parked reads and wraps, both sides stay in
+    FIFO order, and both full cases refuse or fail as the Queue table says."""
+    bank_set, way, code = 12, 6, 0
+    entries = 8 << code
+    bench = await queue_setup(dut, 21, bank_set, way, code)
+    line = line_of(bank_set, way)
+    # Two enqueues first, so the parked reads later wrap the body
+    for item in (0x11, 0x12):
+        bench.push(enqueue(bank_set, way, item))
+    for _ in range(2):
+        bench.push(dequeue(bank_set, way, own_address(0x100)))
+    await bench.drain()
+    # Core and NI-in reads park until the body is full of them
+    responses = [own_address(0x1000 + 8 * n) for n in range(entries)]
+    for n, response in enumerate(responses):
+        if n % 2:
+            bench.push(dequeue(bank_set, way, response, requester=NI_IN, side=0x40 + n))
+        else:
+            bench.push(dequeue(bank_set, way, response))
+    bench.push(dequeue(bank_set, way, own_address(0x2000)))
+    await bench.drain()
+    head, count, _ = queue_fields(bench.model.lines[bank_set][way][1])
+    assert (head, count) == (2, -entries)
+    parked = bench.follows[4 : 4 + entries]
+    assert [f.addr for f in parked] == [line + 64 + 8 * ((2 + n) % entries) for n in range(entries)]
+    assert not any(f.deliver for f in parked)
+    failed = bench.follows[4 + entries]
+    assert failed.deliver and failed.failure and failed.addr == line + 16
+    # A network enqueue to a full queue of items is refused without an error; here reads are parked,
+    # so every enqueue meets the oldest parked read.
+    items = [0x500 + n for n in range(entries)]
+    for n, item in enumerate(items):
+        bench.push(enqueue(bank_set, way, item, requester=NI_IN if n % 3 == 0 else CORE))
+    await bench.drain()
+    matched = bench.follows[5 + entries :]
+    assert [f.value for f in matched] == items
+    assert all(f.deliver and f.from_entry for f in matched)
+    assert [f.addr for f in matched] == [f.addr for f in parked], "reads matched out of FIFO order"
+    # Fill with items, then one more of each kind
+    start = len(bench.follows)
+    for n in range(entries):
+        bench.push(enqueue(bank_set, way, 0x900 + n))
+    bench.push(enqueue(bank_set, way, 0xBAD))
+    bench.push(enqueue(bank_set, way, 0xBAD, requester=NI_IN))
+    await bench.drain()
+    assert len(bench.follows) == start + entries
+    assert bench.stats.resps.get(MISSED, 0) == 1
+    _, count, _ = queue_fields(bench.model.lines[bank_set][way][1])
+    assert count == entries
+
+
+@cocotb.test()
+async def queue_nack_keeps_order(dut):
+    """Design review R2: two core enqueues to one queue, the first nacked for want of a follow-on
+    entry. The second, already in T1, dies with it, and both retry in order."""
+    bank_set, way = 30, 3
+    bench = await queue_setup(dut, 22, bank_set, way, 1)
+    bench.p_follow = 0.0
+    bench.push(enqueue(bank_set, way, 0xA1))
+    bench.push(enqueue(bank_set, way, 0xA2))
+    bench.push(dequeue(bank_set, way, own_address(0x40)))
+    for _ in range(10):
+        await bench.cycle()
+    assert bench.stats.nacks >= 2 and bench.stats.killed >= 1
+    assert not bench.follows
+    bench.p_follow = 0.5
+    await bench.drain()
+    assert [f.value for f in bench.follows[:2]] == [0xA1, 0xA2]
+    assert bench.follows[2].deliver and bench.follows[2].addr == line_of(bank_set, way) + 64
+
+
+@cocotb.test()
+async def queue_leave_parked(dut):
+    """Leaving QUEUE while reads are parked: the control alias store answers an error and changes
+    nothing, the walk's ops are refused; once no read is parked both proceed."""
+    bank_set, way = 7, 11
+    bench = await queue_setup(dut, 23, bank_set, way, 2)
+    bench.push(dequeue(bank_set, way, own_address(0x80)))
+    bench.push(ctrl_write(bank_set, way, SCRATCHPAD))
+    bench.push(ctrl_write(bank_set, way, COUNTER))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=1))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way][0] == QUEUE
+    assert bench.stats.resps.get(ERROR, 0) == 4
+    # Setting the queue up again forgets the parked read
+    bench.push(ctrl_write(bank_set, way, QUEUE, size_code=2))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (QUEUE, 2 << 20)
+    bench.push(enqueue(bank_set, way, 0x77))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (SCRATCHPAD, 0)
+
+
+@cocotb.test()
+async def queue_replies_and_plain_words(dut):
+    """Replies never meet a queue rule (design review R7): an RDATA row on the enqueue word answers an
+    error. Plain words merge, reads return rows, and a reserved NI-in write that is no queue op gives
+    its entry back."""
+    bank_set, way = 40, 5
+    bench = await queue_setup(dut, 24, bank_set, way, 0)
+    bench.lock_set(bank_set + 1)
+    reply_tag = 1 << REPLY_TAG_BIT
+    bench.push(Op(requester=NI_IN, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF, data=5, rtag=reply_tag))
+    bench.push(Op(requester=NI_IN, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF0000, data=1 << 128, rtag=0x10))
+    bench.push(Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, row=1, strb=FULL_ROW))
+    bench.push(Op(requester=NI_OUT, op=B_READ, bank_set=bank_set, way=way))
+    bench.push(enqueue(bank_set + 1, way, 9, requester=NI_IN))
+    bench.push(Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFFFF, data=3))
+    bench.push(dequeue(bank_set, way, 0x1234, requester=CORE))
+    bench.push(dequeue(bank_set, way, own_address(8), requester=NI_IN, side=1 << 8))
+    await bench.drain()
+    assert not bench.follows
+    assert bench.model.lines[bank_set][way] == (QUEUE, 0)
+    assert bench.stats.resps.get(ERROR, 0) == 4
+
+
+@cocotb.test()
+async def queue_failure_keeps_stamp(dut):
+    """Protocol model counterexample, reply to a third tile: reads from other tiles fill the ring with
+    parked reads, then a network dequeue whose response address lies on a third tile, stamped from the
+    sender's table, gets the failure value with that stamp and its own domain."""
+    bank_set, way = 50, 2
+    bench = await queue_setup(dut, 25, bank_set, way, 0)
+    for n in range(8):
+        bench.push(dequeue(bank_set, way, 1 << 39 | (n + 1) << 32 | 0x40, requester=NI_IN, side=n))
+    third = 1 << 39 | 0x33 << 32 | 0x1238
+    stamp = 0x5A
+    op = dequeue(bank_set, way, third, requester=NI_IN, side=stamp)
+    op.owner = 9
+    bench.push(op)
+    await bench.drain()
+    failed = bench.follows[-1]
+    assert failed.deliver and failed.failure and not failed.own_stamp
+    assert failed.value == 9 << 48 | stamp << 40 | (third & ~7)
+    assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -8

@@ -9,9 +9,11 @@ SOURCES = rtl_files(
     "ecc/*.sv",
     "ram/*.sv",
     "ram/model/*.sv",
+    "event/scn_queue_rule.sv",
     "bank/scn_tag_decode.sv",
     "bank/scn_tag_pipe.sv",
     "check/scn_tag_pipe_checker.sv",
+    "check/scn_queue_checker.sv",
 ) + [TEST_DIR / "tag_pipe_tb.sv"]
 
 

@@ -1,0 +1,89 @@
+// Assertions on the follow-on entries: no bank takes more than it holds, and a shown record holds.
+module scn_queue_follow_checker
+  import scn_pkg::*;
+#(
+    parameter  int unsigned Depth  = QueueFollowDepth,
+    localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic          [NumBanks-1:0] grant_i,
+    input logic          [NumBanks-1:0] push_i,
+    input logic          [NumBanks-1:0] release_i,
+    input logic          [NumBanks-1:0] reserve_hit_i,
+    input logic          [NumBanks-1:0] pop_i,
+    input logic          [  CountW-1:0] free_i       [NumBanks],
+    input logic          [  CountW-1:0] used_i       [NumBanks],
+    input logic                         valid_i,
+    input queue_follow_t                record_i,
+    input logic                         ready_i
+);
+
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  assign checks_on = rst_ni && reset_seen;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    a_entries_bound :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        (int'(free_i[bank]) + int'(used_i[bank])) <= Depth)
+    else
+      $error("follow-on: bank %0d holds %0d free and %0d used", bank, free_i[bank], used_i[bank]);
+
+    a_take_free :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        (grant_i[bank] || reserve_hit_i[bank]) |->
+        (int'(free_i[bank]) >= (int'(grant_i[bank]) + int'(reserve_hit_i[bank]))))
+    else $error("follow-on: bank %0d gave out an entry it did not have", bank);
+
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        push_i[bank] |-> ((used_i[bank] < CountW'(Depth)) || pop_i[bank]))
+    else $error("follow-on: bank %0d FIFO overflow", bank);
+
+    a_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!checks_on) pop_i[bank] |-> (used_i[bank] != '0))
+    else $error("follow-on: bank %0d popped while empty", bank);
+
+    a_release_held :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        release_i[bank] |-> ((int'(free_i[bank]) + int'(used_i[bank])) < Depth))
+    else $error("follow-on: bank %0d got back an entry nobody held", bank);
+  end
+
+  a_one_pop :
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(pop_i))
+  else $error("follow-on: two records taken in one cycle");
+
+  a_record_holds :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      (valid_i && !ready_i) |=> (valid_i && $stable(
+      record_i
+  )))
+  else $error("follow-on: shown record changed before NI-in took it");
+
+endmodule
+
+bind scn_queue_follow scn_queue_follow_checker u_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .grant_i      (grant_o),
+    .push_i       (push_i),
+    .release_i    (release_i),
+    .reserve_hit_i(reserve_hit),
+    .pop_i        (pop),
+    .free_i       (free_q),
+    .used_i       (used_q),
+    .valid_i      (valid_o),
+    .record_i     (record_o),
+    .ready_i      (ready_i)
+);

@@ -50,7 +50,8 @@ through `sw/include/scn_regs.h`.
   exclusive accesses answered OKAY with no write.
 - Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
-  acknowledgment adds and zero-crossing fires into 64 counter slots.
+  acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
+  reads in the body, used by the local core and by packets, with deliveries on the reply class.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
   words that stay uncorrectable under narrow stores.
 - The network interface: credit link with own-tile loopback, NI-in executing WRITE, READ, ACK and RDATA with
@@ -96,8 +97,11 @@ may be up to two cycles late.
   maintenance registers refuse every command, and the DRAM streaming target is not measured.
 - The spm build reaches DRAM through a memory tile, which is not built: its DRAM accesses answer SLVERR. The
   spm build has no top-level test yet; it is linted and elaborated only.
-- Queue data rules (enqueue, dequeue, parked reads, follow-on FIFOs) are not built. Data ops on QUEUE lines
-  answer SLVERR, and the protocol-model counterexamples that involve queues have no directed test yet.
+- A local core dequeue whose response address lies outside the own window answers SLVERR, because its
+  stamp would need a second read port on the incarnation table. Remote core ops may enqueue but not dequeue.
+- The queue top-level tests (TOP-QUEUE-ORDER, -FULL, -WRAP, TOP-REPLY-QUEUE) are not written yet, and the tile
+  reference model has no queue rules, so the cache-top `ControlAlias` test, written when queue data ops
+  answered SLVERR, now disagrees with the RTL on the queue part of its script.
 - The top-level test `CommitUnderTraffic` fails and is kept as an expected failure: a single-beat write
   answered OKAY while a region-table commit flips the entry's write permission is missing from a later read
   of its line. The cause is not found yet, so a commit under write traffic can lose a write.
