@@ -640,15 +640,16 @@ Each counterexample of the protocol models note is a directed test. The cases ar
    * - partial store then full write
      - BP-1
    * - reply to a third tile
-     - TOP-THIRD-TILE
+     - tag pipe ``queue_failure_keeps_stamp``; TOP-THIRD-TILE
    * - stale incarnation table
-     - NI-3 at the network input; TOP-RESET-TRAFFIC
+     - NI-3 and NI-in ``queue_stale_delivery`` at the network input; TOP-RESET-TRAFFIC
    * - notification lost to a reset
      - planned (directed, four tiles)
    * - reply landing on a queue word
-     - NI-4 at the network input; TOP-REPLY-QUEUE
+     - NI-4 and NI-in ``queue_reply_on_queue_word`` at the network input; tag pipe
+       ``queue_replies_and_plain_words``; TOP-REPLY-QUEUE
    * - follow-on space
-     - planned (directed, four tiles, once queues land)
+     - NI-in ``queue_follow_space``; event ``test_follow_entries``; four tiles planned
 
 The design review table names the tests that cover each of its rows.
 
