@@ -949,12 +949,12 @@ their data in the descriptor. Reads return the stored words. With N entries, hea
 A response address must lie in a tile window. Its bits [2:0] are ignored, so a delivery fills one aligned
 8-byte word. A dequeue whose response address lies outside the tile windows answers SLVERR (core) or fails
 (packet) and changes nothing. A parked entry holds the response address in [39:0], the incarnation to reply
-with in [47:40] and the domain in [51:48], and its bits [63:52] are zero. A delivery is an 8-byte RDATA reply to the response address, with no acknowledgment, carrying
-the dequeue's domain and incarnation (for a parked read, the ones stored with it). The domain of a local
-core dequeue is the owner of the queue's region, and that of a packet is its header's. The delivery of the
-failure value is a failure reply: it has the failure flag set and the error flag clear, and its data lands
-like any delivery, so software finds the failure value it chose at the response address. Queues therefore match
-items and reads in FIFO order on both sides.
+with in [47:40] and the domain in [51:48], and its bits [63:52] are zero. A delivery is an 8-byte RDATA reply
+to the response address, with no acknowledgment, carrying the dequeue's domain and incarnation (for a parked
+read, the ones stored with it). The domain of a local core dequeue is the owner of the queue's region, and
+that of a packet is its header's. The delivery of the failure value is a failure reply: it has the failure
+flag set and the error flag clear, and its data lands like any delivery, so software finds the failure value
+it chose at the response address. Queues therefore match items and reads in FIFO order on both sides.
 
 An enqueue is answered by an ACK to its ack address when it has one (8 bytes, or a failure ACK when the
 queue is full) and, when it meets a parked read, also by the delivery to that read. A dequeue is answered by
@@ -1280,16 +1280,17 @@ These are cache-build commands started from registers. In the spm build they are
 Cache to scratchpad (lock): software writes the shadow entry (kind scratchpad, its way, owner and
 permissions) and starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets
 stops, and the walk waits until no MSHR targets it. It then issues one maintenance op by set and way for
-each line of the way in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds
-the line DIRTY or EVICTING, a COUNTER line whose slot is busy, or a QUEUE line with parked reads, is refused
-and retried until the line is clean, the slot idle or no read parked (a COUNTER line's slot is freed). Finally the walk commits the shadow entry as it
-was checked at the start. A shadow write to that index while the walk runs does not reach the commit.
-Accesses to the region fault until the commit.
+each line of the way in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds the
+line DIRTY or EVICTING, a COUNTER line whose slot is busy, or a QUEUE line with parked reads, is refused and
+retried until the line is clean, the slot idle or no read parked (a COUNTER line's slot is freed). Finally the
+walk commits the shadow entry as it was checked at the start. A shadow write to that index while the walk runs
+does not reach the commit. Accesses to the region fault until the commit.
 
 Scratchpad to cache (unlock): the active entry at the index is removed first (shadow and active become
-invalid), so later accesses fault. The walk then issues one op by set and way per line, which makes a
-locked line INVALID. An op on a COUNTER line is refused and retried until its slot is idle, and then frees
-the slot. An op on a QUEUE line is refused and retried while reads are parked. When every line is done, allocation into the way resumes.
+invalid), so later accesses fault. The walk then issues one op by set and way per line, which makes a locked
+line INVALID. An op on a COUNTER line is refused and retried until its slot is idle, and then frees the slot.
+An op on a QUEUE line is refused and retried while reads are parked. When every line is done, allocation into
+the way resumes.
 
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
