@@ -121,7 +121,9 @@ may be up to two cycles late.
   unit, and the error log's per-class capture is larger than it needs to be.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
-  half, because each unit's odd share was drawn as control.
+- Of the 34 planted faults in `dv/mutants.tsv`, 20 are in control logic and 14 in data paths, not half and
+  half, because each unit's odd share was drawn as control. The four queue rows were drawn one at a time so
+  that each went to the data paths. The table holds more than the 30 the requirements ask for, because later
+  draws only add rows.
 - A CI run took 11 minutes on eight cores, past the ten-minute aim; on two cores it will take longer.
 - Formal proofs and coverage are not set up yet.
