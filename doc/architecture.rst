@@ -244,7 +244,7 @@ bypassed tag entry, the new ones go into the op's own tag write, and the op touc
 op leaves to do, a body write or a row read that ends in a delivery, becomes one follow-on record that T2
 pushes into its bank's follow-on FIFO. A core queue op claims its entry in T2 and is nacked when the bank has
 none free, which also drops the younger core ops of the bank in X and T1, so two enqueues of one ID keep
-their order. NI-in reserves the entry before it issues any 8-byte WRITE of word 0 or 1 of a line, marks the
+their order. NI-in reserves the entry a cycle before it issues any 8-byte WRITE of word 0 or 1 of a line, marks the
 op in its return tag, and T2 gives the entry back when the op turns out to be no queue op. A full queue
 answers error to the core and miss to NI-in, which NI-in sends as a failure ACK without the error flag.
 Leaving QUEUE with parked reads answers error, and so does a walk op on such a line.

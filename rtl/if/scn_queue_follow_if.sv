@@ -2,7 +2,7 @@
 interface scn_queue_follow_if;
   import scn_pkg::*;
 
-  // Reservation before a possible queue write issues
+  // Reservation before a possible queue write issues, taken while reserve and reserve_ready are high
   logic                      reserve;
   logic          [BankW-1:0] reserve_bank;
   logic                      reserve_ready;

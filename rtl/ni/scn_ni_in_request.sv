@@ -197,6 +197,7 @@ module scn_ni_in_request
   logic [   DomainW-1:0] ctx_domain_q;
   logic                  ctx_slot_q;
   logic                  ctx_queue_q;
+  logic                  follow_held_q;
 
   // READ issue
   logic                  read_active_q;
@@ -289,7 +290,7 @@ module scn_ni_in_request
         job_close = 1'b1;
       end
     end else if (c_data) begin
-      op_valid_o = data_write && (!ctx_queue_q || follow_ready_i);
+      op_valid_o = data_write && (!ctx_queue_q || follow_held_q);
       c_done = !data_write || (op_valid_o && op_taken_i);
       job_close = c_done && c_flit_q.tail;
     end else if (c_valid_q) begin
@@ -299,7 +300,20 @@ module scn_ni_in_request
   end
 
   assign job_issue = op_valid_o && op_taken_i;
-  assign follow_reserve_o = op_valid_o && op_taken_i && !read_active_q && ctx_queue_q;
+
+  // A queue write takes its follow-on entry a cycle before it issues, so the reservation never
+  // waits on the bank port and the pipes' claims see it early.
+  assign follow_reserve_o = c_data && ctx_queue_q && data_write && !follow_held_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      follow_held_q <= 1'b0;
+    end else if (follow_reserve_o && follow_ready_i) begin
+      follow_held_q <= 1'b1;
+    end else if (op_valid_o && op_taken_i && ctx_queue_q) begin
+      follow_held_q <= 1'b0;
+    end
+  end
   assign job_issue_index = ctx_job_q;
 
   // Bank op of the current row
