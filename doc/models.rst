@@ -150,7 +150,8 @@ These rules came out of the models and belong in the interface specification:
 - Requests are not checked against the receiver's incarnation. A request that left its sender
   before the receiver's reset can land after it, so software quiesces traffic to a tile it resets.
 - A dequeue is answered by exactly one reply, the item or the failure value at its response address.
-  It carries no ack address, and a dequeue with a nonzero ack address is malformed.
+  It carries no ack address. A dequeue packet with a nonzero ack address breaks the line rule and gets a
+  failure ACK, because the receiver learns that the target is a queue word only in the bank.
 - An enqueue is answered by an ACK to its ack address when it has one (8 bytes, or failure with zero
   bytes when the queue is full), and, when it meets a parked read, by a delivery to that read.
 - Before NI-in issues the bank op of a request, it reserves one reply-output slot for a READ or for
