@@ -82,8 +82,8 @@ contain.
      - hang, bad data acknowledged
      - Every flit has a poison bit. The network closes a cut packet with a poisoned tail. A poisoned packet is
        consumed, with a failure ACK or no bytes credited.
-     - NI-in ``reset_mid_packet``, ``stale_poison_and_malformed``, ``read_of_uncorrectable_rows``;
-       TOP-RESET-PACKET and TOP-ECC-RDMA not yet written
+     - NI-in ``reset_mid_packet``, ``stale_poison_and_malformed``, ``read_of_uncorrectable_rows``; four-tile
+       ``SenderResetMidPacket``; TOP-ECC-RDMA not yet written
    * - R9
      - A counter crosses zero and has a pending fire. Software makes the line SCRATCHPAD before the
        notification is drained, another line takes the slot, and a notification is sent for a crossing that
@@ -92,7 +92,9 @@ contain.
      - Leaving COUNTER waits, and so does the reconfiguration walk, while the slot has pending fires or a
        drain in progress.
      - tag pipe ``counter_leave_busy``; event ``test_busy_adds_in_flight``; reconfiguration
-       ``unlock_order_and_retry``; cache top ``CounterLeaveAfterCrossing``; TOP-COUNTER-LEAVE not yet written
+       ``unlock_order_and_retry``; cache top ``CounterLeaveAfterCrossing``; four-tile
+       ``AckAfterLeavingCounter`` (an ACK crossing zero around a state change); TOP-COUNTER-LEAVE with a full
+       transfer table not yet written
    * - R10
      - A tile resets with a remote load outstanding. Its READ survives in another tile's input, and after the
        reset a new load with the same tag receives the old data. Parked reads and late ACKs land on the new
@@ -100,8 +102,9 @@ contain.
      - data corruption
      - Requests carry an incarnation that software sets after each reset, replies echo it, and a stale reply
        is dropped and logged.
-     - ``scn_msg`` model; NI-in ``stale_poison_and_malformed``; NI-out ``test_incarnation``;
-       TOP-RESET-TRAFFIC not yet written
+     - ``scn_msg`` model; NI-in ``stale_poison_and_malformed``; NI-out ``test_incarnation``; four-tile
+       ``ResetWhileOthersSend``, ``StaleIncarnationEntry`` and the resets of ``RandomSystemShort``; parked
+       reads not yet (queues)
    * - R11
      - A D2 stage that corrects, adds and re-encodes in series needs about 3.5 ns against a 2.78 ns cycle.
      - timing fails
@@ -129,7 +132,8 @@ contain.
        because an RDATA may credit only on the tile that receives it.
      - wrong result (minor)
      - Such a command is refused and logged unless destination and ack address share a tile.
-     - NI-out ``test_transfers_random`` (refusals, remote source to a third tile)
+     - NI-out ``test_transfers_random`` (refusals, remote source to a third tile); four-tile
+       ``ThirdTileIncarnation`` (the refusal, then the pull with destination and ack on one tile)
    * - R16
      - All eight bank pipelines claim the last free transfer or follow-on slot in one cycle.
      - lost command (minor)
@@ -141,7 +145,7 @@ contain.
      - wrong order (minor)
      - The specification states that after a timeout the line's remote order is no longer guaranteed, and
        the error log reports the timeout.
-     - NI-out ``test_core_ops`` (timeouts, late replies dropped); TOP-TIMEOUT not yet written
+     - NI-out ``test_core_ops`` (timeouts, late replies dropped); four-tile ``RemoteFaultsAndTimeouts``
    * - R18
      - A line is not cached and memory holds 0. The core issues a load of a word and then a store of 1 to it.
        The load misses and waits for its MSHR; the store merges into the same MSHR and completes. The refill
@@ -165,7 +169,7 @@ contain.
      - lost data
      - A request carries the incarnation of the tile that receives its reply, from a per-tile table software
        writes after resets; replies echo it and parked reads keep it.
-     - ``scn_msg`` model; NI-out ``test_incarnation``; TOP-THIRD-TILE not yet written
+     - ``scn_msg`` model; NI-out ``test_incarnation``; four-tile ``ThirdTileIncarnation``
    * - R21
      - A tile resets with a refill read outstanding on the memory port. Memory still returns those beats, and
        a new miss that reuses the ID takes them as its line. A write burst cut after its address makes memory

@@ -477,14 +477,21 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - random
      - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``
    * - TOP-TIMEOUT
-     - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both
+     - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both;
+       remote ops to a region closed to packets, to no region and to a control alias address answer SLVERR
+       and are logged at the target
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``RemoteFaultsAndTimeouts``
+   * - TOP-PULL-COPY
+     - a remote pull and a local copy through the loopback at once, unaligned, with notifications
+     - directed
+     - exists, ``dv/system/tb_network_paths.py`` ``RemotePullAndLocalCopy``
    * - TOP-THIRD-TILE
      - tile A pulls from B into C with the ack on C, with A, B and C at different incarnations; and the same
        after C is reset with an old reply still in flight
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``ThirdTileIncarnation`` (with a stale table entry on A and
+       the refusal of a remote source whose ack is on another tile than its destination)
    * - TOP-QUEUE-ORDER
      - several producers and consumers on one queue, core and network, same AXI ID: FIFO order on both sides
      - random
@@ -509,17 +516,25 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - an ACK and a core store reaching one counter in the same cycle, with values chosen so that both
        orders fire exactly once
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``AckAndStoreSameCycle``; the ACK's entry into the tile is
+       swept from about ten cycles before to ten cycles after the store's address handshake
+   * - TOP-COMMAND
+     - command arguments stored in reverse order, and the destination stored again right after the fire
+     - directed
+     - exists, ``dv/system/tb_network_paths.py`` ``CommandReverseAndRestore``
    * - TOP-RESET-PACKET
      - sender reset after the head and three data flits of a WRITE: poisoned tail, failure ACK, receiver
        serves the next packet
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``SenderResetMidPacket``
    * - TOP-RESET-TRAFFIC
      - reset of one tile in mid-traffic among four, with remote loads, parked reads and ACKs outstanding; the
        other tiles keep running; stale replies dropped once the incarnation advances
      - random
-     - exists without network traffic, ``dv/system/tb_four_tile.py`` ``ResetOneTileInTraffic``
+     - exists without parked reads: ``dv/system/tb_four_tile.py`` ``ResetOneTileInTraffic`` (no network
+       traffic), ``dv/system/tb_network_paths.py`` ``ResetWhileOthersSend`` (three tiles send remote ops and a
+       transfer to the tile while it is reset, and the replies to its own old requests are dropped as stale),
+       and the resets of TOP-RANDOM
    * - TOP-RESET-FIRST
      - an access on each port in the first cycle it opens after a reset
      - directed
@@ -537,8 +552,9 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-RANDOM
      - random mixes of every op on four tiles against the model, with backpressure and error injection
      - random
-     - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``; four
-       tiles planned
+     - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``; on
+       four tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds) and ``RandomSystemLong``
+       (slow), without cached, DRAM and queue traffic
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed
@@ -548,6 +564,55 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - directed
      - exists, ``dv/system/tb_four_tile.py`` ``Smoke``
 
+
+Four-tile random test
+---------------------
+
+In TOP-RANDOM every tile runs three workers at once, and each worker draws operations from a weighted mix.
+The data region of a tile is cut into 256-byte zones, and a zone belongs to one operation at a time, so the
+model knows the order of the ops on every byte. Transfers read from source zones that are written only at
+start-up and after a reset. Command and counter lines come from the event region, and every counter
+notifies its own 8-byte slot of a mailbox zone. The seed also draws the network latency (2 to 16 cycles),
+the extra delay per packet that reorders each class (up to 24 cycles), the chance that the network's input
+from a tile stalls, which holds back credits (up to 0.3), and pauses on the core port's R and B channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - Operation
+   * - local
+     - core loads and stores of every size and alignment in an own zone
+   * - counter
+     - a counter set through its set word, then one to four core adds that take it to zero
+   * - remote
+     - core remote loads and stores in a zone of another tile
+   * - copy, push, pull, third
+     - a command-buffer transfer of 1 to 1,024 bytes at any alignment, arguments stored in a random order:
+       within the tile, to another tile (ack on the source or the destination), from another tile, and
+       from a second tile into a third with the ack on the third; its counter may also get a core add
+   * - fault, remote_fault
+     - protection faults at the core port, and remote ops to a region closed to packets
+   * - timeout
+     - a remote load whose RDATA the network holds past ``REMOTE_TIMEOUT``, then releases
+   * - commit
+     - a commit of the data region's own entry while its zones carry traffic, or a flip of a probe region's
+       write permission followed by a store and a load
+   * - cached, dram, queue
+     - no generator yet; the mix refuses a nonzero weight for them
+
+At random times one tile is reset as software would do it: requests to it stop and drain, its own
+operations are cut in mid-flight, and after the walk it gets its regions back, a new incarnation, and its
+entry in every other tile's table. Zones and mailbox slots that its cut operations wrote on other tiles drop
+out of the compare.
+
+Checks: every load and every transfer's bytes against the model; per transfer, every byte landed once and
+the acknowledgments total its size; exactly one notification per counter crossing; at the end a quiet
+network with every credit home and no flit sent for 300 cycles, a compare of every tile's data and probe
+regions, and the error counts of local and remote access faults and timeouts against the operations that
+made them. Queues and cache lines are not in the traffic yet, so the queue and victim invariants are not
+exercised by this test.
 
 Requirements corner cases
 =========================
@@ -559,7 +624,7 @@ Requirements corner cases
    * - Corner case
      - Tests
    * - command arguments stored in reverse order, and one stored again after firing
-     - BP-8
+     - BP-8, TOP-COMMAND
    * - an acknowledgment and a core store reaching the same counter in the same cycle
      - TOP-ACK-STORE
    * - queue reads arriving before any write while the queue body wraps
@@ -634,17 +699,18 @@ Each counterexample of the protocol models note is a directed test. The cases ar
    * - younger store overtakes a nacked control-alias store
      - BP-3
    * - acknowledgment after leaving COUNTER
-     - planned (directed, tag pipe testbench)
+     - ``dv/system/tb_network_paths.py`` ``AckAfterLeavingCounter``
    * - poisoned word under a narrow store
      - BP-5
    * - partial store then full write
      - BP-1
    * - reply to a third tile
-     - TOP-THIRD-TILE
+     - TOP-THIRD-TILE (an RDATA of a remote pull, as queues are not built)
    * - stale incarnation table
-     - NI-3 at the network input; TOP-RESET-TRAFFIC
+     - NI-3 at the network input; TOP-RESET-TRAFFIC; ``dv/system/tb_network_paths.py``
+       ``StaleIncarnationEntry`` (an ACK, as queues are not built)
    * - notification lost to a reset
-     - planned (directed, four tiles)
+     - ``dv/system/tb_network_paths.py`` ``NotificationLostToReset``
    * - reply landing on a queue word
      - NI-4 at the network input; TOP-REPLY-QUEUE
    * - follow-on space

@@ -5,7 +5,7 @@ import random
 from collections import deque
 from dataclasses import dataclass, field
 
-from .packet import NUM_CLASSES, Flit, Packet, format_errors
+from .packet import NUM_CLASSES, Flit, Header, Packet, format_errors
 
 MAX_ADVERTISED = 31
 TILE_INPUT_FLITS = 8
@@ -52,6 +52,25 @@ class LinkStats:
     resets: int = 0
 
 
+class Hold:
+    """Packets kept back by the testbench, for late or aligned delivery."""
+
+    def __init__(self, predicate, limit=None):
+        self.predicate = predicate
+        self.limit = limit
+        self.packets = []
+        self.matched = 0
+        self.active = True
+
+    def matches(self, packet):
+        if self.limit is not None and self.matched >= self.limit:
+            return False
+        if not self.predicate(packet.header):
+            return False
+        self.matched += 1
+        return True
+
+
 class TileLink:
     """Network side of one tile's two links."""
 
@@ -59,6 +78,7 @@ class TileLink:
         self.tile = tile
         self.stats = LinkStats()
         self.last_rst_n = 0
+        self.powered = False  # no clock edge seen yet, so outputs still hold their initial values
         self.in_reset = True
         self.walk_done = False
         self.clear()
@@ -101,6 +121,8 @@ class Network:
         self.on_dropped = []
         self.cycle = 0
         self._idents = 0
+        self.holds = []
+        self._first_live = 0
 
     # ATTACHMENT
 
@@ -143,6 +165,11 @@ class Network:
 
     def _receive(self, tile, out):
         link = self.links[tile]
+        if not link.powered:
+            # a synchronous reset acts from the first edge on, so the first sample shows the initial state
+            link.powered = True
+            link.last_rst_n = out.rst_n
+            return
         was_high = link.last_rst_n
         link.last_rst_n = out.rst_n
         if out.valid:
@@ -199,6 +226,11 @@ class Network:
     def _route(self, packet):
         dest = packet.header.dest_tile
         packet.dest = dest
+        for hold in self.holds:
+            if hold.active and hold.matches(packet):
+                hold.packets.append(packet)
+                packet.held = True
+                return
         if dest in self.models:
             self.model_queues[dest].append(packet)
             return
@@ -241,6 +273,51 @@ class Network:
         packet.ready = [self.cycle] * len(flits)
         self._route(packet)
         self._sent(packet)
+
+    # TESTBENCH PACKETS AND HOLDS
+
+    def inject(self, flits):
+        """A packet made by the testbench, entering the network as if sent by its header's source tile.
+
+        It takes no link credit and is left out of the link statistics and of the scoreboards.
+        """
+        header = Header.unpack(flits[0].data)
+        packet = self._new_packet(header.source_tile, flits[0].cls)
+        packet.injected = True
+        packet.flits = list(flits)
+        packet.sent_cycles = [self.cycle] * len(flits)
+        packet.ready = [self.cycle] * len(flits)
+        self._route(packet)
+        return packet
+
+    def hold(self, predicate, limit=None):
+        """Keep back packets whose header matches until release(); up to limit packets, then stop matching."""
+        hold = Hold(predicate, limit)
+        self.holds.append(hold)
+        return hold
+
+    def release(self, hold, count=None):
+        """Route held packets now (the first count of them), as if they had just reached the destination."""
+        packets = hold.packets if count is None else hold.packets[:count]
+        hold.packets = hold.packets[len(packets):]
+        if count is None:
+            hold.active = False
+        for packet in packets:
+            packet.held = False
+            packet.released = self.cycle
+            for index in range(len(packet.ready)):
+                packet.sent_cycles[index] = max(packet.sent_cycles[index], self.cycle - self.latency)
+            self._route_now(packet)
+        if not hold.active and not hold.packets and hold in self.holds:
+            self.holds.remove(hold)
+        return packets
+
+    def _route_now(self, packet):
+        saved, self.holds = self.holds, []
+        try:
+            self._route(packet)
+        finally:
+            self.holds = saved
 
     # CREDITS
 
@@ -354,6 +431,11 @@ class Network:
                 self._close(tile, cls, reason="sender reset")
             for index, packet, _ in link.ingress[cls]:
                 packet.ready[index] = self.cycle
+        for hold in self.holds:
+            for packet in [packet for packet in hold.packets if packet.dest == tile]:
+                hold.packets.remove(packet)
+                packet.held = False
+                self._drop(packet, link)
         for cls in range(NUM_CLASSES):
             cut = link.delivering[cls]
             if cut is not None:
@@ -377,15 +459,43 @@ class Network:
 
     # QUERIES
 
+    @staticmethod
+    def _finished(packet):
+        return packet.dropped or (packet.complete and packet.delivered)
+
     def in_flight(self):
-        """Packets accepted and not yet delivered or dropped."""
-        return [
-            packet for packet in self.packets
-            if not packet.dropped and not (packet.complete and packet.delivered)
-        ]
+        """Packets accepted and not yet delivered, dropped or held."""
+        # finished packets at the front are skipped for good, so a long test does not rescan them every cycle
+        while self._first_live < len(self.packets) and self._finished(self.packets[self._first_live]):
+            self._first_live += 1
+        return [packet for packet in self.packets[self._first_live :]
+                if not packet.held and not self._finished(packet)]
 
     def idle(self):
         return not self.in_flight()
+
+    def leftovers(self):
+        """What a quiet network still holds beyond its resting state, as text; empty when at rest."""
+        problems = []
+        for tile, link in self.links.items():
+            if link.in_reset:
+                continue
+            for cls in range(NUM_CLASSES):
+                if link.ingress[cls] or link.open[cls] or link.delivering[cls] or link.queued[cls]:
+                    problems.append(f"tile {tile} class {cls}: flits or packets left in the network")
+                if link.dest_credits[cls] != TILE_INPUT_FLITS:
+                    problems.append(f"tile {tile} class {cls}: the network holds {link.dest_credits[cls]} credits "
+                                    f"of the tile's input, not {TILE_INPUT_FLITS}")
+                if link.tile_credits[cls] + link.credit_returns[cls] != self.depth:
+                    problems.append(f"tile {tile} class {cls}: the tile holds {link.tile_credits[cls]} output "
+                                    f"credits with {link.credit_returns[cls]} to return, not {self.depth}")
+        for hold in self.holds:
+            if hold.packets:
+                problems.append(f"{len(hold.packets)} packets still held")
+        for tile, model in self.models.items():
+            if self.model_queues[tile] or getattr(model, "outbox", None):
+                problems.append(f"model tile {tile} has packets waiting")
+        return problems
 
     def flits_sent(self, tile=None):
         links = [self.links[tile]] if tile is not None else self.links.values()

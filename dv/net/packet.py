@@ -153,6 +153,9 @@ class Packet:
     dropped: bool = False
     dest: int = None
     jitter: int = 0
+    injected: bool = False  # made by the testbench, not sent by a tile
+    held: bool = False  # kept back by the testbench
+    released: int = None  # cycle a hold let it go
 
     @property
     def header(self):

@@ -420,3 +420,45 @@ def test_memory_tile():
     assert payload_bytes(reply.target, 8, core[1:])[0] == data[8:16]
     assert not network.violations
     assert not network.format_violations
+
+
+# HOLDS AND TESTBENCH PACKETS
+
+
+def test_hold_delays_until_release_and_reset_drops_held():
+    network, stubs, rng = system(seed=5)
+    end = bring_up(network, stubs)
+    hold = network.hold(lambda header: header.opcode == OP_ACK, limit=1)
+    stubs[0].send(ack(0, 1, 64, 8))
+    stubs[0].send(ack(0, 1, 128, 8))
+    stubs[0].send(write(0, 2, 0x100, 64, rng))
+    end = run(network, stubs, 60, end)
+    assert len(hold.packets) == 1 and hold.packets[0].header.target == window(1) + 64
+    assert not hold.packets[0].delivered
+    assert network.idle(), "a held packet counts as in flight"
+    assert network.leftovers() == ["1 packets still held"]
+    assert len(stubs[1].packets(REPLY)) == 1 and len(stubs[2].packets(REQUEST)) == 1
+    released = network.release(hold)
+    end = run(network, stubs, 10, end)
+    assert released[0].delivered and len(stubs[1].packets(REPLY)) == 2
+    assert network.leftovers() == []
+
+    hold = network.hold(lambda header: header.dest_tile == 3)
+    stubs[0].send(write(0, 3, 0x200, 32, rng))
+    end = run(network, stubs, 40, end)
+    assert len(hold.packets) == 1
+    end = run(network, stubs, 3, end, resets={end + 1: [(3, True)]})
+    assert hold.packets == [] and network.packets[-1].dropped
+    assert not stubs[3].received
+
+
+def test_injected_packet_enters_without_credit():
+    network, stubs, _ = system(seed=6, latency=4)
+    end = bring_up(network, stubs)
+    packet = network.inject(ack(1, 0, 64, 64))
+    start = end
+    end = run(network, stubs, 20, end)
+    assert packet.injected and packet.delivered
+    assert packet.delivered_cycles[0] - start <= 4 + 1
+    assert network.stats(1).sent_packets == [0, 0] and network.stats(1).credits_to_tile == [8, 8]
+    assert not network.violations and network.leftovers() == []

@@ -7,7 +7,7 @@ import random
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.triggers import ClockCycles, First, Lock, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster, AxiRam
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -63,6 +63,12 @@ def control_word(kind, size_log2, way, owner, local=(1, 1), remote=(1, 1)):
         | remote[0] << 19
         | remote[1] << 20
     )
+
+
+def unpause(channel):
+    """Stops a pause generator; the channel would stay paused if the generator was stopped while pausing."""
+    channel.clear_pause_generator()
+    channel.pause = False
 
 
 class SlowRamRead(AxiRamRead):
@@ -165,6 +171,9 @@ class TileAgent(pyuvm.uvm_component):
         self.monitor = CoreMonitor(self.dut, self.tile)
         self.reference = SpmReference(self.tile)
         self.log = logging.getLogger(f"cocotb.tile{self.tile}")
+        # the APB master loses read data when two coroutines wait on it at once
+        self.apb_lock = Lock()
+        self.sequence_lock = Lock()  # for register sequences such as index, fields, commit
 
     def pin(self, name):
         return getattr(self.dut, f"t{self.tile}_{name}")
@@ -185,11 +194,13 @@ class TileAgent(pyuvm.uvm_component):
     # REGISTERS
 
     async def read_reg(self, offset, error=False):
-        value = await self.apb.read(offset, error_expected=error)
+        async with self.apb_lock:
+            value = await self.apb.read(offset, error_expected=error)
         return int.from_bytes(value, "little") if isinstance(value, bytes) else int(value)
 
     async def write_reg(self, offset, value, error=False):
-        await self.apb.write(offset, value, error_expected=error)
+        async with self.apb_lock:
+            await self.apb.write(offset, value, error_expected=error)
 
     async def program(self, index, base, control):
         await self.write_reg(reg.ART_INDEX, index)
@@ -268,14 +279,14 @@ class FourTileEnv(pyuvm.uvm_env):
         self.queues = QueueScoreboard(self.log)
         self.locked = LockedLineScoreboard(self.log)
 
-    def start(self, latency=None, jitter=None):
+    def start(self, latency=None, jitter=None, stall=0.0):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         for agent in self.tiles:
             agent.pin("rst_ni").value = 0
             agent.start(self.seed * 10 + agent.tile)
         self.network = Network(range(NUM_TILES), latency=latency or self.network_latency,
-                               jitter=self.network_jitter if jitter is None else jitter, seed=self.seed)
+                               jitter=self.network_jitter if jitter is None else jitter, seed=self.seed, stall=stall)
         self.memory_tile = MemoryTile(latency=MEMORY_LATENCY)
         self.network.attach_model(MEMORY_TILE, self.memory_tile)
         for scoreboard in (self.acks, self.counters, self.queues):
@@ -345,6 +356,7 @@ class FourTileTest(pyuvm.uvm_test):
     watchdog_cycles = 100000
     latency = 4
     jitter = 0
+    stall = 0.0  # chance per cycle that the network's input from a tile does not drain
 
     def build_phase(self):
         self.env = FourTileEnv("env", self)
@@ -352,7 +364,7 @@ class FourTileTest(pyuvm.uvm_test):
     async def run_phase(self):
         self.raise_objection()
         env = self.env
-        env.start(latency=self.latency, jitter=self.jitter)
+        env.start(latency=self.latency, jitter=self.jitter, stall=self.stall)
         body = cocotb.start_soon(self.body())
         expired = ClockCycles(env.dut.clk_i, self.watchdog_cycles)
         done = await First(body, expired)

@@ -72,22 +72,50 @@ class AckScoreboard:
         self.core_requests = Counter()  # (tile, core tag, opcode) of core requests delivered
         self.core_replies = Counter()
         self.poisoned = 0
+        self.cuts = {}
 
     def expect_transfer(self, name, dest, size, ack=0, data=None):
         transfer = Transfer(name, dest, size, ack, data)
         self.transfers.append(transfer)
         return transfer
 
+    def clear(self):
+        """Forget all counts, after a reset that cut transfers and core ops on purpose."""
+        self.__init__(self.log)
+
+    def cut(self, tile, cycle):
+        """A reset of tile at cycle: its counters and core ops, and packets sent for them before, drop out."""
+        self.cuts[tile] = cycle
+        for table in (self.written, self.acked, self.failed_acks):
+            for line in [line for line in table if tile_of(line) == tile]:
+                del table[line]
+        for table in (self.core_requests, self.core_replies):
+            for key in [key for key in table if key[0] == tile]:
+                del table[key]
+
+    def _before_cut(self, packet, header):
+        tiles = set()
+        if header.opcode == OP_WRITE and header.ack_addr:
+            tiles.add(tile_of(header.ack_addr))
+        if header.opcode == OP_ACK:
+            tiles.add(header.dest_tile)
+        if header.core:
+            tiles.add(header.source_tile if header.opcode in (OP_WRITE, OP_READ) else header.dest_tile)
+        return any(tile in self.cuts and packet.sent_cycles[0] <= self.cuts[tile] for tile in tiles)
+
     def delivered(self, packet):
-        if packet.closed_by_reset or not packet.flits[0].head:
+        if packet.closed_by_reset or packet.injected or not packet.flits[0].head:
             return
         header = packet.header
+        if self._before_cut(packet, header):
+            return
         if packet.poisoned:
             self.poisoned += 1
         if header.opcode == OP_WRITE:
             if header.core:
                 self.core_requests[(header.source_tile, header.core_tag, OP_WRITE)] += 1
-            elif header.ack_addr and not packet.poisoned:
+            elif header.ack_addr and not packet.poisoned and tile_of(header.ack_addr) != header.dest_tile:
+                # an ACK to the destination tile itself loops back inside it and is not seen here
                 self.written[line_of(header.ack_addr)] += header.nbytes
             self._land(header.target, packet)
         elif header.opcode == OP_READ and header.core:
@@ -190,7 +218,7 @@ class CounterScoreboard:
             counter.fires += 1
 
     def delivered(self, packet):
-        if packet.closed_by_reset:
+        if packet.closed_by_reset or packet.injected:
             return
         header = packet.header
         if header.opcode == OP_ACK and not header.core and not header.failure:

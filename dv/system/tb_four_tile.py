@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, gather
 from dv.model import registers as reg
 from dv.net.packet import OP_WRITE, tile_of, window
 
-from .env import ALIAS, NUM_TILES, STATUS_INIT_DONE, WAY_BYTES, WAY_LOG2, FourTileTest, WatchdogExpired, user
+from .env import ALIAS, NUM_TILES, STATUS_INIT_DONE, WAY_BYTES, WAY_LOG2, FourTileTest, WatchdogExpired, unpause, user
 
 DOMAIN = 3
 OKAY = 0
@@ -70,8 +70,8 @@ async def local_traffic(agent, rng, operations, base, size, busy=0.0):
             assert resp == OKAY, f"tile {agent.tile} read {addr:#x} answered {resp}"
             expected = agent.reference.read(addr, nbytes)
             assert bytes(data) == expected, f"tile {agent.tile} read {addr:#x}: {bytes(data).hex()} != {expected.hex()}"
-    agent.axi.read_if.r_channel.clear_pause_generator()
-    agent.axi.write_if.b_channel.clear_pause_generator()
+    unpause(agent.axi.read_if.r_channel)
+    unpause(agent.axi.write_if.b_channel)
 
 
 async def check_region(agent, base, size):

@@ -8,7 +8,33 @@ HERE = Path(__file__).resolve().parent
 BUILD_NAME = "four_tile"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.system.tb_four_tile"
+NETWORK_MODULE = "dv.system.tb_network_paths"
+RANDOM_MODULE = "dv.system.tb_random"
+RANDOM_SEEDS = [1, 2, 3]
+SLOW_SEEDS = [11, 12, 13, 14]
 TOPLEVEL = "four_tile_tb"
+
+NETWORK_TESTS = [
+    "RemoteFaultsAndTimeouts",
+    "RemotePullAndLocalCopy",
+    "AckAndStoreSameCycle",
+    "ResetWhileOthersSend",
+    "ThirdTileIncarnation",
+    "CommandReverseAndRestore",
+    "AckAfterLeavingCounter",
+    "NotificationLostToReset",
+    "StaleIncarnationEntry",
+    "SenderResetMidPacket",
+]
+
+# Known issues of the RTL under test, one reason each
+KNOWN_ISSUES = {}
+
+
+def known(name):
+    """A test with a known issue runs as an expected failure that gives its reason."""
+    reason = KNOWN_ISSUES.get(name)
+    return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
 
 
 def sources():
@@ -22,11 +48,11 @@ def sources():
     return listed + [HERE / "four_tile_tb.sv"]
 
 
-def run(tests, seed=1):
+def run(tests, seed=1, module=MODULE):
     check(
         TOPLEVEL,
         sources(),
-        MODULE,
+        module,
         HERE,
         BUILD_NAME,
         seed=seed,
@@ -55,3 +81,20 @@ def test_four_tile_rdma_throughput():
 
 def test_four_tile_remote_write_latency():
     run(["RemoteWriteLatency"])
+
+
+# One simulation per test, so that an assertion stopping one run leaves the others standing
+@pytest.mark.parametrize("name", [known(name) for name in NETWORK_TESTS])
+def test_four_tile_network(name):
+    run([name], module=NETWORK_MODULE)
+
+
+@pytest.mark.parametrize("seed", RANDOM_SEEDS)
+def test_four_tile_random(seed):
+    run(["RandomSystemShort"], seed=seed, module=RANDOM_MODULE)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("seed", SLOW_SEEDS)
+def test_four_tile_random_long(seed):
+    run(["RandomSystemLong"], seed=seed, module=RANDOM_MODULE)
