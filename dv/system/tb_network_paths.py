@@ -692,3 +692,102 @@ class SenderResetMidPacket(FourTileTest):
         assert await read_back(receiver, window(1) + 0x40, 64) == data
         # the failure ACK of the cut packet is expected here
         env.acks.clear()
+
+
+# FAILED TRANSFERS
+
+
+@pyuvm.test()
+class TransfersIntoClosedRegions(FourTileTest):
+    """A pull from a region closed to packets and a push into one: failure replies, nothing written, nothing
+    credited, the counters' sticky errors set, and the refusals logged at the closed tile."""
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(env.seed + 101)
+        await system_setup(env, guarded=(1,))
+        agent, closed = env.tiles[0], env.tiles[1]
+        lines = [event_line(0, index) for index in range(4)]
+        await fill(agent, window(0) + 0x300, random_bytes(rng, 300))
+        for index in (0, 2):
+            await make_state(agent, lines[index], 5)
+        await counter(agent, lines[1], -300)
+        await counter(agent, lines[3], -300)
+        guarded = window(1) + GUARDED_OFFSET
+        pull = command(agent, lines[0], 300, guarded + 0x10, window(0) + 0x1000 + 7, lines[1], ident=1)
+        push = command(agent, lines[2], 300, window(0) + 0x300, guarded + 0x180, lines[3], ident=2)
+        answers = await everywhere(pull, push)
+        assert all(resp == OKAY for answer in answers for resp in answer)
+        await settle(env, 400)
+        for line in (lines[1], lines[3]):
+            assert await counter_value(agent, line) == -300, "a failed transfer credited bytes"
+            _, meta = await line_state(agent, line)
+            assert meta & COUNTER_STICKY, f"counter {line:#x} has no sticky error after failure replies"
+        assert await read_back(agent, window(0) + 0x1000 + 7, 300) == bytes(300), "a failure RDATA wrote bytes"
+        assert await read_back(closed, guarded, 1024) == bytes(1024), "a denied WRITE changed the closed region"
+        replies = [packet for packet in env.network.packets if packet.source == 1 and packet.cls == 1]
+        assert replies and all(packet.header.failure and packet.header.error for packet in replies), \
+            "a reply from the closed region was not a failure with the error flag"
+        status, logged = await error_log(closed)
+        requests = [packet for packet in env.network.packets if packet.source == 0 and packet.cls == 0]
+        assert status == 1 << ERR_REMOTE_ACCESS and logged[ERR_REMOTE_ACCESS].count == len(requests), (
+            f"tile 1 logged {logged.get(ERR_REMOTE_ACCESS)} for {len(requests)} refused requests")
+        # failure replies are what this test expects
+        env.acks.clear()
+
+
+# REMOTE ORDER ON ONE LINE
+
+
+@pyuvm.test()
+class RemoteSameLineOrder(FourTileTest):
+    """Back-to-back remote stores and loads of one line with several IDs over a reordering network: each load
+    returns the store issued last before it, and the line ends with the last store."""
+
+    jitter = 24
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(env.seed + 111)
+        await system_setup(env)
+        agent = env.tiles[0]
+        addr = window(1) + 0x240
+        marks = (len(agent.monitor.aw), len(agent.monitor.ar))
+        issued = []
+        for index in range(24):
+            ident = rng.randrange(8)
+            if rng.random() < 0.6:
+                value = rng.randrange(1 << 64)
+                event = agent.axi.init_write(addr, value.to_bytes(8, "little"), awid=ident, size=3, user=user(DOMAIN))
+                issued.append(("store", value, event))
+            else:
+                event = agent.axi.init_read(addr, 8, arid=ident, size=3, user=user(DOMAIN))
+                issued.append(("load", None, event))
+            await ClockCycles(env.dut.clk_i, rng.randrange(0, 3))
+        for _, _, event in issued:
+            await event.wait()
+        # issue order: address handshakes, a write first when both come in one cycle
+        stores = [(cycle, 0) for cycle, _, address in agent.monitor.aw[marks[0]:] if address == addr]
+        loads = [(cycle, 1) for cycle, _, address in agent.monitor.ar[marks[1]:] if address == addr]
+        store_values = [value for kind, value, _ in issued if kind == "store"]
+        load_events = [event for kind, _, event in issued if kind == "load"]
+        assert len(stores) == len(store_values) and len(loads) == len(load_events)
+        last = 0
+        seen_stores = 0
+        seen_loads = 0
+        for _, kind in sorted(stores + loads):
+            if kind == 0:
+                last = store_values[seen_stores]
+                seen_stores += 1
+            else:
+                answer = load_events[seen_loads].data
+                seen_loads += 1
+                assert answer.resp == OKAY
+                got = int.from_bytes(answer.data, "little")
+                assert got == last, f"load {seen_loads} returned {got:#x}, the last store before it wrote {last:#x}"
+        assert seen_loads >= 3 and seen_stores >= 3, f"only {seen_loads} loads and {seen_stores} stores met"
+        for kind, _, event in issued:
+            if kind == "store":
+                assert event.data.resp == OKAY
+        assert int.from_bytes(await read_back(env.tiles[1], addr, 8), "little") == last, "the line does not hold " \
+            "the last store"

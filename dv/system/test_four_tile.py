@@ -1,3 +1,4 @@
+import os
 from pathlib import Path
 
 import pytest
@@ -10,7 +11,8 @@ DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.system.tb_four_tile"
 NETWORK_MODULE = "dv.system.tb_network_paths"
 RANDOM_MODULE = "dv.system.tb_random"
-RANDOM_SEEDS = [1, 2, 3]
+# other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
+RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
 SLOW_SEEDS = [11, 12, 13, 14]
 TOPLEVEL = "four_tile_tb"
 
@@ -25,6 +27,8 @@ NETWORK_TESTS = [
     "NotificationLostToReset",
     "StaleIncarnationEntry",
     "SenderResetMidPacket",
+    "TransfersIntoClosedRegions",
+    "RemoteSameLineOrder",
 ]
 
 # Known issues of the RTL under test, one reason each

@@ -15,6 +15,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.model import registers as reg
 from dv.model.params import (
+    ERR_COMMAND_REFUSED,
     ERR_LOCAL_ACCESS,
     ERR_REMOTE_ACCESS,
     ERR_STALE_REPLY,
@@ -62,6 +63,7 @@ DEFAULT_MIX = {
     "push": 3,
     "pull": 2,
     "third": 2,
+    "refused": 0.5,
     "fault": 1,
     "remote_fault": 1,
     "timeout": 0.4,
@@ -389,16 +391,13 @@ class SystemTraffic:
 
     async def op_counter(self, op, rng, others):
         agent = self.agent(op.origin)
-        mailbox = rng.choice(others + [op.origin])
-        if not self.involve(op, mailbox):
-            return False
         line = self.take_line(op, op.origin)
-        slot = self.take_slot(op, mailbox)
-        if line is None or slot is None:
+        targets = self.notification_targets(op, rng, others, op.origin)
+        if line is None or targets is None:
             return False
         adds = [rng.randrange(1, 1 << 20) for _ in range(rng.randrange(1, 5))]
         word = rng.randrange(1, 1 << 64)
-        await counter(agent, line, -sum(adds), [slot], word)
+        await counter(agent, line, -sum(adds), [address for _, address in targets], word)
         total = -sum(adds)
         for amount in adds:
             resp = await agent.store_word(line, amount, ident=rng.randrange(8))
@@ -407,8 +406,36 @@ class SystemTraffic:
             value, resp = await agent.load_word(line)
             self.check(resp == OKAY and value == total & (2**64 - 1),
                        f"tile {op.origin} counter {line:#x} reads {value:#x}, expected {total & (2**64 - 1):#x}")
-        await self.notified(op, op.origin, mailbox, slot, word)
+        await self.all_notified(op, op.origin, targets, word)
         return True
+
+    def notification_targets(self, op, rng, others, counter_tile):
+        """One to four (tile, address) notification targets; a tile of None marks an address that fails the
+        counter tile's own check, which is skipped and logged as a refused command. None if out of slots."""
+        targets = []
+        for index in range(rng.randrange(1, 5)):
+            # at least one address is good: the drain has read them all once its notification lands, so the
+            # line can be reused after that without a late fire reading the next owner's addresses
+            if index and rng.random() < 0.15:
+                targets.append((None, window(counter_tile) + 0x4000_0000 + 8 * rng.randrange(512)))
+                op.may_log.append((counter_tile, ERR_COMMAND_REFUSED))
+                continue
+            mailbox = rng.choice(others + [op.origin])
+            if not self.involve(op, mailbox):
+                return None
+            slot = self.take_slot(op, mailbox)
+            if slot is None:
+                return None
+            targets.append((mailbox, slot))
+        return targets
+
+    async def all_notified(self, op, counter_tile, targets, word):
+        for mailbox, address in targets:
+            if mailbox is None:
+                self.expect_error(counter_tile, ERR_COMMAND_REFUSED)
+                op.may_log.remove((counter_tile, ERR_COMMAND_REFUSED))
+            else:
+                await self.notified(op, counter_tile, mailbox, address, word)
 
     async def notified(self, op, counter_tile, mailbox, slot, word, limit=20000):
         """Waits for the one notification of a crossing; counts it on the network when it leaves the tile."""
@@ -470,8 +497,7 @@ class SystemTraffic:
         return await self.transfer(op, rng, source, dest, dest, others)
 
     async def transfer(self, op, rng, source, dest, ack, others):
-        mailbox = rng.choice(others + [op.origin])
-        if not self.involve(op, source, dest, ack, mailbox):
+        if not self.involve(op, source, dest, ack):
             return False
         size = rng.choice([rng.randrange(1, 65), rng.randrange(1, 257), rng.randrange(1, MAX_TRANSFER + 1)])
         source_offset = rng.randrange(0, SOURCE_ZONES * ZONE - size + 1)
@@ -479,8 +505,10 @@ class SystemTraffic:
         zones = self.take_zones(op, dest, -(-(dest_offset + size) // ZONE))
         command_line = self.take_line(op, op.origin)
         ack_line = self.take_line(op, ack)
-        slot = self.take_slot(op, mailbox)
-        if zones is None or command_line is None or ack_line is None or slot is None:
+        if zones is None or command_line is None or ack_line is None:
+            return False
+        targets = self.notification_targets(op, rng, others, ack)
+        if targets is None:
             return False
         source_addr = window(source) + source_offset
         dest_addr = zone_addr(dest, zones[0]) + dest_offset
@@ -489,7 +517,7 @@ class SystemTraffic:
         word = rng.randrange(1, 1 << 64)
         ack_agent = self.agent(ack)
         await make_state(self.agent(op.origin), command_line, ST_COMMAND)
-        await counter(ack_agent, ack_line, -(size + extra), [slot], word)
+        await counter(ack_agent, ack_line, -(size + extra), [address for _, address in targets], word)
         entry = self.ledger.start(dest_addr, size, ack_line)
         order = rng.sample(range(4), 4)
         words = [size, source_addr, dest_addr, ack_line]
@@ -503,7 +531,7 @@ class SystemTraffic:
                 resp = await ack_agent.store_word(ack_line, extra, ident=rng.randrange(8))
                 self.check(resp == OKAY, f"tile {ack} counter add answered {resp}")
             await self.wait_zero(ack_agent, ack_line, f"{op.kind} {source}->{dest} of {size} bytes ack on {ack}")
-            await self.notified(op, ack, mailbox, slot, word)
+            await self.all_notified(op, ack, targets, word)
             landed, resp = await self.agent(dest).read(dest_addr, size)
             self.check(resp == OKAY and bytes(landed) == data,
                        f"{op.kind} from tile {op.origin}: {size} bytes {source_addr:#x} -> {dest_addr:#x} differ")
@@ -530,6 +558,45 @@ class SystemTraffic:
         raise WatchdogExpired(f"{what}: counter {line:#x} reads {value:#x} after {limit} cycles")
 
     # ERRORS
+
+    async def op_refused(self, op, rng, others):
+        """A command that breaks a transfer rule: nothing is sent, its counter keeps its value."""
+        dest = self.pick_target(op, rng, others)
+        if dest is None:
+            return False
+        zones = self.take_zones(op, dest)
+        command_line = self.take_line(op, op.origin)
+        ack_line = self.take_line(op, op.origin)
+        if zones is None or command_line is None or ack_line is None:
+            return False
+        agent = self.agent(op.origin)
+        words = [64, window(op.origin) + rng.randrange(SOURCE_ZONES * ZONE - 64),
+                 zone_addr(dest, zones[0]) + rng.randrange(64), ack_line]
+        case = rng.randrange(5)
+        if case == 0:
+            words[0] = 0
+        elif case == 1:
+            words[0] |= 1 << rng.randrange(32, 64)
+        elif case == 2:
+            words[2] |= 1 << rng.randrange(40, 64)
+        elif case == 3:
+            words[3] = 0x1000 + 64 * rng.randrange(64)
+        else:
+            # a source on another tile, with the destination there and the ack here
+            words[1] = window(dest) + rng.randrange(SOURCE_ZONES * ZONE - 64)
+        await make_state(agent, command_line, ST_COMMAND)
+        await counter(agent, ack_line, -100)
+        op.may_log.append((op.origin, ERR_COMMAND_REFUSED))
+        for index in rng.sample(range(4), 4):
+            resp = await agent.store_word(command_line + 8 * index, words[index], ident=rng.randrange(8))
+            self.check(resp == OKAY, f"tile {op.origin} argument {index} of a refused command answered {resp}")
+        await ClockCycles(self.env.dut.clk_i, 300)
+        value, resp = await agent.load_word(ack_line)
+        self.check(resp == OKAY and value == (-100) & (2**64 - 1),
+                   f"tile {op.origin} refused command case {case}: its counter reads {value:#x}")
+        op.may_log.clear()
+        self.expect_error(op.origin, ERR_COMMAND_REFUSED)
+        return True
 
     async def op_fault(self, op, rng, others):
         agent = self.agent(op.origin)
@@ -741,12 +808,15 @@ class SystemTraffic:
     async def compare_errors(self, tile):
         agent = self.agent(tile)
         state = self.tiles[tile]
-        for cls in (ERR_LOCAL_ACCESS, ERR_REMOTE_ACCESS, ERR_TIMEOUT):
+        for cls in (ERR_LOCAL_ACCESS, ERR_REMOTE_ACCESS, ERR_TIMEOUT, ERR_COMMAND_REFUSED):
             count = await agent.read_reg(reg.err_count(cls))
             low = state.expected.get(cls, 0)
             high = low + state.slack.get(cls, 0)
-            self.check(low <= count <= high, f"tile {tile} logged {count} errors of class {cls}, expected "
-                       f"{low}" + (f" to {high}" if high != low else ""))
+            if not low <= count <= high:
+                first = (await agent.read_reg(reg.err_addr_hi(cls))) << 32 | await agent.read_reg(reg.err_addr_lo(cls))
+                source = await agent.read_reg(reg.err_source(cls))
+                self.fail(f"tile {tile} logged {count} errors of class {cls}, expected {low}"
+                          + (f" to {high}" if high != low else "") + f"; first at {first:#x} from {source:#x}")
         count = await agent.read_reg(reg.err_count(ERR_STALE_REPLY))
         self.check(count >= state.expected.get(ERR_STALE_REPLY, 0),
                    f"tile {tile} logged {count} stale replies, fewer than its {state.expected.get(ERR_STALE_REPLY, 0)}"
