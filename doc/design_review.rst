@@ -93,8 +93,7 @@ contain.
        drain in progress.
      - tag pipe ``counter_leave_busy``; event ``test_busy_adds_in_flight``; reconfiguration
        ``unlock_order_and_retry``; cache top ``CounterLeaveAfterCrossing``; four-tile
-       ``AckAfterLeavingCounter`` (an ACK crossing zero around a state change); TOP-COUNTER-LEAVE with a full
-       transfer table not yet written
+       ``AckAfterLeavingCounter`` (an ACK crossing zero around a state change), ``CounterLeaveWithFullTable``
    * - R10
      - A tile resets with a remote load outstanding. Its READ survives in another tile's input, and after the
        reset a new load with the same tag receives the old data. Parked reads and late ACKs land on the new

@@ -475,13 +475,19 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
-     - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``
+     - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``; ``dv/system/tb_network_paths.py``
+       ``RemoteSameLineOrder`` (back-to-back ops on one line with several IDs over a reordering network)
    * - TOP-TIMEOUT
      - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both;
        remote ops to a region closed to packets, to no region and to a control alias address answer SLVERR
        and are logged at the target
      - directed
      - exists, ``dv/system/tb_network_paths.py`` ``RemoteFaultsAndTimeouts``
+   * - TOP-FAILED-TRANSFER
+     - a pull from and a push into a region closed to packets: failure replies with the error flag, nothing
+       written or credited, the counters' sticky errors set, one log entry per refused request
+     - directed
+     - exists, ``dv/system/tb_network_paths.py`` ``TransfersIntoClosedRegions``
    * - TOP-PULL-COPY
      - a remote pull and a local copy through the loopback at once, unaligned, with notifications
      - directed
@@ -511,7 +517,8 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-COUNTER-LEAVE
      - a zero crossing while the transfer table is full, then an immediate state change of the counter line
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``CounterLeaveWithFullTable`` (64 transfers fired while the
+       network returns no credit to the tile; whether the table is full is not seen at the ports)
    * - TOP-ACK-STORE
      - an ACK and a core store reaching one counter in the same cycle, with values chosen so that both
        orders fire exactly once
@@ -571,8 +578,8 @@ Four-tile random test
 In TOP-RANDOM every tile runs three workers at once, and each worker draws operations from a weighted mix.
 The data region of a tile is cut into 256-byte zones, and a zone belongs to one operation at a time, so the
 model knows the order of the ops on every byte. Transfers read from source zones that are written only at
-start-up and after a reset. Command and counter lines come from the event region, and every counter
-notifies its own 8-byte slot of a mailbox zone. The seed also draws the network latency (2 to 16 cycles),
+start-up and after a reset. Command and counter lines come from the event region, and every notification
+address is an 8-byte slot of a mailbox zone. The seed also draws the network latency (2 to 16 cycles),
 the extra delay per packet that reorders each class (up to 24 cycles), the chance that the network's input
 from a tile stalls, which holds back credits (up to 0.3), and pauses on the core port's R and B channels.
 
@@ -585,13 +592,18 @@ from a tile stalls, which holds back credits (up to 0.3), and pauses on the core
    * - local
      - core loads and stores of every size and alignment in an own zone
    * - counter
-     - a counter set through its set word, then one to four core adds that take it to zero
+     - a counter set through its set word, then one to four core adds that take it to zero; like the
+       counters of transfers it notifies one to four addresses, of which some may fail the counter tile's
+       own check (skipped and logged as refused commands)
    * - remote
      - core remote loads and stores in a zone of another tile
    * - copy, push, pull, third
      - a command-buffer transfer of 1 to 1,024 bytes at any alignment, arguments stored in a random order:
        within the tile, to another tile (ack on the source or the destination), from another tile, and
        from a second tile into a third with the ack on the third; its counter may also get a core add
+   * - refused
+     - a command that breaks a transfer rule (size 0, bits above a field, an ack address outside the tile
+       windows, a remote source whose ack is on another tile): nothing sent, its counter unchanged
    * - fault, remote_fault
      - protection faults at the core port, and remote ops to a region closed to packets
    * - timeout
@@ -610,9 +622,10 @@ out of the compare.
 Checks: every load and every transfer's bytes against the model; per transfer, every byte landed once and
 the acknowledgments total its size; exactly one notification per counter crossing; at the end a quiet
 network with every credit home and no flit sent for 300 cycles, a compare of every tile's data and probe
-regions, and the error counts of local and remote access faults and timeouts against the operations that
-made them. Queues and cache lines are not in the traffic yet, so the queue and victim invariants are not
-exercised by this test.
+regions, and the error counts of local and remote access faults, timeouts and refused commands against the
+operations that made them. Queues and cache lines are not in the traffic yet, so the queue and victim
+invariants are not exercised by this test.
+
 
 Requirements corner cases
 =========================

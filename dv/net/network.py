@@ -78,6 +78,7 @@ class TileLink:
         self.tile = tile
         self.stats = LinkStats()
         self.last_rst_n = 0
+        self.blocked = False  # the network takes nothing from the tile's output, so it returns no credit
         self.powered = False  # no clock edge seen yet, so outputs still hold their initial values
         self.in_reset = True
         self.walk_done = False
@@ -343,7 +344,8 @@ class Network:
         link = self.links[tile]
         for cls in range(NUM_CLASSES):
             queue = link.ingress[cls]
-            if queue and queue[0][2] < self.cycle and not (self.stall and self.rng.random() < self.stall):
+            stalled = link.blocked or (self.stall and self.rng.random() < self.stall)
+            if queue and queue[0][2] < self.cycle and not stalled:
                 index, packet, _ = queue.popleft()
                 packet.ready[index] = self.cycle
                 link.credit_returns[cls] += 1

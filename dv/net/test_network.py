@@ -462,3 +462,16 @@ def test_injected_packet_enters_without_credit():
     assert packet.delivered_cycles[0] - start <= 4 + 1
     assert network.stats(1).sent_packets == [0, 0] and network.stats(1).credits_to_tile == [8, 8]
     assert not network.violations and network.leftovers() == []
+
+
+def test_blocked_input_returns_no_credit():
+    network, stubs, rng = system(seed=8, depth=4)
+    end = bring_up(network, stubs)
+    network.links[0].blocked = True
+    for index in range(4):
+        stubs[0].send(write(0, 1, 256 * index, 64, rng))
+    end = run(network, stubs, 100, end)
+    assert stubs[0].credits == [0, 4] and not stubs[1].received
+    network.links[0].blocked = False
+    run(network, stubs, 200, end)
+    assert len(stubs[1].packets(REQUEST)) == 4 and stubs[0].credits == [4, 4]

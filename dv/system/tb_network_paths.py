@@ -791,3 +791,53 @@ class RemoteSameLineOrder(FourTileTest):
                 assert event.data.resp == OKAY
         assert int.from_bytes(await read_back(env.tiles[1], addr, 8), "little") == last, "the line does not hold " \
             "the last store"
+
+
+# LEAVING COUNTER WHILE THE OUTPUT IS FULL
+
+
+@pyuvm.test()
+class CounterLeaveWithFullTable(FourTileTest):
+    """Tile 0's output gets no credit while 64 transfers wait in its table. A counter crosses zero and its
+    line is at once made SCRATCHPAD: once credits flow, the notification leaves exactly once with the
+    line's word, the store completes, the line reads zero and every transfer lands."""
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(env.seed + 121)
+        await system_setup(env)
+        agent, keeper = env.tiles[0], env.tiles[2]
+        data = random_bytes(rng, 64)
+        await fill(agent, window(0) + 0x40, data)
+        ack = event_line(2, 0)
+        await counter(keeper, ack, -64 * 64)
+        line = window(0) + 0x1F00
+        notify = window(2) + 0x500
+        word = 0x1EAF_C0DE_0000_0001
+        await counter(agent, line, -8, [notify], word)
+        link = env.network.links[0]
+        link.blocked = True
+        for index in range(64):
+            command_line = event_line(0, index)
+            await make_state(agent, command_line, 5)
+            assert await command(agent, command_line, 64, window(0) + 0x40, window(1) + 64 * index, ack) == [OKAY] * 4
+            env.tiles[1].reference.write(window(1) + 64 * index, data)
+        assert await agent.store_word(line, 8) == OKAY
+        leave = agent.axi.init_write(line | ALIAS, ST_SCRATCHPAD.to_bytes(8, "little"), awid=6, size=3,
+                                     user=user(DOMAIN))
+        await ClockCycles(env.dut.clk_i, 400)
+        env.log.info("state change %s while the notification could not leave",
+                     "answered" if leave.is_set() else "waited")
+        assert not notifications(env, 0, notify), "a notification left without a credit"
+        link.blocked = False
+        await leave.wait()
+        assert leave.data.resp == OKAY
+        await wait_counter(env, keeper, ack, 0)
+        await settle(env)
+        sent = notifications(env, 0, notify)
+        assert len(sent) == 1, f"{len(sent)} notifications for one crossing"
+        assert await read_back(keeper, notify, 8) == word.to_bytes(8, "little")
+        state, _ = await line_state(agent, line)
+        assert state == ST_SCRATCHPAD and await read_back(agent, line, 64) == bytes(64)
+        landed = await read_back(env.tiles[1], window(1), 64 * 64)
+        assert landed == data * 64, "a transfer of the full table did not land"

@@ -29,6 +29,7 @@ NETWORK_TESTS = [
     "SenderResetMidPacket",
     "TransfersIntoClosedRegions",
     "RemoteSameLineOrder",
+    "CounterLeaveWithFullTable",
 ]
 
 # Known issues of the RTL under test, one reason each
