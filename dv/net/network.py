@@ -225,7 +225,7 @@ class Network:
         return packet
 
     def _route(self, packet):
-        dest = packet.header.dest_tile
+        dest = packet.header.dest_tile if packet.forced_dest is None else packet.forced_dest
         packet.dest = dest
         for hold in self.holds:
             if hold.active and hold.matches(packet):
@@ -277,14 +277,16 @@ class Network:
 
     # TESTBENCH PACKETS AND HOLDS
 
-    def inject(self, flits):
-        """A packet made by the testbench, entering the network as if sent by its header's source tile.
+    def inject(self, flits, dest=None):
+        """A packet made by the testbench, entering the network as if sent by its header's source tile, and
+        delivered to dest if given, else to its header's destination.
 
         It takes no link credit and is left out of the link statistics and of the scoreboards.
         """
         header = Header.unpack(flits[0].data)
         packet = self._new_packet(header.source_tile, flits[0].cls)
         packet.injected = True
+        packet.forced_dest = dest
         packet.flits = list(flits)
         packet.sent_cycles = [self.cycle] * len(flits)
         packet.ready = [self.cycle] * len(flits)

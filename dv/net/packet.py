@@ -155,6 +155,7 @@ class Packet:
     jitter: int = 0
     injected: bool = False  # made by the testbench, not sent by a tile
     held: bool = False  # kept back by the testbench
+    forced_dest: int = None  # link a testbench packet is delivered on, whatever its header says
     released: int = None  # cycle a hold let it go
 
     @property

@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from dv.model import registers as reg
 from dv.model.params import (
     ERR_COMMAND_REFUSED,
+    ERR_MALFORMED,
     ERR_POISON,
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
@@ -16,7 +17,7 @@ from dv.model.params import (
     ERR_TIMEOUT,
     REQ_NI_IN,
 )
-from dv.net.packet import OP_ACK, OP_RDATA, OP_READ, OP_WRITE, tile_of, window
+from dv.net.packet import OP_ACK, OP_RDATA, OP_READ, OP_WRITE, Flit, Header, make_packet, payload_bytes, tile_of, window
 
 from .env import ALIAS, NUM_TILES, FourTileTest, user
 from .software import (
@@ -841,3 +842,129 @@ class CounterLeaveWithFullTable(FourTileTest):
         assert state == ST_SCRATCHPAD and await read_back(agent, line, 64) == bytes(64)
         landed = await read_back(env.tiles[1], window(1), 64 * 64)
         assert landed == data * 64, "a transfer of the full table did not land"
+
+
+# MALFORMED AND POISONED PACKETS AT THE LINK
+
+
+def write_flits(target, payload, ack=0, dest=1, **fields):
+    header = Header(dest_tile=dest, source_tile=0, opcode=OP_WRITE, length=len(payload) - 1, domain=DOMAIN,
+                    target=target, ack_addr=ack, **fields)
+    return make_packet(header, payload)
+
+
+async def link_setup(env, salt, acked):
+    """Tile 1 receives testbench packets whose ACKs go to a counter on tile 0 that expects acked bytes."""
+    rng = random.Random(env.seed + salt)
+    await system_setup(env)
+    ack = event_line(0, 1)
+    await counter(env.tiles[0], ack, -acked)
+    return rng, env.tiles[1], ack
+
+
+def retail(flits, count):
+    """The packet's first count flits, the last of them carrying the tail."""
+    flits = [Flit(flit.cls, flit.head, 0, flit.poison, flit.data) for flit in flits[:count]]
+    flits[-1].tail = 1
+    return flits
+
+
+@pyuvm.test()
+class MalformedAndPoisonedPackets(FourTileTest):
+    """Malformed packets of every kind the specification lists, then poisoned ones, are sent to tile 1: each
+    is drained, logged once and answered as specified, nothing is written, and a good WRITE lands after."""
+
+    async def body(self):
+        env = self.env
+        rng, receiver, ack = await link_setup(env, 131, 64)
+        base = window(1) + 0x800
+
+        def area(index):
+            return base + 0x100 * index
+
+        good = write_flits(area(0), random_bytes(rng, 64), ack=ack)
+        unknown = write_flits(area(1), random_bytes(rng, 32))
+        unknown[0].data = Header.unpack(unknown[0].data).pack() | 5 << 14
+        wrong_class = [Flit(0, 1, 1, 0, Header(dest_tile=1, source_tile=0, opcode=OP_ACK, length=63,
+                                               domain=DOMAIN, target=ack).pack())]
+        malformed = {
+            "unknown opcode": unknown,
+            "ACK in the request class": wrong_class,
+            "dest_tile of another tile": write_flits(window(2) + 0x100, random_bytes(rng, 32), dest=2),
+            "payload across 256 bytes": write_flits(area(2) + 0xF0, random_bytes(rng, 32)),
+            "target outside the window": write_flits(window(2) + 0x100, random_bytes(rng, 32)),
+            "ack address outside the windows": write_flits(area(3), random_bytes(rng, 32), ack=0x1000),
+            "early tail": retail(write_flits(area(4), random_bytes(rng, 64)), 2),
+            "late tail": write_flits(area(5), random_bytes(rng, 32)) + [Flit(0, 0, 1, 0, 0)],
+            "READ returning outside the windows": make_packet(Header(
+                dest_tile=1, source_tile=0, opcode=OP_READ, length=31, domain=DOMAIN, target=area(6),
+                return_addr=0x2000)),
+        }
+        malformed["late tail"][-2].tail = 0
+        poisoned_head = write_flits(area(7), random_bytes(rng, 32), ack=ack)
+        poisoned_head[0].poison = 1
+        poisoned_data = write_flits(area(8), random_bytes(rng, 64), ack=ack)
+        poisoned_data[2].poison = 1
+
+        async def deliver(name, flits):
+            env.log.info("sending the %s packet", name)
+            packet = env.network.inject(flits, dest=1)
+            await wait_until(env, lambda: packet.delivered, 500, f"delivery of the {name} packet")
+            await ClockCycles(env.dut.clk_i, 60)
+
+        mark = len(env.network.packets)
+        for name, flits in malformed.items():
+            before = await error_count(receiver, ERR_MALFORMED)
+            await deliver(name, flits)
+            after = await error_count(receiver, ERR_MALFORMED)
+            assert after - before == 1, f"the {name} packet was logged {after - before} times as malformed"
+        replies = [packet for packet in env.network.packets[mark:] if not packet.injected]
+        assert not replies, f"malformed packets were answered: {[str(packet) for packet in replies]}"
+        for name, flits in (("poisoned head", poisoned_head), ("poisoned data flit", poisoned_data)):
+            await deliver(name, flits)
+        await deliver("good", good)
+        await settle(env)
+        status, logged = await error_log(receiver)
+        assert status == (1 << ERR_MALFORMED) | (1 << ERR_POISON), f"tile 1 ERR_STATUS {status:#x}"
+        assert logged[ERR_POISON].count == 2, f"{logged[ERR_POISON].count} poisoned packets logged, not 2"
+        replies = [packet.header for packet in env.network.packets[mark:] if not packet.injected]
+        assert [(reply.opcode, reply.dest_tile, reply.failure, reply.nbytes) for reply in replies] == [
+            (OP_ACK, 0, 1, 64), (OP_ACK, 0, 0, 64)], f"replies {[str(reply) for reply in replies]}"
+        assert await counter_value(env.tiles[0], ack) == 0
+        assert await read_back(receiver, area(0), 64) == good_payload(good)
+        for index in range(1, 8):
+            assert await read_back(receiver, area(index), 0x100) == bytes(0x100), (
+                f"a malformed or poisoned packet wrote bytes at {area(index):#x}")
+        # the failure ACK of the poisoned WRITE is expected here
+        env.acks.clear()
+
+
+def good_payload(flits):
+    header = Header.unpack(flits[0].data)
+    return payload_bytes(header.target, header.nbytes, flits[1:])[0]
+
+
+@pyuvm.test()
+class LinkFramingErrors(FourTileTest):
+    """A flit without a head where a head is expected is drained and logged once as malformed; a flit with the
+    head bit inside an open packet is data, so that packet lands; the next packet is served."""
+
+    async def body(self):
+        env = self.env
+        rng, receiver, ack = await link_setup(env, 141, 128)
+        headless = [Flit(0, 0, 0, 0, rng.getrandbits(256)), Flit(0, 0, 1, 0, rng.getrandbits(256))]
+        inner = write_flits(window(1) + 0x900, random_bytes(rng, 64), ack=ack)
+        inner[2].head = 1
+        good = write_flits(window(1) + 0xA00, random_bytes(rng, 64), ack=ack)
+        for flits in (headless, inner, good):
+            packet = env.network.inject(flits, dest=1)
+            await wait_until(env, lambda: packet.delivered, 500, "a delivery")
+            await ClockCycles(env.dut.clk_i, 60)
+        await settle(env)
+        status, logged = await error_log(receiver)
+        assert status == 1 << ERR_MALFORMED and logged[ERR_MALFORMED].count == 1, f"tile 1 ERR_STATUS {status:#x}"
+        assert await read_back(receiver, window(1) + 0x900, 64) == good_payload(inner)
+        assert await read_back(receiver, window(1) + 0xA00, 64) == good_payload(good)
+        assert await counter_value(env.tiles[0], ack) == 0
+        # the ACKs answer testbench WRITEs, which the scoreboard does not count
+        env.acks.clear()

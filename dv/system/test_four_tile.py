@@ -30,10 +30,16 @@ NETWORK_TESTS = [
     "TransfersIntoClosedRegions",
     "RemoteSameLineOrder",
     "CounterLeaveWithFullTable",
+    "MalformedAndPoisonedPackets",
+    "LinkFramingErrors",
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "LinkFramingErrors": "the link checker of the network input stops the simulation on a flit without a head "
+    "where a head is expected and on a head flit inside an open packet, which the specification lists as a "
+    "malformed packet to drain and as data; with the assertions let through, the tile handles both as specified",
+}
 
 
 def known(name):
@@ -63,6 +69,8 @@ def run(tests, seed=1, module=MODULE):
         seed=seed,
         testcase=tests,
         defines=DEFINES,
+        # diagnosis: SCN_ERROR_LIMIT lets a run go on past failing assertions to show their effect
+        plusargs=[f"+verilator+error+limit+{os.environ['SCN_ERROR_LIMIT']}"] if "SCN_ERROR_LIMIT" in os.environ else [],
         extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"])},
         ports_only=True,
     )
