@@ -340,9 +340,9 @@ Network interface
        head, a failure RDATA with a wrong flit count; one report per packet in the stated precedence
      - directed
      - exists at the link of a tile among four, ``dv/system/tb_network_paths.py``
-       ``MalformedAndPoisonedPackets`` (nine malformed kinds, a poisoned head and a poisoned data flit) and
-       ``LinkFramingErrors`` (a flit without a head, a head inside a packet; an expected failure, see the
-       known issues); the failure RDATA with a wrong flit count planned
+       ``MalformedAndPoisonedPackets`` (ten malformed kinds, a failure RDATA with a wrong flit count among
+       them, a poisoned head and a poisoned data flit) and ``LinkFramingErrors`` (a flit without a head, a
+       head inside a packet; an expected failure, see the known issues)
    * - NI-8
      - a READ of uncorrectable rows poisons exactly the flits that hold their bytes; a WRITE over an
        uncorrectable word gets a failure ACK

@@ -899,6 +899,9 @@ class MalformedAndPoisonedPackets(FourTileTest):
             "READ returning outside the windows": make_packet(Header(
                 dest_tile=1, source_tile=0, opcode=OP_READ, length=31, domain=DOMAIN, target=area(6),
                 return_addr=0x2000)),
+            "failure RDATA with one of two data flits": retail(make_packet(Header(
+                dest_tile=1, source_tile=0, opcode=OP_RDATA, length=63, domain=DOMAIN, target=area(9),
+                failure=1, error=1), bytes(64)), 2),
         }
         malformed["late tail"][-2].tail = 0
         poisoned_head = write_flits(area(7), random_bytes(rng, 32), ack=ack)
@@ -932,7 +935,7 @@ class MalformedAndPoisonedPackets(FourTileTest):
             (OP_ACK, 0, 1, 64), (OP_ACK, 0, 0, 64)], f"replies {[str(reply) for reply in replies]}"
         assert await counter_value(env.tiles[0], ack) == 0
         assert await read_back(receiver, area(0), 64) == good_payload(good)
-        for index in range(1, 8):
+        for index in (1, 2, 3, 4, 5, 6, 7, 9):
             assert await read_back(receiver, area(index), 0x100) == bytes(0x100), (
                 f"a malformed or poisoned packet wrote bytes at {area(index):#x}")
         # the failure ACK of the poisoned WRITE is expected here

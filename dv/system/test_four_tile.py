@@ -13,7 +13,7 @@ NETWORK_MODULE = "dv.system.tb_network_paths"
 RANDOM_MODULE = "dv.system.tb_random"
 # other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
 RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
-SLOW_SEEDS = [11, 12, 13, 14]
+SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
 TOPLEVEL = "four_tile_tb"
 
 NETWORK_TESTS = [
