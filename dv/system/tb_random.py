@@ -14,6 +14,7 @@ class RandomSystem(FourTileTest):
     """Network latency, reordering and credit stalls drawn from the seed; traffic, resets and commits run
     until every worker has done its operations; then quiescence, full compare and error counts."""
 
+    mix = None  # kind -> weight; None takes the default mix of the traffic module
     operations = 30
     workers = 3
     resets = 1
@@ -31,8 +32,8 @@ class RandomSystem(FourTileTest):
         env = self.env
         env.log.info("network latency %d, jitter %d, input stall %.1f", self.latency, self.jitter, self.stall)
         await bring_up(env)
-        traffic = SystemTraffic(env, env.seed, operations=self.operations, workers=self.workers, resets=self.resets,
-                                reset_gap=self.reset_gap)
+        traffic = SystemTraffic(env, env.seed, mix=self.mix, operations=self.operations, workers=self.workers,
+                                resets=self.resets, reset_gap=self.reset_gap)
         await traffic.run()
         await traffic.final_checks()
 

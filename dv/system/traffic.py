@@ -1,11 +1,5 @@
 """Random traffic of four tiles at once, drawn from a weighted mix of operation kinds, and the zone model that
-predicts every read.
-
-Every tile's data region is cut into 256-byte zones. A zone is owned by one operation at a time, so the
-order of ops on its bytes is fixed and the model can follow it. Transfers read from source zones that are
-written only at start-up and after a reset. Counter and command lines come from the event region, and every
-counter notifies one 8-byte slot of a mailbox zone.
-"""
+predicts every read."""
 
 import random
 from dataclasses import dataclass, field
@@ -182,7 +176,11 @@ class TransferLedger:
 
 
 class SystemTraffic:
-    """Workers on every tile draw operations from the mix; resets and commits run beside them."""
+    """Workers on every tile draw operations from the mix, and a reset runs beside them.
+
+    A 256-byte zone of a data region belongs to one operation at a time, so the order of the ops on its bytes
+    is fixed and the model follows it. Transfers read source zones written only at start-up and after a reset.
+    """
 
     def __init__(self, env, seed, mix=None, operations=40, workers=3, resets=1, reset_gap=(3000, 9000),
                  remote_timeout=2500, busy=0.2):
