@@ -579,8 +579,8 @@ Four-tile random test
 ---------------------
 
 In TOP-RANDOM every tile runs three workers at once, and each worker draws operations from a weighted mix.
-The data region of a tile is cut into 256-byte zones, and a zone belongs to one operation at a time, so the
-model knows the order of the ops on every byte. Transfers read from source zones that are written only at
+The data region of a tile is cut into 256-byte zones, and a zone belongs to one operation at a time (whose
+agents may share it byte by byte), so the model knows the order of the ops on every byte. Transfers read from source zones that are written only at
 start-up and after a reset. Command and counter lines come from the event region, and every notification
 address is an 8-byte slot of a mailbox zone. The seed also draws the network latency (2 to 16 cycles),
 the extra delay per packet that reorders each class (up to 24 cycles), the chance that the network's input
@@ -600,6 +600,9 @@ from a tile stalls, which holds back credits (up to 0.3), and pauses on the core
        own check (skipped and logged as refused commands)
    * - remote
      - core remote loads and stores in a zone of another tile
+   * - shared
+     - remote loads and stores of one tile and the target tile's own core loads and stores at once, on the
+       two sides of a random byte split of one zone, so both write the same rows
    * - copy, push, pull, third
      - a command-buffer transfer of 1 to 1,024 bytes at any alignment, arguments stored in a random order:
        within the tile, to another tile (ack on the source or the destination), from another tile, and

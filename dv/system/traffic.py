@@ -53,6 +53,7 @@ DEFAULT_MIX = {
     "local": 6,
     "counter": 2,
     "remote": 4,
+    "shared": 2,
     "copy": 2,
     "push": 3,
     "pull": 2,
@@ -82,6 +83,7 @@ class Op:
     slots: list = field(default_factory=list)  # (tile, slot)
     cut: bool = False
     may_log: list = field(default_factory=list)  # (tile, class) an interrupted op may have logged
+    subtasks: list = field(default_factory=list)
 
 
 @dataclass
@@ -365,14 +367,16 @@ class SystemTraffic:
         await self.core_ops(op, rng, op.origin, base, rng.randrange(3, 9), ZONE, "")
         return True
 
-    async def core_ops(self, op, rng, target, base, count, longest, label):
-        """Core loads and stores of the origin in one zone of target, each checked against the model."""
-        agent, owner = self.agent(op.origin), self.agent(target)
+    async def core_ops(self, op, rng, target, base, count, longest, label, room=(0, ZONE), origin=None):
+        """Core loads and stores of the origin (or another tile's core) in the bytes room of one zone of
+        target, each checked against the model."""
+        origin = op.origin if origin is None else origin
+        agent, owner = self.agent(origin), self.agent(target)
         for _ in range(count):
-            offset, nbytes = _span(rng, ZONE, limit=longest)
+            offset, nbytes = _span(rng, *room, limit=longest)
             ident = rng.randrange(8)
             size = rng.choice([None, None, 3, 2, 0]) if nbytes <= 8 and not label else None
-            where = f"tile {op.origin} {label}{{}} {base + offset:#x}+{nbytes}"
+            where = f"tile {origin} {label}{{}} {base + offset:#x}+{nbytes}"
             if rng.random() < 0.5:
                 data = bytes(rng.randrange(256) for _ in range(nbytes))
                 resp = await agent.write(base + offset, data, ident=ident, **_size(size))
@@ -469,6 +473,25 @@ class SystemTraffic:
             return False
         base = zone_addr(target, op.zones[0][1])
         await self.core_ops(op, rng, target, base, rng.randrange(2, 6), 64, "remote ")
+        return True
+
+    async def op_shared(self, op, rng, others):
+        """Remote ops of the origin and core ops of the target's own core on the two sides of a random split
+        of one zone at once, so both write the same rows."""
+        target = self.pick_target(op, rng, others)
+        if target is None or self.take_zones(op, target) is None:
+            return False
+        base = zone_addr(target, op.zones[0][1])
+        split = rng.randrange(1, ZONE)
+        halves = [
+            self.core_ops(op, random.Random(rng.random()), target, base, rng.randrange(2, 8), ZONE, "shared ",
+                          room=(0, split), origin=target),
+            self.core_ops(op, random.Random(rng.random()), target, base, rng.randrange(2, 6), 64, "remote ",
+                          room=(split, ZONE)),
+        ]
+        op.subtasks = [cocotb.start_soon(half) for half in halves]
+        for task in op.subtasks:
+            await task
         return True
 
     # TRANSFERS
@@ -708,6 +731,9 @@ class SystemTraffic:
             for tile in op.involved:
                 self.involving[tile] -= 1
             op.involved = set()
+        for op in [op for op in self.active if op.origin == victim]:
+            for task in op.subtasks:
+                task.cancel()
         for task in self.tasks[victim]:
             task.cancel()
         self.tasks[victim] = []
@@ -831,12 +857,13 @@ class SystemTraffic:
         self.failures.append(f"cycle {self.env.cycle}: {text}")
 
 
-def _span(rng, room, limit=None):
-    """Random offset and length inside a zone, with every alignment."""
+def _span(rng, low, high, limit=None):
+    """Random offset and length inside [low, high) of a zone, with every alignment."""
+    room = high - low
     longest = min(room, limit or room)
     nbytes = rng.choice([1, 2, 4, 8, rng.randrange(1, 33), rng.randrange(1, longest + 1), longest])
     nbytes = min(nbytes, longest)
-    offset = rng.randrange(0, room - nbytes + 1)
+    offset = low + rng.randrange(0, room - nbytes + 1)
     return offset, nbytes
 
 
