@@ -601,8 +601,9 @@ from a tile stalls, which holds back credits (up to 0.3), and pauses on the core
    * - remote
      - core remote loads and stores in a zone of another tile
    * - shared
-     - remote loads and stores of one tile and the target tile's own core loads and stores at once, on the
-       two sides of a random byte split of one zone, so both write the same rows
+     - the target tile's own core loads and stores on one side of a random byte split of a zone, and at once
+       on the other side remote loads and stores of another tile or a push it fires, so both write the same
+       rows
    * - copy, push, pull, third
      - a command-buffer transfer of 1 to 1,024 bytes at any alignment, arguments stored in a random order:
        within the tile, to another tile (ack on the source or the destination), from another tile, and

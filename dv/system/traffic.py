@@ -103,8 +103,7 @@ class TileState:
         self.free_zones = set(POOL)
         self.lost_zones = set()
         self.free_lines = set(range(EVENT_LINES))
-        self.free_slots = set(range(SLOTS))
-        self.lost_slots = set()
+        self.free_slots = set(range(SLOTS)) - self.lost_slots  # lost slots stay lost across a reset
         self.expected = {}
         self.slack = {}
         self.probe_writable = True
@@ -212,6 +211,7 @@ class SystemTraffic:
         self.failures = []
         self.done = False
         self.notifications_seen = {}  # (counter tile, slot address) -> notifications counted so far
+        self.uses = {}  # (counter tile, slot address) -> (cycle, kind, origin, word) of the crossings
         env.network.on_delivered.append(self.ledger.delivered)
 
     def log(self, text, *args):
@@ -459,8 +459,13 @@ class SystemTraffic:
                     and not packet.header.core]
             key = (counter_tile, slot)
             expected = self.notifications_seen.get(key, 0) + 1
-            self.check(len(sent) == expected,
-                       f"{len(sent)} notifications from tile {counter_tile} to {slot:#x} for {expected} crossings")
+            self.uses.setdefault(key, []).append((self.env.cycle, op.kind, op.origin, word))
+            if len(sent) != expected:
+                words = [(packet.sent_cycles[0], int.from_bytes(packet.payload()[0], "little")) for packet in sent]
+                self.fail(f"{len(sent)} notifications from tile {counter_tile} to {slot:#x} for {expected} "
+                          f"crossings: sent (cycle, word) {[(cycle, hex(value)) for cycle, value in words]}, "
+                          f"uses (cycle, kind, origin, word) "
+                          f"{[(cycle, kind, origin, hex(value)) for cycle, kind, origin, value in self.uses[key]]}")
             self.notifications_seen[key] = len(sent)
 
     # REMOTE CORE OPS
@@ -483,12 +488,16 @@ class SystemTraffic:
             return False
         base = zone_addr(target, op.zones[0][1])
         split = rng.randrange(1, ZONE)
-        halves = [
-            self.core_ops(op, random.Random(rng.random()), target, base, rng.randrange(2, 8), ZONE, "shared ",
-                          room=(0, split), origin=target),
-            self.core_ops(op, random.Random(rng.random()), target, base, rng.randrange(2, 6), 64, "remote ",
-                          room=(split, ZONE)),
-        ]
+        local = self.core_ops(op, random.Random(rng.random()), target, base, rng.randrange(2, 8), ZONE, "shared ",
+                              room=(0, split), origin=target)
+        if rng.random() < 0.5:
+            far = self.core_ops(op, random.Random(rng.random()), target, base, rng.randrange(2, 6), 64, "remote ",
+                                room=(split, ZONE))
+        else:
+            # a push of the origin lands there instead
+            far = self.transfer(op, random.Random(rng.random()), op.origin, target, op.origin, others,
+                                place=(base + split, ZONE - split))
+        halves = [local, far]
         op.subtasks = [cocotb.start_soon(half) for half in halves]
         for task in op.subtasks:
             await task
@@ -517,13 +526,18 @@ class SystemTraffic:
         source, dest = rng.sample(others, 2)
         return await self.transfer(op, rng, source, dest, dest, others)
 
-    async def transfer(self, op, rng, source, dest, ack, others):
+    async def transfer(self, op, rng, source, dest, ack, others, place=None):
+        """place: (address, most bytes) inside a zone the op already holds, else the op takes zones."""
         if not self.involve(op, source, dest, ack):
             return False
-        size = rng.choice([rng.randrange(1, 65), rng.randrange(1, 257), rng.randrange(1, MAX_TRANSFER + 1)])
+        if place is None:
+            size = rng.choice([rng.randrange(1, 65), rng.randrange(1, 257), rng.randrange(1, MAX_TRANSFER + 1)])
+            dest_offset = rng.randrange(ZONE)
+            zones = self.take_zones(op, dest, -(-(dest_offset + size) // ZONE))
+        else:
+            size = rng.randrange(1, place[1] + 1)
+            zones = [None]
         source_offset = rng.randrange(0, SOURCE_ZONES * ZONE - size + 1)
-        dest_offset = rng.randrange(ZONE)
-        zones = self.take_zones(op, dest, -(-(dest_offset + size) // ZONE))
         command_line = self.take_line(op, op.origin)
         ack_line = self.take_line(op, ack)
         if zones is None or command_line is None or ack_line is None:
@@ -532,7 +546,7 @@ class SystemTraffic:
         if targets is None:
             return False
         source_addr = window(source) + source_offset
-        dest_addr = zone_addr(dest, zones[0]) + dest_offset
+        dest_addr = place[0] if place else zone_addr(dest, zones[0]) + dest_offset
         data = self.agent(source).reference.read(source_addr, size)
         extra = rng.choice([0, 0, rng.randrange(1, 4096)])
         word = rng.randrange(1, 1 << 64)
@@ -722,9 +736,9 @@ class SystemTraffic:
             for tile, zone in op.zones:
                 if tile != victim:
                     self.tiles[tile].lost_zones.add(zone)
+            # the op's counter may still cross and notify later, also on the reset tile itself
             for tile, slot in op.slots:
-                if tile != victim:
-                    self.tiles[tile].lost_slots.add(slot)
+                self.tiles[tile].lost_slots.add(slot)
             for tile, cls in op.may_log:
                 slack = self.tiles[tile].slack
                 slack[cls] = slack.get(cls, 0) + 1
@@ -747,6 +761,8 @@ class SystemTraffic:
         state = self.tiles[victim]
         state.incarnation = state.incarnation % 255 + 1
         await self.setup_tile(victim)
+        # a late notification of a cut op's counter may meet the tile before its regions are back
+        state.slack[ERR_REMOTE_ACCESS] = len(state.lost_slots)
         await self.publish(victim)
         self.blocked.discard(victim)
         self.log("reset of tile %d done, incarnation %d", victim, state.incarnation)
