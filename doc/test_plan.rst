@@ -341,7 +341,10 @@ Network interface
      - flit count mismatch, a head bit inside a packet, a non-head flit where a head is expected, a poisoned
        head, a failure RDATA with a wrong flit count; one report per packet in the stated precedence
      - directed
-     - planned
+     - exists at the link of a tile among four, ``dv/system/tb_network_paths.py``
+       ``MalformedAndPoisonedPackets`` (ten malformed kinds, a failure RDATA with a wrong flit count among
+       them, a poisoned head and a poisoned data flit) and ``LinkFramingErrors`` (a flit without a head, a
+       head inside a packet; an expected failure, see the known issues)
    * - NI-8
      - a READ of uncorrectable rows poisons exactly the flits that hold their bytes; a WRITE over an
        uncorrectable word gets a failure ACK
@@ -509,16 +512,29 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
-     - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``
+     - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``; ``dv/system/tb_network_paths.py``
+       ``RemoteSameLineOrder`` (back-to-back ops on one line with several IDs over a reordering network)
    * - TOP-TIMEOUT
-     - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both
+     - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both;
+       remote ops to a region closed to packets, to no region and to a control alias address answer SLVERR
+       and are logged at the target
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``RemoteFaultsAndTimeouts``
+   * - TOP-FAILED-TRANSFER
+     - a pull from and a push into a region closed to packets: failure replies with the error flag, nothing
+       written or credited, the counters' sticky errors set, one log entry per refused request
+     - directed
+     - exists, ``dv/system/tb_network_paths.py`` ``TransfersIntoClosedRegions``
+   * - TOP-PULL-COPY
+     - a remote pull and a local copy through the loopback at once, unaligned, with notifications
+     - directed
+     - exists, ``dv/system/tb_network_paths.py`` ``RemotePullAndLocalCopy``
    * - TOP-THIRD-TILE
      - tile A pulls from B into C with the ack on C, with A, B and C at different incarnations; and the same
        after C is reset with an old reply still in flight
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``ThirdTileIncarnation`` (with a stale table entry on A and
+       the refusal of a remote source whose ack is on another tile than its destination)
    * - TOP-QUEUE-ORDER
      - several producers and consumers on one queue, core and network, same AXI ID: FIFO order on both sides.
        The order of the agents is free, so the check is that one order of the matched pairs keeps every
@@ -554,22 +570,31 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
    * - TOP-COUNTER-LEAVE
      - a zero crossing while the transfer table is full, then an immediate state change of the counter line
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``CounterLeaveWithFullTable`` (64 transfers fired while the
+       network returns no credit to the tile; whether the table is full is not seen at the ports)
    * - TOP-ACK-STORE
      - an ACK and a core store reaching one counter in the same cycle, with values chosen so that both
        orders fire exactly once
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``AckAndStoreSameCycle``; the ACK's entry into the tile is
+       swept from about ten cycles before to ten cycles after the store's address handshake
+   * - TOP-COMMAND
+     - command arguments stored in reverse order, and the destination stored again right after the fire
+     - directed
+     - exists, ``dv/system/tb_network_paths.py`` ``CommandReverseAndRestore``
    * - TOP-RESET-PACKET
      - sender reset after the head and three data flits of a WRITE: poisoned tail, failure ACK, receiver
        serves the next packet
      - directed
-     - planned
+     - exists, ``dv/system/tb_network_paths.py`` ``SenderResetMidPacket``
    * - TOP-RESET-TRAFFIC
      - reset of one tile in mid-traffic among four, with remote loads, parked reads and ACKs outstanding; the
        other tiles keep running; stale replies dropped once the incarnation advances
      - random
-     - exists without network traffic, ``dv/system/tb_four_tile.py`` ``ResetOneTileInTraffic``
+     - exists without parked reads: ``dv/system/tb_four_tile.py`` ``ResetOneTileInTraffic`` (no network
+       traffic), ``dv/system/tb_network_paths.py`` ``ResetWhileOthersSend`` (three tiles send remote ops and a
+       transfer to the tile while it is reset, and the replies to its own old requests are dropped as stale),
+       and the resets of TOP-RANDOM
    * - TOP-RESET-FIRST
      - an access on each port in the first cycle it opens after a reset
      - directed
@@ -590,8 +615,9 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - random mixes of every op on four tiles against the model, with backpressure and error injection
      - random
      - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``, and
-       its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; four
-       tiles planned
+       its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; on four
+       tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds) and ``RandomSystemLong`` (slow),
+       without cached, DRAM and queue traffic
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed
@@ -627,6 +653,65 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - exists, ``dv/top/tb_spm_top.py`` ``SpmDramThroughMemoryTile``
 
 
+Four-tile random test
+---------------------
+
+In TOP-RANDOM every tile runs three workers at once, and each worker draws operations from a weighted mix.
+The data region of a tile is cut into 256-byte zones, and a zone belongs to one operation at a time (whose
+agents may share it byte by byte), so the model knows the order of the ops on every byte. Transfers read from source zones that are written only at
+start-up and after a reset. Command and counter lines come from the event region, and every notification
+address is an 8-byte slot of a mailbox zone. The seed also draws the network latency (2 to 16 cycles),
+the extra delay per packet that reorders each class (up to 24 cycles), the chance that the network's input
+from a tile stalls, which holds back credits (up to 0.3), and pauses on the core port's R and B channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - Operation
+   * - local
+     - core loads and stores of every size and alignment in an own zone
+   * - counter
+     - a counter set through its set word, then one to four core adds that take it to zero; like the
+       counters of transfers it notifies one to four addresses, of which some may fail the counter tile's
+       own check (skipped and logged as refused commands)
+   * - remote
+     - core remote loads and stores in a zone of another tile
+   * - shared
+     - the target tile's own core loads and stores on one side of a random byte split of a zone, and at once
+       on the other side remote loads and stores of another tile or a push it fires, so both write the same
+       rows
+   * - copy, push, pull, third
+     - a command-buffer transfer of 1 to 1,024 bytes at any alignment, arguments stored in a random order:
+       within the tile, to another tile (ack on the source or the destination), from another tile, and
+       from a second tile into a third with the ack on the third; its counter may also get a core add
+   * - refused
+     - a command that breaks a transfer rule (size 0, bits above a field, an ack address outside the tile
+       windows, a remote source whose ack is on another tile): nothing sent, its counter unchanged
+   * - fault, remote_fault
+     - protection faults at the core port, and remote ops to a region closed to packets
+   * - timeout
+     - a remote load whose RDATA the network holds past ``REMOTE_TIMEOUT``, then releases
+   * - commit
+     - a commit of the data region's own entry while its zones carry traffic, or a flip of a probe region's
+       write permission followed by a store and a load
+   * - cached, dram, queue
+     - no generator yet; the mix refuses a nonzero weight for them
+
+At random times one tile is reset as software would do it: requests to it stop and drain, its own
+operations are cut in mid-flight, and after the walk it gets its regions back, a new incarnation, and its
+entry in every other tile's table. Zones and mailbox slots that its cut operations wrote on other tiles drop
+out of the compare.
+
+Checks: every load and every transfer's bytes against the model; per transfer, every byte landed once and
+the acknowledgments total its size; exactly one notification per counter crossing; at the end a quiet
+network with every credit home and no flit sent for 300 cycles, a compare of every tile's data and probe
+regions, and the error counts of local and remote access faults, timeouts and refused commands against the
+operations that made them. Queues and cache lines are not in the traffic yet, so the queue and victim
+invariants are not exercised by this test.
+
+
 Requirements corner cases
 =========================
 
@@ -637,7 +722,7 @@ Requirements corner cases
    * - Corner case
      - Tests
    * - command arguments stored in reverse order, and one stored again after firing
-     - BP-8
+     - BP-8, TOP-COMMAND
    * - an acknowledgment and a core store reaching the same counter in the same cycle
      - TOP-ACK-STORE
    * - queue reads arriving before any write while the queue body wraps
@@ -713,17 +798,18 @@ Each counterexample of the protocol models note is a directed test. The cases ar
    * - younger store overtakes a nacked control-alias store
      - BP-3
    * - acknowledgment after leaving COUNTER
-     - planned (directed, tag pipe testbench)
+     - ``dv/system/tb_network_paths.py`` ``AckAfterLeavingCounter``
    * - poisoned word under a narrow store
      - BP-5
    * - partial store then full write
      - BP-1
    * - reply to a third tile
-     - tag pipe ``queue_failure_keeps_stamp``; TOP-THIRD-TILE
+     - tag pipe ``queue_failure_keeps_stamp``; TOP-THIRD-TILE (an RDATA of a remote pull)
    * - stale incarnation table
-     - NI-3 and NI-in ``queue_stale_delivery`` at the network input; TOP-RESET-TRAFFIC
+     - NI-3 and NI-in ``queue_stale_delivery`` at the network input; TOP-RESET-TRAFFIC;
+       ``dv/system/tb_network_paths.py`` ``StaleIncarnationEntry`` (an ACK)
    * - notification lost to a reset
-     - planned (directed, four tiles)
+     - ``dv/system/tb_network_paths.py`` ``NotificationLostToReset``
    * - reply landing on a queue word
      - NI-4 and NI-in ``queue_reply_on_queue_word`` at the network input; tag pipe
        ``queue_replies_and_plain_words``; TOP-REPLY-QUEUE

@@ -1,3 +1,4 @@
+import os
 from pathlib import Path
 
 import pytest
@@ -8,7 +9,43 @@ HERE = Path(__file__).resolve().parent
 BUILD_NAME = "four_tile"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.system.tb_four_tile"
+NETWORK_MODULE = "dv.system.tb_network_paths"
+RANDOM_MODULE = "dv.system.tb_random"
+# other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
+RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
+SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
 TOPLEVEL = "four_tile_tb"
+
+NETWORK_TESTS = [
+    "RemoteFaultsAndTimeouts",
+    "RemotePullAndLocalCopy",
+    "AckAndStoreSameCycle",
+    "ResetWhileOthersSend",
+    "ThirdTileIncarnation",
+    "CommandReverseAndRestore",
+    "AckAfterLeavingCounter",
+    "NotificationLostToReset",
+    "StaleIncarnationEntry",
+    "SenderResetMidPacket",
+    "TransfersIntoClosedRegions",
+    "RemoteSameLineOrder",
+    "CounterLeaveWithFullTable",
+    "MalformedAndPoisonedPackets",
+    "LinkFramingErrors",
+]
+
+# Known issues of the RTL under test, one reason each
+KNOWN_ISSUES = {
+    "LinkFramingErrors": "the link checker of the network input stops the simulation on a flit without a head "
+    "where a head is expected and on a head flit inside an open packet, which the specification lists as a "
+    "malformed packet to drain and as data; with the assertions let through, the tile handles both as specified",
+}
+
+
+def known(name):
+    """A test with a known issue runs as an expected failure that gives its reason."""
+    reason = KNOWN_ISSUES.get(name)
+    return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
 
 
 def sources():
@@ -22,16 +59,18 @@ def sources():
     return listed + [HERE / "four_tile_tb.sv"]
 
 
-def run(tests, seed=1):
+def run(tests, seed=1, module=MODULE):
     check(
         TOPLEVEL,
         sources(),
-        MODULE,
+        module,
         HERE,
         BUILD_NAME,
         seed=seed,
         testcase=tests,
         defines=DEFINES,
+        # diagnosis: SCN_ERROR_LIMIT lets a run go on past failing assertions to show their effect
+        plusargs=[f"+verilator+error+limit+{os.environ['SCN_ERROR_LIMIT']}"] if "SCN_ERROR_LIMIT" in os.environ else [],
         extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"])},
         ports_only=True,
     )
@@ -55,3 +94,20 @@ def test_four_tile_rdma_throughput():
 
 def test_four_tile_remote_write_latency():
     run(["RemoteWriteLatency"])
+
+
+# One simulation per test, so that an assertion stopping one run leaves the others standing
+@pytest.mark.parametrize("name", [known(name) for name in NETWORK_TESTS])
+def test_four_tile_network(name):
+    run([name], module=NETWORK_MODULE)
+
+
+@pytest.mark.parametrize("seed", RANDOM_SEEDS)
+def test_four_tile_random(seed):
+    run(["RandomSystemShort"], seed=seed, module=RANDOM_MODULE)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("seed", SLOW_SEEDS)
+def test_four_tile_random_long(seed):
+    run(["RandomSystemLong"], seed=seed, module=RANDOM_MODULE)
