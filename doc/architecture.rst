@@ -162,6 +162,8 @@ only if:
 - the bank's output FIFO has a free credit;
 - the bank is ready, that is, its initialisation walk is over.
 
+A scrub check is granted only in a cycle in which no queue has a head (see Patrol scrubber below).
+
 The slot rule keeps the one-port halves from being asked for a read and a write in one cycle. To bound
 waiting we add a hold-off: while an older head is held only by the slot rule, no younger op that writes
 the half it reads is granted. Counting only cycles in which the bank is ready and has a free credit, a
@@ -258,8 +260,29 @@ The data bank makes at most one report per op, the uncorrectable one before the 
 when its row was forwarded rather than read. Its report address is the RAM location {way, set, row, word,
 3'b0} of the lowest bad word.
 
-A patrol scrubber will read rows in cycles where its bank grants nothing and write back any it corrects.
-It is not built yet.
+Patrol scrubber
+---------------
+
+Each tag pipe holds a scrubber (``scn_scrubber``) that walks the data rows of its bank in the order {set,
+way, row}. It asks the bank's arbiter for a slot at most once per interval, and the arbiter grants it only
+in a cycle in which no queue has a head, the bank is ready and the slot rule lets its row be read. A
+granted check enters X like an op: the tag RAM reads its set, T1 corrects it with the same bypass as any
+op, and T2 sends the data bank a merge of no bytes, flagged as a scrub check, for a valid line with a good
+tag entry (otherwise a data op none). The check of row 0 of a line also judges the line's tag entry: a
+correctable entry is written back by the check's own tag write in D1, and a bad entry is reported at the
+RAM location of the line.
+
+In the data bank the check reads its row in D1 with forwarding from D2 and D3, so it sees every write
+granted before it, and it pushes nothing into the output FIFO. It writes the row in D3 only when the row
+came from the RAM and held a correctable word, and the encoder keeps uncorrectable words uncorrectable. For
+the slot rule the arbiter counts every check as writing its row in D3, whether it writes or not, so a read
+granted three cycles later never meets that write. A younger op that reads the row while the check is in
+D2 or D3 takes the check's row by forwarding, which equals the RAM's row corrected, so a check that writes
+nothing changes no answer. Checks are never nacked and never dropped by a core nack.
+
+A bank that has checked its last row parks until every bank has, and the register block then starts the
+next pass in all of them. The register block counts the checks and the passes, and counts the reports of
+the checks, which the tag pipe and the data bank also send to the error log with source 0x1fff.
 
 
 Event unit
@@ -400,9 +423,10 @@ Budgets
 
 A 256-byte packet is nine flits, so the link carries at most 28.4 payload bytes per cycle and the RDMA target
 leaves about 36 idle flit slots in 64 KiB. The bank throughput figure holds at 0.375 grants per bank per cycle
-with output FIFOs of at least four entries. The crossbar unit test measured 87.1% of the offered accesses
-completed (131,066 of 150,000 over 50,000 cycles, three requesters, banks never stalling) against the 85%
-target; it runs under ``make test-slow``.
+with output FIFOs of at least four entries. The crossbar unit test measured 87.2% of the offered accesses
+completed (130,757 of 150,000 over 50,000 cycles, three requesters, banks never stalling, every bank's
+scrubber on at the reset interval of 256 cycles and granted 1,378 checks) against the 85% target; it runs
+under ``make test-slow``.
 
 Planned split of the 48-cycle remote write (cycles): last argument store through lookup, crossbar and
 read-modify-write to the captured command 7; transfer start, header, two source reads and data flits onto the

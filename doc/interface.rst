@@ -1294,7 +1294,8 @@ Outcomes
      - Outcome
      - Class logged
    * - data word with one flipped bit met by a read
-     - corrected data returned; the RAM keeps the flipped bit, so a later read finds it again
+     - corrected data returned; the RAM keeps the flipped bit until the scrubber or a write rewrites the row,
+       so a later read may find it again
      - ECC_CORRECTED
    * - data word with one flipped bit met by a read-modify-write
      - corrected data used; the op's own write stores the corrected row
@@ -1308,6 +1309,7 @@ Outcomes
    * - uncorrectable data word in a read-modify-write (partial store, counter add, command argument)
      - SLVERR (a packet: failure ACK) unless the op rewrites all eight bytes of every such word of the row,
        in which case it is written good and the op answers OKAY. A word not rewritten keeps bad check bits.
+       The bytes of a partial store that answers SLVERR are still written.
        A counter add never rewrites the value word: on a bad value word it neither adds nor fires, and the
        plain words stored with it merge like a store. A firing command whose captured row still holds a bad
        word is dropped (flags cleared, nothing sent)
@@ -1315,6 +1317,12 @@ Outcomes
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
        reconfiguration walk, maintenance by set and way, or a reset rewrites the entry
+     - ECC_UNCORRECTED
+   * - data word or tag entry with one flipped bit found by the scrubber
+     - rewritten corrected; the line's state, metadata, counter value and pending fires are kept
+     - ECC_CORRECTED
+   * - uncorrectable data word or tag entry found by the scrubber
+     - left uncorrectable, reported once in each pass of the scrubber that finds it
      - ECC_UNCORRECTED
    * - core access with no region, wrong kind, no permission, refused line state, FIXED or illegal burst
      - SLVERR, no side effect
@@ -1367,6 +1375,12 @@ error logged while no status bit was set.
 A bank op makes at most one data error report. When its row holds both kinds, the uncorrectable error is
 reported and the correctable one is not, and the word reported is the lowest word of that kind. A read
 whose row was forwarded from an op ahead of it reports nothing.
+
+The patrol scrubber reports like a bank op, in the classes ECC_CORRECTED and ECC_UNCORRECTED, with source
+0x1fff. Its data errors carry the RAM location as above. A tag entry it finds bad is reported at the RAM
+location of the line, {way, set, 6'b0}, and never at the line's address. Its reports also count in
+``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTED``, and raise the error interrupt through ``ERR_STATUS`` and
+``ERR_IRQ_ENABLE`` like any other report.
 
 Errors reported in the same cycle are all counted. Which of them is captured as the first, per class and in
 ``ERR_FIRST_CLASS``, is free.
@@ -1477,6 +1491,26 @@ ignored.
      - RO
      - 0
      - [0] BUSY, [1] DONE, [2] REFUSED
+   * - 0x060
+     - SCRUB_CONTROL
+     - RW
+     - 0x01000000
+     - [0] ENABLE, [31:16] INTERVAL
+   * - 0x064
+     - SCRUB_PROGRESS
+     - RO
+     - 0
+     - [15:0] ROWS checked in the current pass, [31:16] PASSES completed, saturating
+   * - 0x068
+     - SCRUB_CORRECTED
+     - RW
+     - 0
+     - [15:0] corrected words and entries found by the scrubber, saturating; any write clears it
+   * - 0x06c
+     - SCRUB_UNCORRECTED
+     - RW
+     - 0
+     - [15:0] uncorrectable words and entries found by the scrubber, saturating; any write clears it
    * - 0x080
      - ERR_STATUS
      - W1C
@@ -1639,6 +1673,28 @@ is captured again.
      - COMMAND_REFUSED
 
 
+Patrol scrubber fields
+----------------------
+
+Every bank has a scrubber that checks one data row at a time, in the order {set, way, row}, through the
+bank pipeline. It takes only cycles in which no request waits for its bank, so it never delays a request
+by more than the ordering rules of the bank already allow, and it needs no output space. A check rereads
+the row after every write ahead of it, so it never writes back data older than a write in flight. A row is
+checked only when its line is valid (any state but INVALID) and its tag entry is good. The check of row 0
+of a line also judges the line's tag entry. A correctable word is written back corrected, and a
+correctable entry is written back with the rest of its set, which also corrects any other correctable
+entry of the set without a report of its own. An uncorrectable word or entry stays uncorrectable: the
+scrubber rewrites it only together with a correctable one, and then with check bits that still fail.
+
+``SCRUB_CONTROL.ENABLE`` starts and stops the scrubbers. After each check a bank waits ``INTERVAL``
+cycles before it asks for the next slot, so its checks are at least INTERVAL + 1 cycles apart (0 asks in
+every cycle). After reset the scrubbers are off and the interval is 256, the interval at which the bank
+throughput figure is measured. A bank that has checked
+its last row waits for the other banks, and all of them start the next pass together, which increments
+``SCRUB_PROGRESS.PASSES`` and clears ``ROWS``. Stopping and restarting the scrubbers continues the pass.
+A pass takes at least 2,048 checks per bank (512 at the layout size).
+
+
 Parts not yet built
 ===================
 
@@ -1651,7 +1707,6 @@ current release expects them:
   control alias loads and stores answers SLVERR or fails;
 - memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access
   error for a request (with a failure reply) and as a dropped reply for a reply;
-- patrol scrubber: a correctable data error stays in the RAM until an op rewrites its row;
 - network interface in the tops: no credit is returned and nothing is sent, a remote beat waits with no
   response and holds the core beats issued after it, pending fires are not drained, and a fired command
   keeps its transfer slot.

@@ -11,6 +11,7 @@ check/scn_xbar_bank_arbiter_checker.sv
 check/scn_xbar_queue_checker.sv
 check/scn_tag_pipe_checker.sv
 check/scn_data_bank_checker.sv
+check/scn_scrubber_checker.sv
 check/scn_event_checker.sv
 check/scn_noc_if_checker.sv
 check/scn_ni_in_checker.sv

@@ -14,12 +14,14 @@ if/scn_core_reply_if.sv
 if/scn_err_if.sv
 if/scn_flit_if.sv
 if/scn_dma_if.sv
+if/scn_scrub_if.sv
 ecc/scn_secded_encode.sv
 ecc/scn_secded_decode.sv
 ram/scn_ram_1p.sv
 ram/scn_ram_1r1w.sv
 art/scn_art.sv
 csr/scn_err_log.sv
+csr/scn_scrub_regs.sv
 csr/scn_csr.sv
 core_port/scn_core_burst.sv
 core_port/scn_core_decode.sv
@@ -34,6 +36,7 @@ bank/scn_row_encode.sv
 bank/scn_row_decode.sv
 bank/scn_bank_fifo.sv
 bank/scn_tag_decode.sv
+bank/scn_scrubber.sv
 bank/scn_tag_pipe.sv
 bank/scn_data_bank.sv
 event/scn_event_arbiter.sv

@@ -1,5 +1,6 @@
 """Verilator builds and cocotb runs shared by the unit and top-level tests."""
 
+import fcntl
 import hashlib
 import os
 import shutil
@@ -84,18 +85,22 @@ def run(
     digest.update(repr((toplevel, sorted((defines or {}).items()), VERILATOR_ARGS, ports_only)).encode())
     stamp = build_dir / "build.sha256"
     binary = build_dir / toplevel
-    if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
-        if build_dir.exists():
-            shutil.rmtree(build_dir)
-        runner.build(
-            sources=[str(path) for path in sources],
-            hdl_toplevel=toplevel,
-            build_dir=str(build_dir),
-            build_args=VERILATOR_ARGS + ["--build-jobs", str(os.cpu_count() or 2)],
-            defines=defines or {},
-            timescale=("1ns", "1ps"),
-        )
-        stamp.write_text(digest.hexdigest())
+    # Test files that share a build may run in parallel workers, so one builds while the other waits.
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
+            if build_dir.exists():
+                shutil.rmtree(build_dir)
+            runner.build(
+                sources=[str(path) for path in sources],
+                hdl_toplevel=toplevel,
+                build_dir=str(build_dir),
+                build_args=VERILATOR_ARGS + ["--build-jobs", str(os.cpu_count() or 2)],
+                defines=defines or {},
+                timescale=("1ns", "1ps"),
+            )
+            stamp.write_text(digest.hexdigest())
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(

@@ -7,6 +7,7 @@ from dv.model.art import REGION_MIN_LOG2, Region, RegionTable
 ID_VALUE = 0x5C4E0100
 NUM_ERR_CLASSES = 12
 NUM_REPORTERS = 5
+NUM_BANKS = 8
 COUNT_MAX = 0xFFFF
 ADDR_W = 40
 SOURCE_W = 13
@@ -30,6 +31,10 @@ REG = {
     "MAINT_ADDR_LO": 0x054,
     "MAINT_ADDR_HI": 0x058,
     "MAINT_STATUS": 0x05C,
+    "SCRUB_CONTROL": 0x060,
+    "SCRUB_PROGRESS": 0x064,
+    "SCRUB_CORRECTED": 0x068,
+    "SCRUB_UNCORRECTED": 0x06C,
     "ERR_STATUS": 0x080,
     "ERR_IRQ_ENABLE": 0x084,
     "ERR_FIRST_CLASS": 0x088,
@@ -54,6 +59,7 @@ READ_ONLY = {
     "ART_ACTIVE_CTL",
     "RECONF_STATUS",
     "MAINT_STATUS",
+    "SCRUB_PROGRESS",
     "ERR_FIRST_CLASS",
     "IRQ_STATUS",
 }
@@ -71,7 +77,11 @@ STORAGE_MASK = {
     "REMOTE_TIMEOUT": 0xFFFFFFFF,
     "MEMORY_TILE": 0x7F,
     "IRQ_ENABLE": 0x1,
+    "SCRUB_CONTROL": 0xFFFF0001,
 }
+
+# Storage registers that leave reset nonzero: the scrub interval resets to 256 cycles
+STORAGE_RESET = {"SCRUB_CONTROL": 256 << 16}
 
 # ART_CONTROL layout: (field, lsb, width)
 CONTROL_FIELDS = (
@@ -152,6 +162,10 @@ class Inputs:
     reconf_done: int = 0
     maint_busy: int = 0
     maint_done: int = 0
+    scrub_parked: int = 0  # one bit per bank
+    scrub_checked: int = 0  # row checks granted this cycle, all banks
+    scrub_corrected: int = 0  # reports of the scrubbers this cycle
+    scrub_uncorrected: int = 0
 
 
 class CsrModel:
@@ -162,7 +176,7 @@ class CsrModel:
     def reset(self):
         self.art.reset()
         self.inc_table = {}  # every entry reads zero until written after reset
-        self.storage = {name: 0 for name in STORAGE_MASK}
+        self.storage = {name: STORAGE_RESET.get(name, 0) for name in STORAGE_MASK}
         self.reconf_start = 0
         self.reconf_done = 0
         self.reconf_refused = 0
@@ -176,6 +190,10 @@ class CsrModel:
         self.first_valid = 0
         self.first_class = 0
         self.inc_pending = None  # expected NI-out data this cycle
+        self.scrub_passes = 0
+        self.scrub_rows = 0
+        self.scrub_corrected = 0
+        self.scrub_uncorrected = 0
 
     # READS
     def read(self, addr, inputs):
@@ -209,6 +227,9 @@ class CsrModel:
             "ERR_FIRST_CLASS": (self.first_valid << 31) | self.first_class,
             "INC_TABLE_DATA": self.inc_table.get(self.storage["INC_TABLE_INDEX"], 0),
             "IRQ_STATUS": int(self.err_status & self.storage["ERR_IRQ_ENABLE"] != 0),
+            "SCRUB_PROGRESS": self.scrub_passes << 16 | self.scrub_rows,
+            "SCRUB_CORRECTED": self.scrub_corrected,
+            "SCRUB_UNCORRECTED": self.scrub_uncorrected,
         }[name]
 
     # OUTPUTS BEFORE THE EDGE
@@ -228,6 +249,9 @@ class CsrModel:
             "maint_set_way_o": (storage["MAINT_CONTROL"] >> 3) & 1,
             "maint_way_o": (storage["MAINT_CONTROL"] >> 8) & 0xF,
             "maint_addr_o": maint_addr,
+            "scrub_enable_o": storage["SCRUB_CONTROL"] & 1,
+            "scrub_interval_o": storage["SCRUB_CONTROL"] >> 16,
+            "scrub_resume_o": int(inputs.scrub_parked == (1 << NUM_BANKS) - 1),
         }
 
     # ONE CLOCK EDGE
@@ -240,6 +264,7 @@ class CsrModel:
         reconf_start = 0
         maint_start = 0
         inc_write = None
+        scrub_clear = set()
         if inputs.transfer is not None:
             write, addr, data, strb = inputs.transfer
             if write and not expect_error(addr, True):
@@ -275,6 +300,8 @@ class CsrModel:
                         self.art.step(commit=index)
                 elif name == "ERR_STATUS":
                     status_clear = data & bytes_mask & ((1 << NUM_ERR_CLASSES) - 1)
+                elif name in ("SCRUB_CORRECTED", "SCRUB_UNCORRECTED") and strb:
+                    scrub_clear.add(name)
                 elif name == "INC_TABLE_DATA":
                     if strb & 1:
                         inc_write = (self.storage["INC_TABLE_INDEX"], data & 0xFF)
@@ -297,6 +324,17 @@ class CsrModel:
             self.first_valid = int(bool(known))
             self.first_class = known[0][1].cls if known else 0
         self.err_status = new_status
+
+        # Patrol scrubber: every bank parked starts the next pass
+        if inputs.scrub_parked == (1 << NUM_BANKS) - 1:
+            self.scrub_passes = min(self.scrub_passes + 1, COUNT_MAX)
+            self.scrub_rows = 0
+        else:
+            self.scrub_rows = (self.scrub_rows + inputs.scrub_checked) & 0xFFFF
+        base = 0 if "SCRUB_CORRECTED" in scrub_clear else self.scrub_corrected
+        self.scrub_corrected = min(base + inputs.scrub_corrected, COUNT_MAX)
+        base = 0 if "SCRUB_UNCORRECTED" in scrub_clear else self.scrub_uncorrected
+        self.scrub_uncorrected = min(base + inputs.scrub_uncorrected, COUNT_MAX)
 
         # Start pulses; the testbench ties each refused input to its start output
         self.reconf_done = int(inputs.reconf_done or (self.reconf_done and not reconf_start))

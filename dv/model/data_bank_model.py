@@ -8,6 +8,7 @@ DOP_NONE, DOP_READ, DOP_MERGE, DOP_WRITE, DOP_ADD, DOP_COMMAND, DOP_ZERO, DOP_ME
 BRSP_OKAY, BRSP_ERROR, BRSP_ECC, BRSP_MISS = range(4)
 ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED = 0, 1
 TILE_BITS, DOMAIN_BITS = 7, 4
+SCRUB_SOURCE = (1 << (2 + TILE_BITS + DOMAIN_BITS)) - 1
 
 READS = {DOP_READ, DOP_MERGE, DOP_ADD, DOP_COMMAND}
 WRITES = {DOP_MERGE, DOP_WRITE, DOP_ADD, DOP_COMMAND, DOP_ZERO}
@@ -32,7 +33,7 @@ def merge_word(old, new, strb_byte_mask):
 
 class Op:
     def __init__(self, op, half_addr=0, row=0, strb=0, data=0, slot=0, owner=0,
-                 requester=0, rtag=0, resp=BRSP_OKAY, meta=0):
+                 requester=0, rtag=0, resp=BRSP_OKAY, meta=0, scrub=False):
         self.op = op
         self.half_addr = half_addr
         self.row = row
@@ -44,6 +45,7 @@ class Op:
         self.rtag = rtag
         self.resp = resp
         self.meta = meta
+        self.scrub = scrub  # a patrol check: a merge of no bytes that answers nothing
 
     def reads(self):
         return self.op in READS
@@ -90,7 +92,9 @@ class DataBankModel:
         return (way << 15) | (set_index << 6) | (row << 5) | (word << 3)
 
     def error_source(self, op):
-        """Error log source of a data error: {requester, own tile, domain}."""
+        """Error log source of a data error: {requester, own tile, domain}, all ones for the scrubber."""
+        if op.scrub:
+            return SCRUB_SOURCE
         return (op.requester << (TILE_BITS + DOMAIN_BITS)) | (self.tile << DOMAIN_BITS) | op.owner
 
     def forget(self, key):

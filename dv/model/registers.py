@@ -18,6 +18,10 @@ MAINT_CONTROL = 0x050
 MAINT_ADDR_LO = 0x054
 MAINT_ADDR_HI = 0x058
 MAINT_STATUS = 0x05C
+SCRUB_CONTROL = 0x060
+SCRUB_PROGRESS = 0x064
+SCRUB_CORRECTED = 0x068
+SCRUB_UNCORRECTED = 0x06C
 ERR_STATUS = 0x080
 ERR_IRQ_ENABLE = 0x084
 ERR_FIRST_CLASS = 0x088
@@ -36,6 +40,10 @@ STATUS_RECONF_BUSY = 1 << 1
 STATUS_SPM_BUILD = 1 << 2
 STATUS_RECONF_PRESENT = 1 << 3
 STATUS_MAINT_PRESENT = 1 << 4
+
+SCRUB_ENABLE = 1 << 0
+SCRUB_INTERVAL_LSB = 16
+SCRUB_INTERVAL_RESET = 256
 
 COMMAND_BUSY = 1 << 0
 COMMAND_DONE = 1 << 1
@@ -109,6 +117,11 @@ class Registers:
         self.remote_timeout = 0
         self.memory_tile = 0
         self.irq_enable = 0
+        self.scrub_control = SCRUB_INTERVAL_RESET << SCRUB_INTERVAL_LSB
+        # What the scrubber finds depends on idle cycles; a test that enables it reads these unchecked.
+        self.scrub_progress = 0
+        self.scrub_corrected = 0
+        self.scrub_uncorrected = 0
 
     @property
     def errors(self):
@@ -156,6 +169,10 @@ class Registers:
             MAINT_ADDR_LO: self.maint_addr_lo,
             MAINT_ADDR_HI: self.maint_addr_hi,
             MAINT_STATUS: self.maint_status,
+            SCRUB_CONTROL: self.scrub_control,
+            SCRUB_PROGRESS: self.scrub_progress,
+            SCRUB_CORRECTED: self.scrub_corrected,
+            SCRUB_UNCORRECTED: self.scrub_uncorrected,
             ERR_STATUS: self.errors.status,
             ERR_IRQ_ENABLE: self.err_irq_enable,
             ERR_FIRST_CLASS: 0
@@ -198,6 +215,7 @@ class Registers:
         ART_ACTIVE_CTL,
         RECONF_STATUS,
         MAINT_STATUS,
+        SCRUB_PROGRESS,
         IRQ_STATUS,
         ERR_FIRST_CLASS,
     )
@@ -257,6 +275,12 @@ class Registers:
             self.memory_tile = merged & 0x7F
         elif offset == IRQ_ENABLE:
             self.irq_enable = merged & 1
+        elif offset == SCRUB_CONTROL:
+            self.scrub_control = merged & 0xFFFF0001
+        elif offset == SCRUB_CORRECTED:
+            self.scrub_corrected = 0
+        elif offset == SCRUB_UNCORRECTED:
+            self.scrub_uncorrected = 0
         return 0
 
     def _start_reconfig(self, value):

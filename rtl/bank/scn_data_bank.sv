@@ -12,6 +12,7 @@ module scn_data_bank
            scn_bank_port_if.fifo              port,
            scn_bank_event_if.data             events,
            scn_err_if.reporter                err,
+           scn_scrub_if.data                  scrub,
     output logic                              ready_o
 );
 
@@ -100,12 +101,15 @@ module scn_data_bank
 
   // STAGE REGISTERS
   logic                            d1_valid;
+  logic                            d1_scrub;
   data_op_t                        d1_op;
   tag_payload_t                    d1_meta;
   logic                            d1_from_d2;
   logic                            d1_from_d3;
 
   logic                            d2_valid;
+  logic                            d2_scrub;
+  logic                            d2_repair;
   data_op_e                        d2_kind;
   logic         [   HalfAddrW-1:0] d2_half_addr;
   logic                            d2_row;
@@ -169,14 +173,17 @@ module scn_data_bank
   end
 
   // T2 TO D1
-  // Forwarding matches are taken against the ops that will sit in D2 and D3 next cycle.
+  // Forwarding matches are taken against the ops that will sit in D2 and D3 next cycle. A scrub
+  // check counts as a write here even when it writes nothing, because its row then equals the RAM's.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       d1_valid   <= 1'b0;
+      d1_scrub   <= 1'b0;
       d1_from_d2 <= 1'b0;
       d1_from_d3 <= 1'b0;
     end else begin
       d1_valid <= pipe.valid;
+      d1_scrub <= pipe.valid && pipe.scrub;
       d1_from_d2 <= pipe.valid && d1_valid && dop_forwards(
           d1_op.op, d1_op.half_addr, d1_op.row, pipe.op.op, pipe.op.half_addr, pipe.op.row
       );
@@ -240,8 +247,12 @@ module scn_data_bank
   assign ecc_failed = d1_valid && dop_reads(d1_op.op) && |(old_poison & ~overwritten);
 
   // D1 RESPONSE
+  // A scrub check answers nothing, so it took no output credit.
   bank_rsp_t response;
+  logic      fifo_push;
   logic      fifo_full;
+
+  assign fifo_push = d1_valid && !d1_scrub;
 
   always_comb begin
     response.requester = d1_op.requester;
@@ -259,7 +270,7 @@ module scn_data_bank
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (d1_valid),
+      .push_i (fifo_push),
       .data_i (response),
       .valid_o(rsp_valid_o),
       .data_o (rsp_o),
@@ -269,6 +280,7 @@ module scn_data_bank
 
   // D1 ERROR REPORT
   logic                       err_valid_q;
+  logic                       err_scrub_q;
   err_report_t                err_report_q;
   logic        [WordSelW-1:0] err_word;
   logic        [    SetW-1:0] err_set;
@@ -282,26 +294,37 @@ module scn_data_bank
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
+      err_scrub_q <= 1'b0;
     end else begin
       err_valid_q <= |(found_corrected | found_uncorrectable);
+      err_scrub_q <= d1_scrub;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    err_report_q.cls    <= (|found_uncorrectable) ? ErrEccUncorrected : ErrEccCorrected;
-    err_report_q.addr   <= PaddrW'({err_way, err_set, d1_op.row, err_word, ByteSelW'(0)});
-    err_report_q.source <= ErrSourceW'({d1_op.requester, tile_id_i, d1_op.owner});
+    err_report_q.cls <= (|found_uncorrectable) ? ErrEccUncorrected : ErrEccCorrected;
+    err_report_q.addr <= PaddrW'({err_way, err_set, d1_op.row, err_word, ByteSelW'(0)});
+    err_report_q.source <= d1_scrub ? ScrubSource
+        : ErrSourceW'({d1_op.requester, tile_id_i, d1_op.owner});
   end
 
-  assign err.valid  = err_valid_q;
+  assign err.valid = err_valid_q;
   assign err.report = err_report_q;
+
+  assign scrub.data_corrected = err_valid_q && err_scrub_q && (err_report_q.cls == ErrEccCorrected);
+  assign scrub.data_uncorrectable = err_valid_q && err_scrub_q
+      && (err_report_q.cls == ErrEccUncorrected);
 
   // D1 TO D2
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      d2_valid <= 1'b0;
+      d2_valid  <= 1'b0;
+      d2_scrub  <= 1'b0;
+      d2_repair <= 1'b0;
     end else begin
-      d2_valid <= d1_valid;
+      d2_valid  <= d1_valid;
+      d2_scrub  <= d1_scrub;
+      d2_repair <= |found_corrected;
     end
   end
 
@@ -375,11 +398,13 @@ module scn_data_bank
   );
 
   // D2 TO D3
+  // A scrub check writes its row back only when it corrected a word read from the RAM. Words that
+  // stay uncorrectable keep bad check bits through the encoder.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       d3_valid <= 1'b0;
     end else begin
-      d3_valid <= d2_valid && dop_writes(d2_kind);
+      d3_valid <= d2_valid && dop_writes(d2_kind) && (!d2_scrub || d2_repair);
     end
   end
 

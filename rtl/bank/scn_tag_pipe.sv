@@ -13,7 +13,8 @@ module scn_tag_pipe
     scn_bank_port_if.pipe port,
     scn_data_pipe_if.tag  data_pipe,
     scn_event_if.pipe     event_port,
-    scn_err_if.reporter   err
+    scn_err_if.reporter   err,
+    scn_scrub_if.pipe     scrub
 );
 
   localparam int unsigned SetIndexW = (SetsPerBank > 1) ? BankSetW : 1;
@@ -44,6 +45,37 @@ module scn_tag_pipe
 
   assign port.ready = ready;
 
+  // PATROL SCRUBBER
+  logic                      scrub_grant;
+  logic      [HalfAddrW-1:0] scrub_half_addr;
+  logic                      scrub_row;
+  bank_req_t                 scrub_req;
+
+  scn_scrubber u_scrubber (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (scrub.enable && ready),
+      .interval_i (scrub.interval),
+      .resume_i   (scrub.resume),
+      .grant_i    (scrub_grant),
+      .request_o  (port.scrub_request),
+      .half_addr_o(scrub_half_addr),
+      .row_o      (scrub_row),
+      .parked_o   (scrub.parked)
+  );
+
+  assign scrub_grant = port.scrub_grant;
+  assign port.scrub_row = scrub_row;
+  assign scrub.checked = scrub_grant;
+
+  always_comb begin
+    scrub_req          = '0;
+    scrub_req.op       = BopRead;
+    scrub_req.way      = scrub_half_addr[WayW-1:0];
+    scrub_req.bank_set = scrub_half_addr[HalfAddrW-1:WayW];
+    scrub_req.row      = scrub_row;
+  end
+
   // TAG RAM
   logic                 ram_we;
   logic [SetIndexW-1:0] ram_waddr;
@@ -56,8 +88,8 @@ module scn_tag_pipe
       .Width(TagSetW)
   ) u_tag_ram (
       .clk_i  (clk_i),
-      .re_i   (port.grant),
-      .raddr_i(SetIndexW'(port.grant_req.bank_set)),
+      .re_i   (port.grant || scrub_grant),
+      .raddr_i(SetIndexW'(scrub_grant ? scrub_req.bank_set : port.grant_req.bank_set)),
       .rdata_o(ram_rdata),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
@@ -65,23 +97,27 @@ module scn_tag_pipe
   );
 
   // X TO T1
+  // A scrub check is never nacked, so a core nack does not drop it.
   logic       nack;
   logic       t1_valid;
+  logic       t1_scrub;
   requester_e t1_requester;
   bank_req_t  t1_req;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       t1_valid <= 1'b0;
+      t1_scrub <= 1'b0;
     end else begin
-      t1_valid <= port.grant && !(nack && (port.grant_requester == ReqCore));
+      t1_valid <= (port.grant && !(nack && (port.grant_requester == ReqCore))) || scrub_grant;
+      t1_scrub <= scrub_grant;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (port.grant) begin
+    if (port.grant || scrub_grant) begin
       t1_requester <= port.grant_requester;
-      t1_req       <= port.grant_req;
+      t1_req       <= scrub_grant ? scrub_req : port.grant_req;
     end
   end
 
@@ -121,6 +157,7 @@ module scn_tag_pipe
 
   tag_payload_t [NumWays-1:0] t1_payload;
   logic         [NumWays-1:0] t1_poison;
+  logic         [NumWays-1:0] t1_corrected_ways;
   logic                       t1_corrected;
   logic                       t1_uncorrectable;
 
@@ -128,35 +165,41 @@ module scn_tag_pipe
     if (d1_write && (d1_set == t1_req.bank_set)) begin
       t1_payload = d1_payload;
       t1_poison = d1_poison;
-      t1_corrected = 1'b0;
+      t1_corrected_ways = '0;
       t1_uncorrectable = 1'b0;
     end else if (last_write && (last_set == t1_req.bank_set)) begin
       t1_payload = last_payload;
       t1_poison = last_poison;
-      t1_corrected = 1'b0;
+      t1_corrected_ways = '0;
       t1_uncorrectable = 1'b0;
     end else begin
       t1_payload = read_payload;
       t1_poison = read_uncorrectable;
-      t1_corrected = |read_corrected;
+      t1_corrected_ways = read_corrected;
       t1_uncorrectable = |read_uncorrectable;
     end
   end
 
+  assign t1_corrected = |t1_corrected_ways;
+
   // T1 TO T2
   logic                       t2_valid;
+  logic                       t2_scrub;
   requester_e                 t2_requester;
   bank_req_t                  t2_req;
   tag_payload_t [NumWays-1:0] t2_read_payload;
   logic         [NumWays-1:0] t2_read_poison;
+  logic         [NumWays-1:0] t2_corrected_ways;
   logic                       t2_read_corrected;
   logic                       t2_read_uncorrectable;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       t2_valid <= 1'b0;
+      t2_scrub <= 1'b0;
     end else begin
-      t2_valid <= t1_valid && !(nack && (t1_requester == ReqCore));
+      t2_valid <= t1_valid && !(nack && (t1_requester == ReqCore) && !t1_scrub);
+      t2_scrub <= t1_valid && t1_scrub;
     end
   end
 
@@ -166,6 +209,7 @@ module scn_tag_pipe
       t2_req                <= t1_req;
       t2_read_payload       <= t1_payload;
       t2_read_poison        <= t1_poison;
+      t2_corrected_ways     <= t1_corrected_ways;
       t2_read_corrected     <= t1_corrected;
       t2_read_uncorrectable <= t1_uncorrectable;
     end
@@ -203,7 +247,7 @@ module scn_tag_pipe
       .Spm (Spm),
       .Bank(Bank)
   ) u_decode (
-      .valid_i            (t2_valid),
+      .valid_i            (t2_valid && !t2_scrub),
       .requester_i        (t2_requester),
       .req_i              (t2_req),
       .tile_id_i          (tile_id_i),
@@ -233,13 +277,38 @@ module scn_tag_pipe
 
   assign port.nack = nack;
 
+  // T2 SCRUB CHECK
+  // Only rows of valid lines are checked, because the cache build keeps stale rows of invalid lines.
+  // The check of row 0 also judges the way's tag entry, so each entry is reported once a pass.
+  line_state_e scrub_state;
+  logic        scrub_live;
+  logic        scrub_entry_visit;
+  logic        scrub_entry_corrected;
+  logic        scrub_entry_poisoned;
+  data_op_t    scrub_op;
+
+  assign scrub_state = t2_payload[t2_req.way].state;
+  assign scrub_live = (scrub_state != StInvalid) && !t2_poison[t2_req.way];
+  assign scrub_entry_visit = t2_scrub && !t2_req.row;
+  assign scrub_entry_corrected = scrub_entry_visit && !t2_bypass && t2_corrected_ways[t2_req.way];
+  assign scrub_entry_poisoned = scrub_entry_visit && t2_poison[t2_req.way];
+
+  always_comb begin
+    scrub_op           = '0;
+    scrub_op.op        = scrub_live ? DopMerge : DopNone;
+    scrub_op.resp      = BrspOkay;
+    scrub_op.half_addr = {t2_req.bank_set, t2_req.way};
+    scrub_op.row       = t2_req.row;
+  end
+
   // Entering D1 now, so the data bank can address its RAM this cycle.
   logic t2_pass;
 
   assign t2_pass = t2_valid && !nack;
   assign data_pipe.valid = t2_pass;
-  assign data_pipe.op = t2_op;
+  assign data_pipe.op = t2_scrub ? scrub_op : t2_op;
   assign data_pipe.meta = t2_meta;
+  assign data_pipe.scrub = t2_scrub;
 
   // T2 TO D1
   tag_payload_t [NumWays-1:0] t2_next_payload;
@@ -255,7 +324,9 @@ module scn_tag_pipe
   logic       [PaddrW-1:0] t2_error_addr;
 
   always_comb begin
-    if (t2_uncorrectable) begin
+    if (t2_scrub) begin
+      t2_error_class = scrub_entry_poisoned ? ErrEccUncorrected : ErrEccCorrected;
+    end else if (t2_uncorrectable) begin
       t2_error_class = ErrEccUncorrected;
     end else if (t2_corrected) begin
       t2_error_class = ErrEccCorrected;
@@ -265,7 +336,10 @@ module scn_tag_pipe
   end
 
   always_comb begin
-    if (t2_req.cached) begin
+    if (t2_scrub) begin
+      // RAM location of the entry, as data errors are reported
+      t2_error_addr = PaddrW'({t2_req.way, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)});
+    end else if (t2_req.cached) begin
       t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};
     end else begin
       // A control alias access is reported at its alias address
@@ -277,6 +351,7 @@ module scn_tag_pipe
   logic                           d1_slot_free;
   logic        [CounterSlotW-1:0] d1_slot_freed;
   logic                           d1_report;
+  logic                           d1_scrub;
   err_report_t                    d1_report_data;
 
   always_ff @(posedge clk_i) begin
@@ -284,16 +359,20 @@ module scn_tag_pipe
       d1_write     <= 1'b0;
       d1_slot_free <= 1'b0;
       d1_report    <= 1'b0;
+      d1_scrub     <= 1'b0;
       d1_add       <= 1'b0;
       d2_add       <= 1'b0;
       last_write   <= 1'b0;
     end else begin
-      d1_write     <= t2_pass && (t2_change || t2_corrected || t2_heal);
+      d1_write     <= t2_pass && (t2_scrub ? scrub_entry_corrected
+          : (t2_change || t2_corrected || t2_heal));
       d1_slot_free <= t2_pass && t2_slot_free;
-      d1_report    <= t2_pass && (t2_corrected || t2_uncorrectable || t2_slot_denied);
-      d1_add       <= t2_pass && (t2_op.op == DopAdd);
-      d2_add       <= d1_add;
-      last_write   <= d1_write;
+      d1_report    <= t2_pass && (t2_scrub ? (scrub_entry_corrected || scrub_entry_poisoned)
+          : (t2_corrected || t2_uncorrectable || t2_slot_denied));
+      d1_scrub <= t2_pass && t2_scrub;
+      d1_add <= t2_pass && (t2_op.op == DopAdd);
+      d2_add <= d1_add;
+      last_write <= d1_write;
     end
   end
 
@@ -307,7 +386,7 @@ module scn_tag_pipe
       d1_report_data <= '{
           cls: t2_error_class,
           addr: t2_error_addr,
-          source: {t2_requester, tile_id_i, t2_req.owner}
+          source: t2_scrub ? ScrubSource : {t2_requester, tile_id_i, t2_req.owner}
       };
     end
     d2_add_slot <= d1_add_slot;
@@ -361,5 +440,9 @@ module scn_tag_pipe
 
   assign err.valid = d1_report;
   assign err.report = d1_report_data;
+
+  assign scrub.tag_corrected = d1_report && d1_scrub && (d1_report_data.cls == ErrEccCorrected);
+  assign scrub.tag_uncorrectable = d1_report && d1_scrub
+      && (d1_report_data.cls == ErrEccUncorrected);
 
 endmodule

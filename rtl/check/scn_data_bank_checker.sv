@@ -1,4 +1,4 @@
-// Assertions on the data bank: no stall, no FIFO overflow, stable FIFO head.
+// Assertions on the data bank: no stall, no FIFO overflow, stable FIFO head, scrub write-back.
 module scn_data_bank_checker
   import scn_pkg::*;
 (
@@ -6,6 +6,13 @@ module scn_data_bank_checker
     input logic                        rst_ni,
     input logic                        init_active,
     input logic                        d1_valid,
+    input logic                        d1_scrub,
+    input logic                        d2_scrub,
+    input logic                        fifo_push,
+    input logic      [WordsPerRow-1:0] found_corrected,
+    input logic                        d3_valid,
+    input logic      [   RowCodeW-1:0] d3_code,
+    input logic      [WordsPerRow-1:0] d3_poison,
     input logic      [RowsPerLine-1:0] ram_read,
     input logic      [RowsPerLine-1:0] ram_write,
     input logic                        fifo_full,
@@ -43,8 +50,42 @@ module scn_data_bank_checker
 
   // OUTPUT FIFO
   a_fifo_credit :
-  assert property (@(posedge clk_i) disable iff (!checks_on) !(d1_valid && fifo_full && !rsp_pop_i))
+  assert property (@(posedge clk_i) disable iff (!checks_on) !(fifo_push && fifo_full && !rsp_pop_i))
   else $error("data bank: response pushed into a full FIFO");
+
+  // SCRUB CHECKS
+  a_scrub_silent :
+  assert property (@(posedge clk_i) disable iff (!checks_on) d1_scrub |-> d1_valid && !fifo_push)
+  else $error("data bank: scrub check answered");
+
+  a_scrub_writes_repair :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      d1_scrub && (found_corrected == '0) |=> ##1 !d3_valid)
+  else $error("data bank: scrub check wrote a row it did not correct");
+
+  a_scrub_scope :
+  assert property (@(posedge clk_i) disable iff (!checks_on) d2_scrub |-> $past(d1_scrub))
+  else $error("data bank: scrub flag out of step");
+
+  // Every row written is a clean codeword except its poisoned words, which must stay uncorrectable.
+  logic [WordsPerRow-1:0] write_corrected;
+  logic [WordsPerRow-1:0] write_uncorrectable;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RowW-1:0] write_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  scn_row_decode u_write_decode (
+      .code_i         (d3_code),
+      .data_o         (write_data),
+      .corrected_o    (write_corrected),
+      .uncorrectable_o(write_uncorrectable)
+  );
+
+  a_write_codeword :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      d3_valid |-> (write_corrected == '0) && (write_uncorrectable == d3_poison))
+  else $error("data bank: row written with a correctable word or lost poison");
 
   a_pop_valid :
   assert property (@(posedge clk_i) disable iff (!checks_on) rsp_pop_i |-> rsp_valid_o)
@@ -60,14 +101,21 @@ module scn_data_bank_checker
 endmodule
 
 bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_active(init_active),
-    .d1_valid   (d1_valid),
-    .ram_read   (ram_read),
-    .ram_write  (ram_write),
-    .fifo_full  (fifo_full),
-    .rsp_valid_o(rsp_valid_o),
-    .rsp_o      (rsp_o),
-    .rsp_pop_i  (rsp_pop_i)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_active    (init_active),
+    .d1_valid       (d1_valid),
+    .d1_scrub       (d1_scrub),
+    .d2_scrub       (d2_scrub),
+    .fifo_push      (fifo_push),
+    .found_corrected(found_corrected),
+    .d3_valid       (d3_valid),
+    .d3_code        (d3_code),
+    .d3_poison      (d3_poison),
+    .ram_read       (ram_read),
+    .ram_write      (ram_write),
+    .fifo_full      (fifo_full),
+    .rsp_valid_o    (rsp_valid_o),
+    .rsp_o          (rsp_o),
+    .rsp_pop_i      (rsp_pop_i)
 );

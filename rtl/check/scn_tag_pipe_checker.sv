@@ -15,6 +15,7 @@ module scn_tag_pipe_checker
     input logic slot_free_i,
 
     input logic                       t1_valid_i,
+    input logic                       t1_scrub_i,
     input requester_e                 t1_requester_i,
     input logic                       t2_valid_i,
     input requester_e                 t2_requester_i,
@@ -67,7 +68,7 @@ module scn_tag_pipe_checker
   // Core ops behind a nack die in T1 and X
   a_nack_kills_t1 :
   assert property (@(posedge clk_i)
-      nack_i && t1_valid_i && (t1_requester_i == ReqCore) |=> !t2_valid_i);
+      nack_i && t1_valid_i && !t1_scrub_i && (t1_requester_i == ReqCore) |=> !t2_valid_i);
 
   a_nack_kills_x :
   assert property (@(posedge clk_i)
@@ -195,6 +196,7 @@ bind scn_tag_pipe scn_tag_pipe_checker u_checker (
     .xfer_claim_i     (event_port.xfer_claim),
     .slot_free_i      (event_port.slot_free),
     .t1_valid_i       (t1_valid),
+    .t1_scrub_i       (t1_scrub),
     .t1_requester_i   (t1_requester),
     .t2_valid_i       (t2_valid),
     .t2_requester_i   (t2_requester),

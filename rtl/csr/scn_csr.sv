@@ -50,6 +50,9 @@ module scn_csr
     input  logic              maint_done_i,
     input  logic              maint_refused_i,
 
+    // PATROL SCRUBBER
+    scn_scrub_if.control scrub[NumBanks],
+
     // ERRORS
            scn_err_if.log err_reports[NumErrReporters],
     output logic          irq_o,
@@ -187,6 +190,12 @@ module scn_csr
   assign class_word = paddr[2+:2];
   assign class_known = class_window && (32'(class_index) < NumErrClasses) && (paddr[1:0] == 2'd0);
 
+  // PATROL SCRUBBER
+  logic [ApbDataW-1:0] scrub_control;
+  logic [ApbDataW-1:0] scrub_progress;
+  logic [ApbDataW-1:0] scrub_corrected;
+  logic [ApbDataW-1:0] scrub_uncorrectable;
+
   // READ MUX
   region_t shadow_entry;
   region_t active_entry;
@@ -285,6 +294,19 @@ module scn_csr
           read_value[2] = maint_refused_q;
           read_only     = 1'b1;
         end
+        RegScrubControl: begin
+          read_value = scrub_control;
+        end
+        RegScrubProgress: begin
+          read_value = scrub_progress;
+          read_only  = 1'b1;
+        end
+        RegScrubCorrected: begin
+          read_value = scrub_corrected;
+        end
+        RegScrubUncorrected: begin
+          read_value = scrub_uncorrectable;
+        end
         RegErrStatus:     read_value[NumErrClasses-1:0] = err_status;
         RegErrIrqEnable:  read_value[NumErrClasses-1:0] = err_irq_enable_q;
         RegErrFirstClass: begin
@@ -322,6 +344,21 @@ module scn_csr
       count_clear[class_index] = 1'b1;
     end
   end
+
+  // PATROL SCRUBBER REGISTERS
+  scn_scrub_regs u_scrub_regs (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .control_write_i      (write_to(RegScrubControl)),
+      .control_data_i       (merged),
+      .corrected_clear_i    (write_to(RegScrubCorrected) && (pstrb != '0)),
+      .uncorrectable_clear_i(write_to(RegScrubUncorrected) && (pstrb != '0)),
+      .control_o            (scrub_control),
+      .progress_o           (scrub_progress),
+      .corrected_o          (scrub_corrected),
+      .uncorrectable_o      (scrub_uncorrectable),
+      .banks                (scrub)
+  );
 
   // REGION TABLE SHADOW
   // Field writes merge into the shadow record of ART_INDEX as the table returns it.

@@ -18,6 +18,11 @@ interface scn_bank_port_if;
   // Tag initialisation walk finished
   logic       ready;
 
+  // Patrol scrubber: one row check in a cycle with no queue head
+  logic       scrub_request;
+  logic       scrub_row;
+  logic       scrub_grant;
+
   modport xbar(
       output grant,
       output grant_requester,
@@ -26,9 +31,21 @@ interface scn_bank_port_if;
       input rsp_valid,
       output rsp_pop,
       input rsp,
-      input ready
+      input ready,
+      input scrub_request,
+      input scrub_row,
+      output scrub_grant
   );
-  modport pipe(input grant, input grant_requester, input grant_req, output nack, output ready);
+  modport pipe(
+      input grant,
+      input grant_requester,
+      input grant_req,
+      output nack,
+      output ready,
+      output scrub_request,
+      output scrub_row,
+      input scrub_grant
+  );
   modport fifo(output rsp_valid, output rsp, input rsp_pop);
   modport monitor(
       input grant,
@@ -38,6 +55,9 @@ interface scn_bank_port_if;
       input rsp_valid,
       input rsp_pop,
       input rsp,
-      input ready
+      input ready,
+      input scrub_request,
+      input scrub_row,
+      input scrub_grant
   );
 endinterface

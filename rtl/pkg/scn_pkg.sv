@@ -376,6 +376,9 @@ package scn_pkg;
     logic [ErrSourceW-1:0] source;  // {requester, tile, domain}
   } err_report_t;
 
+  // Reports of the patrol scrubber name no requester
+  localparam logic [ErrSourceW-1:0] ScrubSource = 2 ** ErrSourceW - 1;
+
   // Reporters into the error log
   localparam int unsigned ErrCore = 0;
   localparam int unsigned ErrTagBase = 1;
@@ -385,6 +388,10 @@ package scn_pkg;
   localparam int unsigned ErrNiOut = ErrNiIn + 1;
   localparam int unsigned ErrMiss = ErrNiOut + 1;
   localparam int unsigned NumErrReporters = ErrMiss + 1;
+
+  // PATROL SCRUBBER
+  localparam int unsigned ScrubIntervalW = 16;
+  localparam logic [ScrubIntervalW-1:0] ScrubIntervalReset = 16'd256;
 
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
@@ -411,6 +418,10 @@ package scn_pkg;
   localparam logic [ApbAddrW-1:0] RegMaintAddrLo = 12'h054;
   localparam logic [ApbAddrW-1:0] RegMaintAddrHi = 12'h058;
   localparam logic [ApbAddrW-1:0] RegMaintStatus = 12'h05c;
+  localparam logic [ApbAddrW-1:0] RegScrubControl = 12'h060;
+  localparam logic [ApbAddrW-1:0] RegScrubProgress = 12'h064;
+  localparam logic [ApbAddrW-1:0] RegScrubCorrected = 12'h068;
+  localparam logic [ApbAddrW-1:0] RegScrubUncorrected = 12'h06c;
   localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h080;
   localparam logic [ApbAddrW-1:0] RegErrIrqEnable = 12'h084;
   localparam logic [ApbAddrW-1:0] RegErrFirstClass = 12'h088;

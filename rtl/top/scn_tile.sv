@@ -134,6 +134,7 @@ module scn_tile
   scn_ni_command_if ni_command ();
   scn_remote_if remote ();
   scn_err_if err_reports[NumErrReporters] ();
+  scn_scrub_if scrub[NumBanks] ();
 
   logic [NumBanks-1:0] bank_ready;
   logic [NumBanks-1:0] data_ready;
@@ -194,6 +195,7 @@ module scn_tile
       .maint_busy_i      (1'b0),
       .maint_done_i      (1'b0),
       .maint_refused_i   (maint_start),
+      .scrub             (scrub),
       .err_reports       (err_reports),
       .irq_o             (irq_o),
       .inc_read_i        (inc_read),
@@ -334,7 +336,8 @@ module scn_tile
         .port        (bank_port[bank]),
         .data_pipe   (data_pipe[bank]),
         .event_port  (event_port[bank]),
-        .err         (err_reports[ErrTagBase+bank])
+        .err         (err_reports[ErrTagBase+bank]),
+        .scrub       (scrub[bank])
     );
 
     scn_data_bank #(
@@ -348,6 +351,7 @@ module scn_tile
         .port     (bank_port[bank]),
         .events   (bank_events[bank]),
         .err      (err_reports[ErrDataBase+bank]),
+        .scrub    (scrub[bank]),
         .ready_o  (data_ready[bank])
     );
   end

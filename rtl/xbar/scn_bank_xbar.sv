@@ -97,7 +97,10 @@ module scn_bank_xbar
         .rsp_pop_i        (rsp_pop[b]),
         .grant_o          (bank_if[b].grant),
         .grant_requester_o(bank_if[b].grant_requester),
-        .grant_req_o      (bank_if[b].grant_req)
+        .grant_req_o      (bank_if[b].grant_req),
+        .scrub_request_i  (bank_if[b].scrub_request),
+        .scrub_row_i      (bank_if[b].scrub_row),
+        .scrub_grant_o    (bank_if[b].scrub_grant)
     );
   end
 

@@ -28,7 +28,12 @@ module scn_xbar_bank_arbiter
     input  logic       rsp_pop_i,
     output logic       grant_o,
     output requester_e grant_requester_o,
-    output bank_req_t  grant_req_o
+    output bank_req_t  grant_req_o,
+
+    // PATROL SCRUBBER
+    input  logic scrub_request_i,
+    input  logic scrub_row_i,
+    output logic scrub_grant_o
 );
 
   // STARVATION BOUND
@@ -155,11 +160,28 @@ module scn_xbar_bank_arbiter
     end
   end
 
+  // SCRUB SLOT
+  // The scrubber takes only cycles in which no queue has a head, so it never delays an op by more
+  // than the slot rule already allows. Its row counts as written in D3, since it rewrites a row in
+  // which it corrected a word.
+  logic                   any_head;
+  logic [RowsPerLine-1:0] scrub_half;
+
+  always_comb begin
+    any_head = 1'b0;
+    for (int r = 0; r < NumReq; r++) begin
+      any_head = any_head || cand_valid_i[r];
+    end
+  end
+
+  assign scrub_half = RowsPerLine'(1) << scrub_row_i;
+  assign scrub_grant_o = scrub_request_i && bank_ready_i && !any_head && !(|(scrub_half & writes_d1_q));
+
   // SLOT HISTORY
   logic [RowsPerLine-1:0] grant_writes;
 
   always_comb begin
-    grant_writes = '0;
+    grant_writes = scrub_grant_o ? scrub_half : '0;
     for (int r = 0; r < NumReq; r++) begin
       grant_writes = grant_writes | (issue_o[r] ? cand_writes_i[r] : '0);
     end

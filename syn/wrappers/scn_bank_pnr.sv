@@ -15,6 +15,9 @@ module scn_bank_pnr
     input  logic       rsp_pop_i,
     output bank_rsp_t  rsp_o,
     output logic       ready_o,
+    output logic       scrub_request_o,
+    output logic       scrub_row_o,
+    input  logic       scrub_grant_i,
 
     // EVENT UNIT, TAG SIDE
     output logic                    slot_claim_o,
@@ -44,7 +47,18 @@ module scn_bank_pnr
     output logic        tag_err_valid_o,
     output err_report_t tag_err_report_o,
     output logic        data_err_valid_o,
-    output err_report_t data_err_report_o
+    output err_report_t data_err_report_o,
+
+    // PATROL SCRUBBER
+    input  logic                      scrub_enable_i,
+    input  logic [ScrubIntervalW-1:0] scrub_interval_i,
+    input  logic                      scrub_resume_i,
+    output logic                      scrub_parked_o,
+    output logic                      scrub_checked_o,
+    output logic                      scrub_tag_corrected_o,
+    output logic                      scrub_tag_uncorrected_o,
+    output logic                      scrub_data_corrected_o,
+    output logic                      scrub_data_uncorrected_o
 );
 
   scn_bank_port_if port ();
@@ -53,6 +67,7 @@ module scn_bank_pnr
   scn_bank_event_if bank_events ();
   scn_err_if tag_err ();
   scn_err_if data_err ();
+  scn_scrub_if scrub ();
 
   logic data_ready;
 
@@ -65,6 +80,20 @@ module scn_bank_pnr
   assign port.rsp_pop              = rsp_pop_i;
   assign rsp_o                     = port.rsp;
   assign ready_o                   = port.ready;
+  assign scrub_request_o           = port.scrub_request;
+  assign scrub_row_o               = port.scrub_row;
+  assign port.scrub_grant          = scrub_grant_i;
+
+  // PATROL SCRUBBER
+  assign scrub.enable              = scrub_enable_i;
+  assign scrub.interval            = scrub_interval_i;
+  assign scrub.resume              = scrub_resume_i;
+  assign scrub_parked_o            = scrub.parked;
+  assign scrub_checked_o           = scrub.checked;
+  assign scrub_tag_corrected_o     = scrub.tag_corrected;
+  assign scrub_tag_uncorrected_o   = scrub.tag_uncorrectable;
+  assign scrub_data_corrected_o    = scrub.data_corrected;
+  assign scrub_data_uncorrected_o  = scrub.data_uncorrectable;
 
   // EVENT UNIT
   assign slot_claim_o              = event_port.slot_claim;
@@ -106,7 +135,8 @@ module scn_bank_pnr
       .port        (port),
       .data_pipe   (data_pipe),
       .event_port  (event_port),
-      .err         (tag_err)
+      .err         (tag_err),
+      .scrub       (scrub)
   );
 
   scn_data_bank #(
@@ -120,6 +150,7 @@ module scn_bank_pnr
       .port     (port),
       .events   (bank_events),
       .err      (data_err),
+      .scrub    (scrub),
       .ready_o  (data_ready)
   );
 

@@ -50,6 +50,17 @@ module scn_csr_pnr
     input  logic              maint_done_i,
     input  logic              maint_refused_i,
 
+    // PATROL SCRUBBER
+    output logic                      scrub_enable_o,
+    output logic [ScrubIntervalW-1:0] scrub_interval_o,
+    output logic                      scrub_resume_o,
+    input  logic [      NumBanks-1:0] scrub_parked_i,
+    input  logic [      NumBanks-1:0] scrub_checked_i,
+    input  logic [      NumBanks-1:0] scrub_tag_corrected_i,
+    input  logic [      NumBanks-1:0] scrub_tag_uncorrectable_i,
+    input  logic [      NumBanks-1:0] scrub_data_corrected_i,
+    input  logic [      NumBanks-1:0] scrub_data_uncorrectable_i,
+
     // ERRORS
     input  logic        [NumErrReporters-1:0] err_valid_i,
     input  err_report_t [NumErrReporters-1:0] err_report_i,
@@ -65,6 +76,21 @@ module scn_csr_pnr
 
   scn_art_config_if art_config ();
   scn_err_if err_reports[NumErrReporters] ();
+  scn_scrub_if scrub[NumBanks] ();
+
+  // Every bank sees the same control, so bank 0 drives the flat outputs.
+  assign scrub_enable_o   = scrub[0].enable;
+  assign scrub_interval_o = scrub[0].interval;
+  assign scrub_resume_o   = scrub[0].resume;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_scrub
+    assign scrub[bank].parked             = scrub_parked_i[bank];
+    assign scrub[bank].checked            = scrub_checked_i[bank];
+    assign scrub[bank].tag_corrected      = scrub_tag_corrected_i[bank];
+    assign scrub[bank].tag_uncorrectable  = scrub_tag_uncorrectable_i[bank];
+    assign scrub[bank].data_corrected     = scrub_data_corrected_i[bank];
+    assign scrub[bank].data_uncorrectable = scrub_data_uncorrectable_i[bank];
+  end
 
   assign shadow_write_o         = art_config.shadow_write;
   assign shadow_index_o         = art_config.shadow_index;
@@ -111,6 +137,7 @@ module scn_csr_pnr
       .maint_busy_i      (maint_busy_i),
       .maint_done_i      (maint_done_i),
       .maint_refused_i   (maint_refused_i),
+      .scrub             (scrub),
       .err_reports       (err_reports),
       .irq_o             (irq_o),
       .inc_read_i        (inc_read_i),

@@ -36,6 +36,15 @@ module csr_tb
     input  logic        [          TileW-1:0] inc_read_tile_i,
     output logic        [   IncarnationW-1:0] inc_read_data_o,
     output csr_config_t                       config_o,
+    output logic                              scrub_enable_o,
+    output logic        [ ScrubIntervalW-1:0] scrub_interval_o,
+    output logic                              scrub_resume_o,
+    input  logic        [       NumBanks-1:0] scrub_parked_i,
+    input  logic        [       NumBanks-1:0] scrub_checked_i,
+    input  logic        [       NumBanks-1:0] scrub_tag_corrected_i,
+    input  logic        [       NumBanks-1:0] scrub_tag_uncorrectable_i,
+    input  logic        [       NumBanks-1:0] scrub_data_corrected_i,
+    input  logic        [       NumBanks-1:0] scrub_data_uncorrectable_i,
     input  logic        [         PaddrW-1:0] lookup_addr,
     output region_hit_t                       lookup_result
 );
@@ -45,6 +54,21 @@ module csr_tb
   scn_art_lookup_if ni_in_lookup ();
   scn_art_lookup_if ni_out_lookup ();
   scn_err_if err_reports[NumErrReporters] ();
+  scn_scrub_if scrub[NumBanks] ();
+
+  // Banks of the scrubber driven by the testbench
+  assign scrub_enable_o   = scrub[0].enable;
+  assign scrub_interval_o = scrub[0].interval;
+  assign scrub_resume_o   = scrub[0].resume;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_scrub
+    assign scrub[bank].parked             = scrub_parked_i[bank];
+    assign scrub[bank].checked            = scrub_checked_i[bank];
+    assign scrub[bank].tag_corrected      = scrub_tag_corrected_i[bank];
+    assign scrub[bank].tag_uncorrectable  = scrub_tag_uncorrectable_i[bank];
+    assign scrub[bank].data_corrected     = scrub_data_corrected_i[bank];
+    assign scrub[bank].data_uncorrectable = scrub_data_uncorrectable_i[bank];
+  end
 
   for (genvar reporter = 0; reporter < NumErrReporters; reporter++) begin : g_reporter
     assign err_reports[reporter].valid  = err_valid[reporter];
@@ -88,6 +112,7 @@ module csr_tb
       .maint_busy_i      (maint_busy_i),
       .maint_done_i      (maint_done_i),
       .maint_refused_i   (maint_start_o),
+      .scrub             (scrub),
       .err_reports       (err_reports),
       .irq_o             (irq_o),
       .inc_read_i        (inc_read_i),

@@ -39,6 +39,17 @@ OUTPUTS = (
     "maint_set_way_o",
     "maint_way_o",
     "maint_addr_o",
+    "scrub_enable_o",
+    "scrub_interval_o",
+    "scrub_resume_o",
+)
+SCRUB_INPUTS = (
+    "scrub_parked_i",
+    "scrub_checked_i",
+    "scrub_tag_corrected_i",
+    "scrub_tag_uncorrectable_i",
+    "scrub_data_corrected_i",
+    "scrub_data_uncorrectable_i",
 )
 CLASS_ADDRS = [ERR_CLASS_BASE + ERR_CLASS_STRIDE * cls + 4 * word for cls in range(NUM_ERR_CLASSES) for word in range(4)]
 MAPPED = list(REG.values()) + CLASS_ADDRS
@@ -79,6 +90,8 @@ class Bench:
         dut.inc_read_i.value = 0
         dut.inc_read_tile_i.value = 0
         dut.lookup_addr.value = 0
+        for name in SCRUB_INPUTS:
+            getattr(dut, name).value = 0
         self.master = None
 
     async def start(self):
@@ -116,6 +129,12 @@ class Bench:
                 reconf_done=int(dut.reconf_done_i.value),
                 maint_busy=int(dut.maint_busy_i.value),
                 maint_done=int(dut.maint_done_i.value),
+                scrub_parked=int(dut.scrub_parked_i.value),
+                scrub_checked=bin(int(dut.scrub_checked_i.value)).count("1"),
+                scrub_corrected=sum(bin(int(getattr(dut, name).value)).count("1")
+                                    for name in ("scrub_tag_corrected_i", "scrub_data_corrected_i")),
+                scrub_uncorrected=sum(bin(int(getattr(dut, name).value)).count("1")
+                                      for name in ("scrub_tag_uncorrectable_i", "scrub_data_uncorrectable_i")),
             )
             if not (rst_n and init_done):
                 assert not pready, "PREADY high in reset or before init done"
@@ -204,6 +223,21 @@ class Bench:
             dut.reconf_done_i.value = int(rng.random() < 0.05)
             dut.maint_busy_i.value = int(rng.random() < 0.3)
             dut.maint_done_i.value = int(rng.random() < 0.05)
+
+    async def scrub_banks(self, rate):
+        """Checks, findings and parked banks as eight scrubbers would report them."""
+        dut = self.dut
+        rng = self.rng
+        parked = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.scrub_resume_o.value):
+                parked = 0
+            elif rng.random() < rate:
+                parked |= 1 << rng.randrange(8)
+            dut.scrub_parked_i.value = parked
+            for name in SCRUB_INPUTS[1:]:
+                getattr(dut, name).value = sum(1 << bank for bank in range(8) if rng.random() < rate)
 
     async def ni_out_reads(self, rate):
         dut = self.dut
@@ -294,7 +328,7 @@ class Bench:
 
 
 def reset_value(name):
-    return {"ID": ID_VALUE, "TILE": TILE_ID, "STATUS": 0x9}.get(name, 0)
+    return {"ID": ID_VALUE, "TILE": TILE_ID, "STATUS": 0x9, "SCRUB_CONTROL": 256 << 16}.get(name, 0)
 
 
 async def check_reset_values(bench):
@@ -430,6 +464,32 @@ async def error_log(dut):
     await bench.write(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5, 0)
     await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5)
     bench.stop_tasks()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def scrub_registers(dut):
+    """Scrub control out to the banks, passes and rows from their checks, saturating finding counts."""
+    bench = Bench(dut, 27)
+    await bench.start()
+    scrub = [REG[name] for name in ("SCRUB_CONTROL", "SCRUB_PROGRESS", "SCRUB_CORRECTED", "SCRUB_UNCORRECTED")]
+    bench.spawn(bench.scrub_banks(0.3))
+    for _ in range(300):
+        addr = bench.rng.choice(scrub)
+        if bench.rng.random() < 0.4:
+            await bench.write(addr, bench.rng.getrandbits(32), bench.rng.choice([0xF, 0x1, 0xC, 0x0]))
+        else:
+            await bench.read(addr)
+    assert bench.model.scrub_passes > 3, "no pass ended"
+    # Eight banks finding every cycle saturate both counts
+    bench.stop_tasks()
+    bench.spawn(bench.scrub_banks(1.0))
+    for _ in range(5000):
+        await RisingEdge(dut.clk_i)
+    for addr in scrub:
+        await bench.read(addr)
+    assert bench.model.scrub_corrected == COUNT_MAX and bench.model.scrub_uncorrected == COUNT_MAX
+    await bench.write("SCRUB_CORRECTED", 0)
+    await bench.read("SCRUB_CORRECTED")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")

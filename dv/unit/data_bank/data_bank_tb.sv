@@ -17,6 +17,7 @@ module data_bank_tb
     input  logic [CounterSlotW-1:0] op_slot,
     input  logic [     DomainW-1:0] op_owner,
     input  logic [ TagPayloadW-1:0] op_meta,
+    input  logic                    op_scrub,
     output logic                    rsp_valid,
     output logic [             1:0] rsp_requester,
     output logic [     ReqTagW-1:0] rsp_rtag,
@@ -40,6 +41,8 @@ module data_bank_tb
     output logic [             3:0] err_cls,
     output logic [      PaddrW-1:0] err_addr,
     output logic [  ErrSourceW-1:0] err_source,
+    output logic                    scrub_corrected,
+    output logic                    scrub_uncorrectable,
     output logic                    ready,
     output logic                    spm
 );
@@ -68,6 +71,7 @@ module data_bank_tb
   scn_data_pipe_if pipe ();
   scn_bank_event_if events ();
   scn_err_if err ();
+  scn_scrub_if scrub ();
   scn_bank_port_if port ();
   bank_rsp_t rsp;
 
@@ -87,6 +91,7 @@ module data_bank_tb
   assign pipe.op.slot = op_slot;
   assign pipe.op.owner = op_owner;
   assign pipe.meta = tag_payload_t'(op_meta);
+  assign pipe.scrub = op_scrub;
 
   scn_data_bank #(
       .Spm (Spm),
@@ -99,6 +104,7 @@ module data_bank_tb
       .port     (port),
       .events   (events),
       .err      (err),
+      .scrub    (scrub),
       .ready_o  (ready)
   );
 
@@ -123,5 +129,7 @@ module data_bank_tb
   assign err_cls = err.report.cls;
   assign err_addr = err.report.addr;
   assign err_source = err.report.source;
+  assign scrub_corrected = scrub.data_corrected;
+  assign scrub_uncorrectable = scrub.data_uncorrectable;
 
 endmodule

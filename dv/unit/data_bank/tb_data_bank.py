@@ -20,6 +20,7 @@ from dv.model.data_bank_model import (
     DOP_ZERO,
     MASK64,
     DataBankModel,
+    ERR_ECC_CORRECTED,
     Op,
 )
 
@@ -49,6 +50,8 @@ class Harness:
         self.in_reset = False
         self.checked = 0
         self.fires = 0
+        self.scrubs = 0
+        self.scrub_found = []
         self.commands = []
         dut.rst_ni.value = 0
         dut.tile_id_i.value = TILE
@@ -69,6 +72,7 @@ class Harness:
         dut.op_slot.value = 0
         dut.op_owner.value = 0
         dut.op_meta.value = 0
+        dut.op_scrub.value = 0
         dut.rsp_pop.value = 0
 
     async def reset(self, cycles=3):
@@ -90,7 +94,7 @@ class Harness:
     def allowed(self, op):
         if int(self.dut.ready.value) != 1:
             return False
-        if self.outstanding >= FIFO_DEPTH:
+        if self.outstanding >= FIFO_DEPTH and not op.scrub:
             return False
         older = self.history[2]
         if older is not None and op.reads() and op.row in older.written_rows():
@@ -111,6 +115,7 @@ class Harness:
         dut.op_slot.value = op.slot
         dut.op_owner.value = op.owner
         dut.op_meta.value = op.meta
+        dut.op_scrub.value = int(op.scrub)
 
     def expect_at(self, cycle, kind, value):
         self.events.setdefault(cycle, {})[kind] = value
@@ -128,8 +133,11 @@ class Harness:
             else:
                 self.drive(op)
                 expect = self.model.cycle(op)
-                self.outstanding += 1
-                self.expected.append(expect)
+                if op.scrub:
+                    self.scrubs += 1
+                else:
+                    self.outstanding += 1
+                    self.expected.append(expect)
                 if op.op == DOP_ADD:
                     self.expect_at(self.cycle + 1, "add_d1", op.slot)
                     self.expect_at(self.cycle + 2, "add_d2", op.slot)
@@ -205,6 +213,19 @@ class Harness:
                     assert int(dut.err_source.value) == source, (
                         f"cycle {self.cycle}: error source {int(dut.err_source.value):#x} expected {source:#x}"
                     )
+                    scrub = op.scrub
+                    assert int(dut.scrub_corrected.value) == int(scrub and cls == ERR_ECC_CORRECTED), (
+                        f"cycle {self.cycle}: scrub corrected pulse"
+                    )
+                    assert int(dut.scrub_uncorrectable.value) == int(scrub and cls != ERR_ECC_CORRECTED), (
+                        f"cycle {self.cycle}: scrub uncorrectable pulse"
+                    )
+                    if scrub:
+                        self.scrub_found.append((cls, address))
+        if error is None:
+            assert int(dut.scrub_corrected.value) == 0 and int(dut.scrub_uncorrectable.value) == 0, (
+                f"cycle {self.cycle}: scrub pulse without a report"
+            )
 
         fire = events.get("fire", (False, 0))
         if fire[0] != "unknown":
@@ -570,3 +591,105 @@ async def test_zero_walk(dut):
         harness.issue(Op(DOP_READ, addr, tag & 1, rtag=tag))
     await harness.drain()
     assert harness.checked == 42
+
+
+def scrub_op(addr, row, live=True):
+    return Op(DOP_MERGE if live else DOP_NONE, addr, row, scrub=True)
+
+
+@cocotb.test()
+async def test_scrub_repairs(dut):
+    """A scrub check rewrites a row whose words it corrected, answers nothing, and leaves a clean row alone."""
+    harness = await start(dut, 31, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    rows = [(300, 0), (300, 1), (301, 0), (302, 1)]
+    for tag, (addr, row) in enumerate(rows):
+        harness.issue(Op(DOP_WRITE, addr, row, FULL_STRB, random_data(rng), rtag=tag))
+    await settle(harness)
+    clean = {key: tuple(int(cell.value) for cell in ram_word(dut, key[1], key[0])) for key in rows}
+
+    # One flipped bit in a data word, in a check byte, and two single errors in one row
+    flips = {(300, 0): [70], (300, 1): [256 + 8 * 3 + 1], (301, 0): [3, 200]}
+    for (addr, row), bits in flips.items():
+        flip(dut, row, addr, bits)
+        for bit in bits:
+            harness.model.inject((row, addr), bit // 64 if bit < 256 else (bit - 256) // 8, double=False)
+    await RisingEdge(dut.clk_i)
+    for addr, row in rows:
+        harness.issue(scrub_op(addr, row))
+    await settle(harness)
+    for key in rows:
+        now = tuple(int(cell.value) for cell in ram_word(dut, key[1], key[0]))
+        assert now == clean[key], f"row {key} not restored by the scrub check"
+    assert [cls for cls, _ in harness.scrub_found] == [ERR_ECC_CORRECTED] * 3
+    assert harness.checked == len(rows), "a scrub check answered"
+
+    # A check of an invalid line reads nothing
+    flip(dut, 0, 302, [9])
+    harness.model.inject((0, 302), 0, double=False)
+    harness.issue(scrub_op(302, 0, live=False))
+    await settle(harness)
+    assert len(harness.scrub_found) == 3
+    harness.issue(Op(DOP_READ, 302, 0, rtag=9))
+    await settle(harness)
+
+
+@cocotb.test()
+async def test_scrub_keeps_poison(dut):
+    """An uncorrectable word is reported by each check and stays uncorrectable, beside a repaired word."""
+    harness = await start(dut, 32, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    addr = 700
+    for row in (0, 1):
+        harness.issue(Op(DOP_WRITE, addr, row, FULL_STRB, random_data(rng), rtag=row))
+    await settle(harness)
+
+    # Row 0: double error alone, left exactly as it is
+    flip(dut, 0, addr, [64 + 5, 64 + 9])
+    harness.model.inject((0, addr), 1, double=True)
+    # Row 1: double error in word 3 and a single error in word 0
+    flip(dut, 1, addr, [192 + 1, 192 + 2, 12])
+    harness.model.inject((1, addr), 3, double=True)
+    harness.model.inject((1, addr), 0, double=False)
+    await RisingEdge(dut.clk_i)
+    before = tuple(int(cell.value) for cell in ram_word(dut, 0, addr))
+    harness.issue(scrub_op(addr, 0))
+    harness.issue(scrub_op(addr, 1))
+    await settle(harness)
+    assert tuple(int(cell.value) for cell in ram_word(dut, 0, addr)) == before, "uncorrectable row rewritten"
+    assert [cls for cls, _ in harness.scrub_found] == [1, 1]
+
+    # Reads still fail, and a second pass reports the same words again
+    harness.issue(Op(DOP_READ, addr, 0, rtag=2))
+    harness.issue(Op(DOP_READ, addr, 1, rtag=3))
+    await settle(harness)
+    harness.issue(scrub_op(addr, 1))
+    await settle(harness)
+    assert harness.scrub_found[-1] == (1, harness.model.error_addr(addr, 1, 3))
+    assert harness.checked == 4
+
+
+@cocotb.test()
+async def test_scrub_under_traffic(dut):
+    """Scrub checks mixed into random traffic on the same rows: forwarding keeps every answer in op order."""
+    harness = await start(dut, 33, spm=bool(int(dut.spm.value)), pop_chance=0.6)
+    rng = harness.rng
+    keys = pool(rng, 3)
+    init_rows(harness, keys, rng)
+    await settle(harness)
+    for round_index in range(3):
+        row, addr = rng.choice(keys)
+        bit = rng.randrange(288)
+        flip(dut, row, addr, [bit])
+        harness.model.inject((row, addr), bit // 64 if bit < 256 else (bit - 256) // 8, double=False)
+        await RisingEdge(dut.clk_i)
+        for tag in range(150):
+            if rng.random() < 0.3:
+                row, addr = rng.choice(keys)
+                harness.issue(scrub_op(addr, row))
+            else:
+                harness.issue(random_op(rng, keys, tag))
+        await harness.drain(limit=20000)
+        await settle(harness)
+    assert harness.scrubs > 60
+    dut._log.info(f"{harness.scrubs} scrub checks, {len(harness.scrub_found)} found")

@@ -248,6 +248,7 @@ def test_field_widths(sources):
         "SCN_META_QUEUE_COUNT": structs["queue_meta_t"]["count"],
         "SCN_META_QUEUE_SIZE_CODE": structs["queue_meta_t"]["size_code"],
         "SCN_ADDR_TILE": (params["TileLsb"], params["TileW"]),
+        "SCN_SCRUB_CONTROL_INTERVAL": (None, params["ScrubIntervalW"]),
     }
     for prefix, (shift, width) in expected.items():
         got_shift, mask = field(values, prefix)
@@ -255,6 +256,8 @@ def test_field_widths(sources):
             assert got_shift == shift, f"{prefix}_SHIFT = {got_shift}, expected {shift}"
         assert width_of(mask, got_shift) == width, f"{prefix} is not {width} bits wide"
     assert params["ErrSourceW"] == params["DomainW"] + params["TileW"] + enums["requester_e"][0]
+    assert values["SCN_SCRUB_INTERVAL_RESET"] == params["ScrubIntervalReset"]
+    assert values["SCN_ERR_SOURCE_SCRUB"] == params["ScrubSource"]
 
 
 def test_fields_are_consistent(sources):

@@ -37,6 +37,19 @@ module tag_pipe_tb
     output logic [     DomainW-1:0] dp_owner_o,
     output logic [      StateW-1:0] dp_meta_state_o,
     output logic [        TagW-1:0] dp_meta_tag_o,
+    output logic                    dp_scrub_o,
+
+    // PATROL SCRUBBER
+    input  logic                      scrub_enable_i,
+    input  logic [ScrubIntervalW-1:0] scrub_interval_i,
+    input  logic                      scrub_grant_i,
+    output logic                      scrub_request_o,
+    output logic [     HalfAddrW-1:0] scrub_half_addr_o,
+    output logic                      scrub_row_o,
+    output logic                      scrub_parked_o,
+    output logic                      scrub_checked_o,
+    output logic                      scrub_tag_corrected_o,
+    output logic                      scrub_tag_uncorrectable_o,
 
     // EVENT UNIT
     output logic                    slot_claim_o,
@@ -69,6 +82,7 @@ module tag_pipe_tb
   scn_data_pipe_if data_pipe ();
   scn_event_if event_port ();
   scn_err_if err ();
+  scn_scrub_if scrub ();
 
   scn_tag_pipe #(
       .Spm (Spm),
@@ -81,8 +95,22 @@ module tag_pipe_tb
       .port        (port.pipe),
       .data_pipe   (data_pipe.tag),
       .event_port  (event_port.pipe),
-      .err         (err.reporter)
+      .err         (err.reporter),
+      .scrub       (scrub.pipe)
   );
+
+  // PATROL SCRUBBER, one bank alone resumes as soon as it parks
+  assign scrub.enable = scrub_enable_i;
+  assign scrub.interval = scrub_interval_i;
+  assign scrub.resume = scrub.parked;
+  assign port.scrub_grant = scrub_grant_i;
+  assign scrub_request_o = port.scrub_request;
+  assign scrub_half_addr_o = u_pipe.scrub_half_addr;
+  assign scrub_row_o = port.scrub_row;
+  assign scrub_parked_o = scrub.parked;
+  assign scrub_checked_o = scrub.checked;
+  assign scrub_tag_corrected_o = scrub.tag_corrected;
+  assign scrub_tag_uncorrectable_o = scrub.tag_uncorrectable;
 
   // GRANT SIDE
   assign port.grant = grant_i;
@@ -119,6 +147,7 @@ module tag_pipe_tb
   assign dp_owner_o = data_pipe.op.owner;
   assign dp_meta_state_o = data_pipe.meta.state;
   assign dp_meta_tag_o = data_pipe.meta.tag;
+  assign dp_scrub_o = data_pipe.scrub;
 
   // EVENT UNIT
   assign slot_claim_o = event_port.slot_claim;

@@ -8,7 +8,9 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge, Timer
+
+from dv.common.ram_inject import code_positions, secded_encode
 
 # GEOMETRY
 NUM_WAYS = 16
@@ -41,6 +43,8 @@ D_NONE, D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO, D_META = range(8)
 OKAY, ERROR, ECC, MISSED = range(4)
 # Error classes
 ERR_CORRECTED, ERR_UNCORRECTED, ERR_SLOTS = 0, 1, 9
+# Error log source of the scrubber's reports
+SCRUB_SOURCE = (1 << (2 + TILE_W + 4)) - 1
 
 FULL_ROW = (1 << ROW_BYTES) - 1
 RAM_DATA_OPS = (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO)
@@ -50,17 +54,7 @@ SPM = os.environ.get("TAG_PIPE_SPM") == "1"
 
 
 # SECDED, extended Hamming as the specification gives it
-def _positions(count):
-    positions = []
-    candidate = 1
-    while len(positions) < count:
-        if candidate & (candidate - 1):
-            positions.append(candidate)
-        candidate += 1
-    return positions
-
-
-POSITIONS = _positions(PAYLOAD_W)
+POSITIONS = code_positions(PAYLOAD_W)
 
 
 def parity(value):
@@ -68,12 +62,7 @@ def parity(value):
 
 
 def encode(payload):
-    hamming = 0
-    for index, position in enumerate(POSITIONS):
-        if payload >> index & 1:
-            hamming ^= position
-    hamming &= (1 << (CHECK_W - 1)) - 1
-    return (parity(payload) ^ parity(hamming)) << (CHECK_W - 1) | hamming
+    return secded_encode(payload, PAYLOAD_W, CHECK_W)
 
 
 def decode(entry):
@@ -114,6 +103,17 @@ class Op:
 
 
 @dataclass
+class ScrubOp:
+    """A patrol check granted in an idle cycle: row `row` of (bank_set, way)."""
+
+    bank_set: int
+    way: int
+    row: int
+    requester: int = None
+    grant_cycle: int = 0
+
+
+@dataclass
 class Expect:
     nack: bool = False
     dop: int = D_NONE
@@ -130,6 +130,7 @@ class Expect:
     write: bool = False
     report: int = None
     addr: int = 0
+    scrub: bool = False
 
 
 @dataclass
@@ -151,6 +152,8 @@ class Stats:
     reports: list = field(default_factory=list)
     bypass_t2: int = 0
     bypass_t1: int = 0
+    scrubs: int = 0
+    scrub_reports: list = field(default_factory=list)
 
 
 class TagModel:
@@ -165,12 +168,34 @@ class TagModel:
         self.lines = [[(init, 0) for _ in range(NUM_WAYS)] for _ in range(SETS_PER_BANK)]
         self.poison = [[False] * NUM_WAYS for _ in range(SETS_PER_BANK)]
         self.flip = [False] * SETS_PER_BANK
+        self.flip_ways = [set() for _ in range(SETS_PER_BANK)]  # ways with one flipped bit, for scrub reports
 
     def line_addr(self, op):
         low = op.tag & ((1 << WINDOW_LOW_W) - 1)
         set_bits = op.bank_set << BANK_W | BANK
         window = 1 << 39 | TILE << 32 | low << (15) | set_bits << 6
         return window
+
+    def scrub(self, op, from_ram):
+        """A patrol check: judges the entry of its way on row 0 and checks the row of a valid line."""
+        lines = self.lines[op.bank_set]
+        poison = self.poison[op.bank_set]
+        state = lines[op.way][0]
+        exp = Expect(way=op.way, scrub=True, meta=lines[op.way])
+        exp.dop = D_MERGE if state != INVALID and not poison[op.way] else D_NONE
+        exp.requester = None
+        exp.owner = 0
+        exp.addr = op.way << 15 | (op.bank_set << BANK_W | BANK) << 6
+        if op.row == 0:
+            if poison[op.way]:
+                exp.report = ERR_UNCORRECTED
+            elif from_ram and op.way in self.flip_ways[op.bank_set]:
+                exp.report = ERR_CORRECTED
+                exp.write = True
+                # The set write corrects every entry of the set
+                self.flip[op.bank_set] = False
+                self.flip_ways[op.bank_set].clear()
+        return exp
 
     def decide(self, requester, op, answer, pending_adds, from_ram):
         exp = Expect(strb=op.strb, data=op.data)
@@ -347,6 +372,7 @@ class TagModel:
             exp.write = change or correct or heal
             if exp.write:
                 self.flip[op.bank_set] = False
+                self.flip_ways[op.bank_set].clear()
             if from_ram and any(poison):
                 exp.report = ERR_UNCORRECTED
             elif correct:
@@ -377,6 +403,8 @@ class Bench:
         self.p_busy = 0.3
         self.p_xfer = 0.6
         self.p_idle = 0.0
+        self.scrub_on = False
+        self.scrub_grants = []
         self.clear()
 
     def clear(self):
@@ -429,6 +457,15 @@ class Bench:
             word ^= 1 << (way * ENTRY_W + bit)
         self.write_set(bank_set, word)
 
+    def inject(self, bank_set, way, bits):
+        """Flip entry bits and tell the model: one bit is correctable, two poison the entry."""
+        self.flip_bits(bank_set, way, bits)
+        if len(bits) == 1:
+            self.model.flip[bank_set] = True
+            self.model.flip_ways[bank_set].add(way)
+        else:
+            self.model.poison[bank_set][way] = True
+
     # CLOCK AND RESET
     async def start(self):
         dut = self.dut
@@ -461,6 +498,9 @@ class Bench:
         dut.slot_granted_i.value = 0
         dut.busy_i.value = 0
         dut.xfer_grant_i.value = 0
+        dut.scrub_enable_i.value = 0
+        dut.scrub_interval_i.value = 0
+        dut.scrub_grant_i.value = 0
 
     async def reset(self, cycles=4):
         self.dut.rst_ni.value = 0
@@ -477,6 +517,8 @@ class Bench:
         for _ in range(SETS_PER_BANK + 20):
             await RisingEdge(self.dut.clk_i)
             self.tick()
+            # A scrubber is parked only after it has checked its last row
+            assert not int(self.dut.scrub_parked_o.value), "scrubber parked after reset"
             if int(self.dut.ready_o.value):
                 return
         raise AssertionError("ready never rose after reset")
@@ -545,6 +587,16 @@ class Bench:
         ready = int(dut.ready_o.value)
         op = self.pick() if ready else None
         self.drive(op)
+        scrub = None
+        if op is None and ready and self.scrub_on:
+            # The scrubber's state of this cycle is seen once the edge has been evaluated
+            await ReadWrite()
+        if op is None and ready and self.scrub_on and int(dut.scrub_request_o.value):
+            half = int(dut.scrub_half_addr_o.value)
+            scrub = ScrubOp(half >> 4, half & 0xF, int(dut.scrub_row_o.value))
+            self.scrub_grants.append((self.cycle_count, scrub))
+            op = scrub
+        dut.scrub_grant_i.value = int(scrub is not None)
         answer = self.answer()
         if op is not None:
             op.grant_cycle = self.cycle_count
@@ -577,9 +629,20 @@ class Bench:
             source = int(dut.err_source_o.value)
             assert cls == exp.report, f"err class {cls}, expected {exp.report}"
             assert addr == exp.addr, f"err addr {addr:#x}, expected {exp.addr:#x}"
-            want_source = exp.requester << (TILE_W + 4) | TILE << 4 | exp.owner
+            if exp.scrub:
+                want_source = SCRUB_SOURCE
+            else:
+                want_source = exp.requester << (TILE_W + 4) | TILE << 4 | exp.owner
             assert source == want_source, f"err source {source:#x}, expected {want_source:#x}"
             self.stats.reports.append((cls, addr))
+            if exp.scrub:
+                self.stats.scrub_reports.append((cls, addr))
+        scrub_corrected = int(dut.scrub_tag_corrected_o.value)
+        scrub_uncorrectable = int(dut.scrub_tag_uncorrectable_o.value)
+        want_scrub = want_report and exp.scrub
+        assert scrub_corrected == int(want_scrub and exp.report == ERR_CORRECTED), "scrub corrected pulse"
+        assert scrub_uncorrectable == int(want_scrub and exp.report == ERR_UNCORRECTED), "scrub poison pulse"
+
 
     def from_ram(self, op):
         """No write to the op's set landed in the three cycles the RAM read could miss."""
@@ -607,7 +670,22 @@ class Bench:
         if op is None:
             assert not nack and not valid, "nack or data op without an op in T2"
             assert not slot_claim and not xfer_claim, "claim without an op in T2"
+        elif isinstance(op, ScrubOp):
+            exp = self.model.scrub(op, self.from_ram(op))
+            tag = f"scrub {op}"
+            assert not nack and valid, f"scrub check nacked or missing: {tag}"
+            assert not slot_claim and not xfer_claim, f"scrub check claimed a slot: {tag}"
+            assert int(dut.dp_scrub_o.value) == 1, f"scrub flag missing: {tag}"
+            got = (int(dut.dp_op_o.value), int(dut.dp_half_addr_o.value), int(dut.dp_row_o.value),
+                   int(dut.dp_strb_o.value))
+            want = (exp.dop, op.bank_set << 4 | op.way, op.row, 0)
+            assert got == want, f"scrub data op {got}, expected {want}: {tag}"
+            self.stats.scrubs += 1
+            if exp.write:
+                self.writes.append((op.grant_cycle, op.bank_set))
+            self.d1_expect = exp
         else:
+            assert int(dut.dp_scrub_o.value) == 0, "scrub flag on a queue op"
             exp = self.model.decide(op.requester, op, answer, adds, self.from_ram(op))
             exp.requester = op.requester
             exp.owner = op.owner
@@ -696,7 +774,9 @@ class Bench:
             assert meta == exp.meta, f"meta {meta}, expected {exp.meta}: {tag}"
 
     async def drain(self, extra=6):
-        """Run until every queued op has passed T2 and D1."""
+        """Run until every queued op has passed T2 and D1, granting no scrub check meanwhile."""
+        scrub_on = self.scrub_on
+        self.scrub_on = False
         for _ in range(2000):
             if not self.core and not self.other and self.x is None:
                 if self.t1 is None and self.t2 is None:
@@ -706,6 +786,7 @@ class Bench:
             raise AssertionError("ops never drained")
         for _ in range(extra):
             await self.cycle()
+        self.scrub_on = scrub_on
 
     # RANDOM CONTENT
     def random_lines(self, tags):
@@ -1095,3 +1176,115 @@ async def random_traffic(dut):
     assert stats.nacks >= 5 and stats.killed >= 5
     for dop in (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO, D_META):
         assert stats.dops.get(dop, 0) > 0, f"data op {dop} never seen"
+
+
+async def scrub_pass(bench, limit=20000):
+    """Cycles until the scrubber has checked every row of the bank once more."""
+    start = bench.stats.scrubs
+    rows = SETS_PER_BANK * NUM_WAYS * 2
+    for _ in range(limit):
+        await bench.cycle()
+        if bench.stats.scrubs - start >= rows:
+            return
+    raise AssertionError(f"scrub pass not done in {limit} cycles")
+
+
+def entry_of(bench, bank_set, way):
+    word = bench.read_set(bank_set)
+    return decode((word >> (way * ENTRY_W)) & ((1 << ENTRY_W) - 1))
+
+
+@cocotb.test()
+async def scrub_walk(dut):
+    """An idle bank's scrubber visits every row: single tag errors rewritten and reported once, a
+    poisoned entry reported once a pass and left poisoned."""
+    bench = await setup(dut, 23)
+    tags = [bench.rng.randrange(1 << TAG_W) for _ in range(4)]
+    for bank_set in range(SETS_PER_BANK):
+        bench.preload(bank_set, bench.random_lines(tags))
+    await bench.cycle()
+    singles = [(3, 5, 2), (10, 0, TAG_W + 1), (63, 15, PAYLOAD_W + 3)]
+    for bank_set, way, bit in singles:
+        bench.inject(bank_set, way, [bit])
+    bench.inject(20, 7, [1, 6])
+    dut.scrub_enable_i.value = 1
+    dut.scrub_interval_i.value = 0
+    bench.scrub_on = True
+    await scrub_pass(bench)
+    await scrub_pass(bench)
+    await bench.drain()
+    reports = bench.stats.scrub_reports
+    for bank_set, way, _ in singles:
+        at = way << 15 | (bank_set << BANK_W | BANK) << 6
+        assert reports.count((ERR_CORRECTED, at)) == 1, f"entry ({bank_set}, {way}) not reported once"
+        _, corrected, uncorrectable = entry_of(bench, bank_set, way)
+        assert not corrected and not uncorrectable, f"entry ({bank_set}, {way}) not rewritten"
+    poisoned = 7 << 15 | (20 << BANK_W | BANK) << 6
+    assert reports.count((ERR_UNCORRECTED, poisoned)) == 2, "poisoned entry not reported once a pass"
+    assert entry_of(bench, 20, 7)[2], "poisoned entry turned into a valid codeword"
+    assert len(reports) == len(singles) + 2
+
+
+@cocotb.test()
+async def scrub_interval(dut):
+    """Checks are at least the interval apart, and none is asked for while the scrubber is off."""
+    bench = await setup(dut, 24)
+    dut.scrub_interval_i.value = 9
+    bench.scrub_on = True
+    for _ in range(40):
+        await bench.cycle()
+    assert bench.stats.scrubs == 0, "scrub check while disabled"
+    dut.scrub_enable_i.value = 1
+    grants = []
+    for _ in range(200):
+        await bench.cycle()
+        if int(dut.scrub_checked_o.value):
+            grants.append(bench.cycle_count)
+    gaps = {b - a for a, b in zip(grants, grants[1:])}
+    assert grants and min(gaps) == 10, f"check gaps {sorted(gaps)[:5]}"
+
+    # Reset with checks in flight: the walk starts again at row 0 of set 0. The bench sees an input it
+    # drives only from the next cycle on, so the first check comes in the second cycle here.
+    dut.scrub_interval_i.value = 0
+    for _ in range(7):
+        await bench.cycle()
+    await bench.reset()
+    assert (int(dut.scrub_half_addr_o.value), int(dut.scrub_row_o.value)) == (0, 0), "walk not reset"
+    dut.scrub_enable_i.value = 1
+    ready_cycle = bench.cycle_count
+    for _ in range(4):
+        await bench.cycle()
+    cycle, first = next((cycle, op) for cycle, op in bench.scrub_grants if cycle >= ready_cycle)
+    assert cycle <= ready_cycle + 1, f"first check {cycle - ready_cycle} cycles after reset"
+    assert (first.bank_set, first.way, first.row) == (0, 0, 0), f"first check after reset at {first}"
+
+
+@cocotb.test()
+async def scrub_random_traffic(dut):
+    """Scrub checks in the idle slots of random traffic with tag errors injected on the busy sets,
+    locked counters among them: every op and check matches the grant-order model."""
+    bench = await setup(dut, 25)
+    rng = bench.rng
+    tags = [rng.randrange(1 << TAG_W) for _ in range(6)]
+    sets = rng.sample(range(SETS_PER_BANK), 3)
+    for bank_set in range(SETS_PER_BANK):
+        bench.preload(bank_set, bench.random_lines(tags))
+    await bench.cycle()
+    dut.scrub_enable_i.value = 1
+    dut.scrub_interval_i.value = 0
+    bench.scrub_on = True
+    bench.p_idle = 0.4
+    for round_index in range(12):
+        # Inject only while nothing is in flight, so the model sees the RAM as the pipe does
+        await bench.drain(extra=4)
+        bank_set = rng.choice(sets)
+        bench.inject(bank_set, rng.randrange(NUM_WAYS), [rng.randrange(ENTRY_W)])
+        for _ in range(400):
+            while len(bench.core) + len(bench.other) < 3:
+                bench.push(bench.random_op(sets, tags))
+            await bench.cycle()
+    await bench.drain()
+    stats = bench.stats
+    dut._log.info(f"scrubs {stats.scrubs} scrub reports {len(stats.scrub_reports)} passed {stats.passed}")
+    assert stats.scrubs > 1000
+    assert stats.passed > 2000

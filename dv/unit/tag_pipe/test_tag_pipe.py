@@ -10,8 +10,10 @@ SOURCES = rtl_files(
     "ram/*.sv",
     "ram/model/*.sv",
     "bank/scn_tag_decode.sv",
+    "bank/scn_scrubber.sv",
     "bank/scn_tag_pipe.sv",
     "check/scn_tag_pipe_checker.sv",
+    "check/scn_scrubber_checker.sv",
 ) + [TEST_DIR / "tag_pipe_tb.sv"]
 
 

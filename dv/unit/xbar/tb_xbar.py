@@ -26,9 +26,13 @@ from xbar_model import (
     RSP_REQUESTER_LSB,
     RSP_RTAG_LSB,
     RSP_W,
+    ScrubOp,
     WRITE,
     starvation_bound,
 )
+
+# Reset value of the scrub interval in SCRUB_CONTROL
+SCRUB_INTERVAL_RESET = 256
 
 REQ_MASK = (1 << REQ_W) - 1
 RSP_MASK = (1 << RSP_W) - 1
@@ -42,7 +46,7 @@ def pack_rsp(op):
 class Harness:
     """Drives the flat crossbar ports once per cycle and runs the models."""
 
-    def __init__(self, dut, seed, make_ops, nack_rate=0.0, ready_rate=1.0, init_cycles=(2, 12)):
+    def __init__(self, dut, seed, make_ops, nack_rate=0.0, ready_rate=1.0, init_cycles=(2, 12), scrub_interval=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.num_req = len(dut.req_valid_i)
@@ -67,6 +71,8 @@ class Harness:
         dut.rst_ni.value = 0
         for name in ("req_valid_i", "rsp_ready_i", "nack_i", "bank_ready_i", "bank_rsp_valid_i", "req_bank_i", "req_i", "bank_rsp_i"):
             getattr(dut, name).value = 0
+        dut.scrub_enable_i.value = int(scrub_interval is not None)
+        dut.scrub_interval_i.value = scrub_interval or 0
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
 
     # RESET
@@ -149,6 +155,14 @@ class Harness:
 
         # Grants into X
         granted = [None] * NUM_BANKS
+        scrub_grant = int(dut.scrub_grant_o.value)
+        if scrub_grant:
+            scrub_row = int(dut.scrub_row_o.value)
+            for b in range(NUM_BANKS):
+                if (scrub_grant >> b) & 1:
+                    if (grant >> b) & 1:
+                        self.errors.append(f"cycle {cycle}: bank {b} granted a queue op and a scrub check")
+                    granted[b] = ScrubOp(b, (scrub_row >> b) & 1)
         if grant:
             grant_requester = int(dut.grant_requester_o.value)
             grant_req = int(dut.grant_req_o.value)
@@ -159,7 +173,7 @@ class Harness:
         self.count_waits(cycle, granted, grantable)
         for b, bank in enumerate(self.banks):
             bank.end_cycle(granted[b], (pops >> b) & 1, cycle, self.errors)
-            if granted[b] is not None and granted[b].requester != CORE:
+            if granted[b] is not None and granted[b].requester not in (None, CORE):
                 self.requesters[granted[b].requester].last_grant[b] = cycle
 
         # Returns
@@ -220,6 +234,9 @@ class Harness:
             seqs = [op.seq for op in bank.executed_core]
             if seqs != sorted(seqs):
                 self.errors.append(f"bank {bank.index}: core ops executed out of queue order {seqs[:20]}")
+
+    def scrubs(self):
+        return sum(bank.scrubs for bank in self.banks)
 
     async def drain(self, limit=2000):
         self.offering = False
@@ -411,10 +428,23 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def scrub_yields(dut):
+    """Scrub checks asked for every cycle take only cycles with no queue head, under random traffic."""
+    harness = Harness(dut, seed=41, make_ops=random_mix(), nack_rate=0.05, ready_rate=0.8, scrub_interval=0)
+    await harness.reset()
+    await run_cycles(harness, 1500)
+    await harness.drain()
+    harness.finish()
+    assert harness.scrubs() > 500, f"only {harness.scrubs()} scrub checks granted"
+
+
+@cocotb.test()
 async def bank_throughput(dut):
-    """Three requesters each offer one 32-byte access a cycle to random banks; the banks never stall."""
+    """Three requesters each offer one 32-byte access a cycle to random banks; the banks never stall, and
+    every bank's scrubber runs at the reset interval."""
     cycles = int(os.environ.get("XBAR_THROUGHPUT_CYCLES", "10000"))
-    harness = Harness(dut, seed=2024, make_ops=throughput_mix(), init_cycles=(0, 0))
+    harness = Harness(dut, seed=2024, make_ops=throughput_mix(), init_cycles=(0, 0),
+                      scrub_interval=SCRUB_INTERVAL_RESET)
     await harness.reset()
     start = [r.completed for r in harness.requesters]
     await run_cycles(harness, cycles)
@@ -422,7 +452,9 @@ async def bank_throughput(dut):
     offered = 3 * cycles
     figure = 100.0 * completed / offered
     dut._log.info(f"bank throughput: {figure:.1f}% of offered (target 85%) over {cycles} cycles, {completed} of {offered}")
-    print(f"bank throughput: {figure:.1f}% of offered (target 85%)")
+    print(f"bank throughput: {figure:.1f}% of offered (target 85%), {harness.scrubs()} scrub checks")
+    assert harness.scrubs() > 0, "no scrub check granted"
+
     await harness.drain()
     harness.finish()
     assert figure >= 85.0, f"bank throughput {figure:.1f}% is under the 85% target"

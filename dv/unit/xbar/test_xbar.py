@@ -7,7 +7,7 @@ import pytest
 from dv.common.sim import check, rtl_files
 
 TEST_DIR = Path(__file__).resolve().parent
-SOURCES = rtl_files("xbar/*.sv", "check/scn_bank_xbar_checker.sv", "check/scn_xbar_*_checker.sv") + [
+SOURCES = rtl_files("xbar/*.sv", "bank/scn_scrubber.sv", "check/scn_bank_xbar_checker.sv", "check/scn_xbar_*_checker.sv") + [
     TEST_DIR / "xbar_tb.sv"
 ]
 FUNCTIONAL = [
@@ -17,6 +17,7 @@ FUNCTIONAL = [
     "nack_keeps_core_order",
     "starvation_by_writers",
     "reset_in_traffic",
+    "scrub_yields",
 ]
 
 

@@ -85,6 +85,31 @@ class Op:
         return f"op(req={self.requester} bank={self.bank} op={self.op} row={self.row} set={self.bank_set} way={self.way} rtag={self.rtag} seq={self.seq})"
 
 
+class ScrubOp:
+    """A patrol check: reads one half in T2 and may write it in D3, answers nothing."""
+
+    requester = None
+    executed = False
+    result = None
+
+    def __init__(self, bank, row):
+        self.bank = bank
+        self.row = row
+        self.grants = []
+
+    def rows(self):
+        return (self.row,)
+
+    def reads(self):
+        return True
+
+    def writes(self):
+        return True
+
+    def __repr__(self):
+        return f"scrub(bank={self.bank} row={self.row})"
+
+
 def merge(old, data, strb):
     """Byte-strobed merge of a 32-byte row."""
     mask = 0
@@ -135,6 +160,7 @@ class BankModel:
         self.executed = []
         self.outstanding = 0
         self.returned = deque([0, 0], maxlen=2)
+        self.scrubs = 0
 
     def row(self, store, key):
         if key not in store:
@@ -157,7 +183,7 @@ class BankModel:
         t1, t2, d1, d2, d3 = self.stages
 
         # T2
-        if t2 is not None:
+        if t2 is not None and t2.requester is not None:
             if t2.requester == CORE and self.rng.random() < self.nack_rate:
                 self.nack = 1
                 self.kill_x = True
@@ -176,7 +202,7 @@ class BankModel:
                 errors.append(f"bank {self.index}: T2 read and D3 write of one half in a cycle: {t2_live} and {d3}")
 
         # D1 read with forwarding from D2 and D3
-        if d1 is not None:
+        if d1 is not None and d1.requester is not None:
             old = {}
             for key in d1.keys():
                 if d2 is not None and d2.result and key in d2.result:
@@ -216,7 +242,12 @@ class BankModel:
 
     def end_cycle(self, granted, popped, cycle, errors):
         """Take this cycle's grant into X and the FIFO pop, then advance the pipe."""
-        if granted is not None:
+        if granted is not None and granted.requester is None:
+            granted.grants.append(cycle)
+            self.scrubs += 1
+            if not self.ready:
+                errors.append(f"bank {self.index}: scrub grant while not ready")
+        elif granted is not None:
             granted.grants.append(cycle)
             self.outstanding += 1
             if not self.ready:

@@ -31,7 +31,13 @@ module xbar_tb
     input  logic [           NumBanks-1:0] bank_ready_i,
     input  logic [           NumBanks-1:0] bank_rsp_valid_i,
     output logic [           NumBanks-1:0] bank_rsp_pop_o,
-    input  logic [      NumBanks*RspW-1:0] bank_rsp_i
+    input  logic [      NumBanks*RspW-1:0] bank_rsp_i,
+
+    // PATROL SCRUBBERS
+    input  logic                      scrub_enable_i,
+    input  logic [ScrubIntervalW-1:0] scrub_interval_i,
+    output logic [      NumBanks-1:0] scrub_grant_o,
+    output logic [      NumBanks-1:0] scrub_row_o
 );
 
   scn_bank_req_if req_if[NumReq] ();
@@ -57,6 +63,31 @@ module xbar_tb
     assign bank_if[b].rsp_valid = bank_rsp_valid_i[b];
     assign bank_if[b].rsp = bank_rsp_i[b*RspW+:RspW];
     assign bank_rsp_pop_o[b] = bank_if[b].rsp_pop;
+  end
+
+  // The banks' own scrubbers ask for slots; the bank model sees their grants.
+  logic [NumBanks-1:0] scrub_parked;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_scrub
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [HalfAddrW-1:0] half_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    scn_scrubber u_scrubber (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .enable_i   (scrub_enable_i && bank_if[b].ready),
+        .interval_i (scrub_interval_i),
+        .resume_i   (&scrub_parked),
+        .grant_i    (bank_if[b].scrub_grant),
+        .request_o  (bank_if[b].scrub_request),
+        .half_addr_o(half_addr),
+        .row_o      (bank_if[b].scrub_row),
+        .parked_o   (scrub_parked[b])
+    );
+
+    assign scrub_grant_o[b] = bank_if[b].scrub_grant;
+    assign scrub_row_o[b]   = bank_if[b].scrub_row;
   end
 
   scn_bank_xbar #(
