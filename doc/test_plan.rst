@@ -69,6 +69,11 @@ Region table and registers
        build, and STATUS says so
      - directed
      - planned
+   * - REG-7
+     - scrub registers: control out to every bank, rows and passes from the banks' checks and parked
+       flags, finding counts from tag and data reports of one cycle, saturation, clear on any write
+     - random
+     - exists, ``dv/unit/csr/tb_csr.py`` ``scrub_registers``
 
 Crossbar
 --------
@@ -109,11 +114,17 @@ Crossbar
      - no grant while the bank is not ready
      - directed
      - exists, crossbar checker; ``dv/unit/xbar/tb_xbar.py`` ``reset_in_traffic``
+   * - XB-7
+     - scrub checks asked for in every cycle take only cycles with no queue head, never with a grant, and
+       their rows count as written for the slot rule
+     - random
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``scrub_yields``
    * - XB-THRU
      - bank throughput target at the requester ports (three requesters, random banks, 50,000 cycles)
      - target
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``bank_throughput``, 50,000 cycles under ``make test-slow``
-       and 10,000 under ``make test``; measured 87.1% of the offered accesses completed
+       and 10,000 under ``make test``, with every bank's scrubber on at the reset interval; measured 87.2% of
+       the offered accesses completed
 
 Bank pipeline (tag pipe and data bank)
 --------------------------------------
@@ -190,7 +201,22 @@ Bank pipeline (tag pipe and data bank)
    * - BP-11
      - random single and double errors in data and tags under random traffic against the model
      - random
-     - planned
+     - exists for tag entries with scrub checks, ``dv/unit/tag_pipe/tb_tag_pipe.py``
+       ``scrub_random_traffic``, and for data rows, ``dv/unit/data_bank/tb_data_bank.py``
+       ``test_scrub_under_traffic``
+   * - BP-12
+     - scrub walk of an idle bank: every row visited in order, each correctable tag entry rewritten and
+       reported once, a poisoned entry reported once a pass and left uncorrectable, the interval kept,
+       nothing asked for while disabled
+     - directed
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``scrub_walk``, ``scrub_interval``; scrubber checker
+   * - BP-13
+     - scrub checks in the data bank: a corrected row written back and restored bit for bit, a row with an
+       uncorrectable word left as it is, a row with both written back with the bad word still bad, no
+       response pushed, reports with the scrubber's source
+     - directed
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_scrub_repairs``, ``test_scrub_keeps_poison``;
+       data bank checker
 
 Event unit
 ----------
@@ -533,7 +559,25 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - an uncorrectable word in an RDMA source row: poisoned flit, failure ACK, counter does not reach zero,
        sticky error set
      - directed
-     - planned
+     - exists for a local copy through the own-tile loopback, ``dv/top/tb_ecc_top.py`` ``EccRdmaSource``;
+       between two tiles planned
+   * - TOP-ECC-DATA
+     - single flips in scratchpad data rows under core traffic rewritten by the scrubber and logged once
+       each with the scrubber's source; a double flip answers SLVERR to reads and partial stores, is
+       reported once a pass by the scrubber, stays uncorrectable, and a full-row store cleans it
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccDataRows``
+   * - TOP-ECC-TAG
+     - single flips in the tag entries of scratchpad, command and counter lines rewritten by the scrubber
+       with state and metadata kept; a double flip fails the line's accesses and stays
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccTagEntries``
+   * - TOP-ECC-COUNTER
+     - a correctable flip in a counter line's tag entry while an acknowledgment and a core store reach the
+       counter and the scrubber runs: value, slot and state kept, one fire per crossing seen through a
+       notification into a second counter
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccCounterUnderScrub``
    * - TOP-RANDOM
      - random mixes of every op on four tiles against the model, with backpressure and error injection
      - random
@@ -567,7 +611,7 @@ Requirements corner cases
    * - converting a way to scratchpad while a refill targets it
      - RC-1
    * - a correctable tag error on a locked counter line
-     - BP-6
+     - BP-6, BP-11, TOP-ECC-COUNTER
 
 
 Invariants

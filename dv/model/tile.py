@@ -5,6 +5,7 @@ from .params import (
     ALIAS_BIT,
     COUNTER_SET_WORD,
     COUNTER_VALUE_WORD,
+    ERR_ECC_UNCORRECTED,
     ERR_FIRE_OVERFLOW,
     ERR_LOCAL_ACCESS,
     ERR_SLOTS_EXHAUSTED,
@@ -106,6 +107,8 @@ class Line:
     state: int = 0
     meta: int = 0
     data: bytearray = field(default_factory=lambda: bytearray(LINE_BYTES))
+    poison: set = field(default_factory=set)  # (row, word) of uncorrectable data words
+    tag_poison: bool = False  # uncorrectable tag entry
 
 
 @dataclass
@@ -187,7 +190,7 @@ class TileModel:
         kept = getattr(self, "lines", {})
         self.lines = {}
         for key, line in kept.items():
-            self.lines[key] = Line(0, 0, line.data)
+            self.lines[key] = Line(0, 0, line.data, set(line.poison))
         self.slots_used = set()
         self.pending = [0] * NUM_COUNTER_SLOTS
         self.commands = []
@@ -233,7 +236,38 @@ class TileModel:
             line.state = ST_SCRATCHPAD
             line.meta = 0
             line.data[:] = bytes(LINE_BYTES)
+            line.poison.clear()
+            line.tag_poison = False
         self.regions.active[index] = region
+
+    # ECC
+    # Single flipped bits change no answer and are not modelled. Uncorrectable words and entries are.
+
+    def inject_data(self, addr, way, word):
+        """An uncorrectable data word in the row holding addr."""
+        self.line(addr, way).poison.add(((addr % LINE_BYTES) // ROW_BYTES, word))
+
+    def inject_tag(self, addr, way):
+        """An uncorrectable tag entry for the line at addr."""
+        self.line(addr, way).tag_poison = True
+
+    def ram_location(self, addr, way, row, word):
+        """Error log address of a data word: {way, set, row, word, 3'b0}."""
+        return (way << self.geometry.tag_lsb) | (self.geometry.set_of(addr) << 6) | (row << 5) | (word << 3)
+
+    def _ecc_fault(self, addr, domain, log=True):
+        if log:
+            self.errors.report(ErrorReport(ERR_ECC_UNCORRECTED, addr, REQ_CORE, self.tile_id, domain))
+
+    def _tag_fault(self, addr, line, domain, log=True):
+        """An op on a line whose tag entry is uncorrectable fails, reported at its line (or alias) address."""
+        if not line.tag_poison:
+            return False
+        self._ecc_fault(addr - addr % LINE_BYTES, domain, log)
+        return True
+
+    def _row_poison(self, line, row):
+        return sorted(word for bad_row, word in line.poison if bad_row == row)
 
     # PERMISSION
 
@@ -277,6 +311,8 @@ class TileModel:
             return self._far_beat(addr, domain, log)
         line = self.line(addr, region.way)
         locked = line.state >= ST_SCRATCHPAD
+        if self._tag_fault(addr, line, domain, log):
+            return BeatResult(SLVERR, None)
         if alias:
             if not locked or not self._alias_beat(addr, size):
                 self._fault(addr, domain, log=log)
@@ -290,6 +326,11 @@ class TileModel:
             return BeatResult(SLVERR, None)
         if line.state == ST_QUEUE:
             raise NotImplementedError("queue reads come with the queue unit")
+        row = (addr % LINE_BYTES) // ROW_BYTES
+        bad = self._row_poison(line, row)
+        if bad:
+            self._ecc_fault(self.ram_location(addr, region.way, row, bad[0]), domain, log)
+            return BeatResult(SLVERR, None)
         offset = addr % LINE_BYTES
         return BeatResult(OKAY, bytes(line.data[offset : offset + nbytes]))
 
@@ -310,6 +351,8 @@ class TileModel:
         if exclusive:
             return OKAY
         line = self.line(addr, region.way)
+        if self._tag_fault(addr, line, domain):
+            return SLVERR
         if line.state < ST_SCRATCHPAD:
             self._fault(addr, domain)
             return SLVERR
@@ -321,9 +364,13 @@ class TileModel:
             return self._control_store(addr, line, region, row, data, strobes, domain)
         if strobes == 0:
             return OKAY
-        if line.state == ST_SCRATCHPAD:
+        # Row 1 of a command or counter line takes plain stores
+        plain = line.state == ST_SCRATCHPAD or (line.state in (ST_COMMAND, ST_COUNTER) and row != 0)
+        if plain and (line.state == ST_SCRATCHPAD or self._row_poison(line, row)):
             self._merge(line, row, data, strobes)
-            return OKAY
+            return self._rewrite_poison(addr, line, region.way, row, strobes, domain)
+        if self._row_poison(line, row):
+            raise NotImplementedError("stores to event words with uncorrectable words are not modelled")
         if line.state == ST_COMMAND:
             return self._command_store(addr, line, region, row, data, strobes)
         if line.state == ST_COUNTER:
@@ -349,6 +396,17 @@ class TileModel:
         for lane in range(ROW_BYTES):
             if strobes >> lane & 1:
                 line.data[base + lane] = data[lane]
+
+    def _rewrite_poison(self, addr, line, way, row, strobes, domain):
+        """Words a store writes whole are good again; a word left bad fails the store, whose bytes land."""
+        for word in range(ROW_BYTES // WORD_BYTES):
+            if self._word_strobes(strobes, word) == 0xFF:
+                line.poison.discard((row, word))
+        bad = self._row_poison(line, row)
+        if bad:
+            self._ecc_fault(self.ram_location(addr, way, row, bad[0]), domain)
+            return SLVERR
+        return OKAY
 
     @staticmethod
     def _word_strobes(strobes, word):
@@ -469,6 +527,7 @@ class TileModel:
         line.meta = 0
         if new_state == ST_SCRATCHPAD:
             line.data[:] = bytes(LINE_BYTES)
+            line.poison.clear()
         return OKAY
 
     def _leave(self, line):

@@ -63,11 +63,11 @@ def sources():
     return rtl_files("**/*.sv")
 
 
-def run(tests, seed):
+def run(tests, seed, module=MODULE):
     check(
         "scn_cache_top",
         sources(),
-        MODULE,
+        module,
         HERE,
         BUILD_NAME,
         seed=seed,

@@ -53,6 +53,10 @@ through `sw/include/scn_regs.h`.
   acknowledgment adds and zero-crossing fires into 64 counter slots.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
   words that stay uncorrectable under narrow stores.
+- A patrol scrubber in every bank, set up in `SCRUB_CONTROL`: it checks the data rows and tag entries of
+  valid lines in cycles in which no request waits for the bank, rewrites what it corrects through the bank
+  pipeline, reports what it finds to the error log and counts it in `SCRUB_CORRECTED` and
+  `SCRUB_UNCORRECTED`.
 - The network interface: credit link with own-tile loopback, NI-in executing WRITE, READ, ACK and RDATA with
   reply-space reservation, NI-out with 64 transfers, remote pull, notifications and core remote ops with
   timeouts. Four tiles joined by a reordering network model carry remote stores and loads and command-buffer
@@ -81,7 +85,7 @@ The test command used by CI is `bash .ci/run`.
 | Target | Requirement | Measured | Where, make target |
 |---|---|---|---|
 | core-port hit latency | 6 cycles | 6 cycles | cache top `HitLatency`, `make test` |
-| bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.1% | crossbar `bank_throughput`, `make test-slow` |
+| bank throughput, three agents, 50,000 cycles, scrubbers on at their reset interval | at least 85% completed | 87.2% | crossbar `bank_throughput`, `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured, no miss unit | |
@@ -101,8 +105,6 @@ may be up to two cycles late.
 - The top-level test `CommitUnderTraffic` fails and is kept as an expected failure: a single-beat write
   answered OKAY while a region-table commit flips the entry's write permission is missing from a later read
   of its line. The cause is not found yet, so a commit under write traffic can lose a write.
-- The patrol scrubber is not built, so a correctable error found by a plain read is corrected in the answer
-  but stays in the RAM until a write covers it.
 - The reconfiguration walk has no write-back of dirty lines (none exist without the miss unit) and no
   abort, so a line refused forever keeps RECONF_STATUS.BUSY set.
 - A nack drops every core op of its bank in T1 and X, not only those of its line, so a core op that keeps
@@ -117,7 +119,15 @@ may be up to two cycles late.
   unit, and the error log's per-class capture is larger than it needs to be.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
+- Of the 33 planted faults in `dv/mutants.tsv`, 21 are in control logic and 12 in data paths, not half and
   half, because each unit's odd share was drawn as control.
+- An op on a set whose tag RAM row holds an uncorrectable entry of another way logs ECC_UNCORRECTED at its
+  own line's address although it succeeds, where the specification logs only the op that meets the bad
+  entry. The top-level ECC tests therefore check that class's count as a lower bound.
+- The scrubber makes one report per row and per tag set write: a correctable word beside an uncorrectable
+  one in its row, and a second correctable entry of the set it writes back, are corrected without a
+  report of their own, as the specification says, so the scrub counts can be low when two faults meet.
+- The top-level ECC tests run on the cache build only, and the RDMA source case only as a local copy
+  through the own-tile loopback; the two-tile case and the spm build have no ECC test yet.
 - A CI run took 11 minutes on eight cores, past the ten-minute aim; on two cores it will take longer.
 - Formal proofs and coverage are not set up yet.
