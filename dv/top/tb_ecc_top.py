@@ -242,8 +242,9 @@ class EccTagEntries(EccTest):
         _, uncorrected = await self.scrub_counts()
         assert 1 <= uncorrected <= 3, f"scrub found the poisoned entry {uncorrected} times in two passes"
         assert self.ram.judge_entry(bank, bank_set, 5) == "uncorrectable"
+        # the read, the refused alias store and each scrub visit
         count, _, _ = await self.log_of(ERR_ECC_UNCORRECTED)
-        assert count >= 3
+        assert count == 2 + uncorrected, f"ECC_UNCORRECTED count {count}"
         await env.settle()
 
 

@@ -320,13 +320,17 @@ module scn_tag_pipe
 
   // ERROR REPORT
   // One report per op: an uncorrectable tag outranks a corrected one, both outrank slot exhaustion.
+  // A locked op meets only its own way's entry, a cached op every entry it compares.
   err_class_e              t2_error_class;
   logic       [PaddrW-1:0] t2_error_addr;
+  logic                    t2_meets_poison;
+
+  assign t2_meets_poison = t2_uncorrectable && (t2_req.cached || t2_poison[t2_way]);
 
   always_comb begin
     if (t2_scrub) begin
       t2_error_class = scrub_entry_poisoned ? ErrEccUncorrected : ErrEccCorrected;
-    end else if (t2_uncorrectable) begin
+    end else if (t2_meets_poison) begin
       t2_error_class = ErrEccUncorrected;
     end else if (t2_corrected) begin
       t2_error_class = ErrEccCorrected;
@@ -368,7 +372,7 @@ module scn_tag_pipe
           : (t2_change || t2_corrected || t2_heal));
       d1_slot_free <= t2_pass && t2_slot_free;
       d1_report    <= t2_pass && (t2_scrub ? (scrub_entry_corrected || scrub_entry_poisoned)
-          : (t2_corrected || t2_uncorrectable || t2_slot_denied));
+          : (t2_corrected || t2_meets_poison || t2_slot_denied));
       d1_scrub <= t2_pass && t2_scrub;
       d1_add <= t2_pass && (t2_op.op == DopAdd);
       d2_add <= d1_add;

@@ -373,7 +373,8 @@ class TagModel:
             if exp.write:
                 self.flip[op.bank_set] = False
                 self.flip_ways[op.bank_set].clear()
-            if from_ram and any(poison):
+            # A locked op meets only its own entry, a cached op every entry it compares
+            if from_ram and (any(poison) if op.cached else poison[op.way]):
                 exp.report = ERR_UNCORRECTED
             elif correct:
                 exp.report = ERR_CORRECTED

@@ -121,9 +121,6 @@ may be up to two cycles late.
   top-level and four-tile testbenches, written from the specification alone.
 - Of the 33 planted faults in `dv/mutants.tsv`, 21 are in control logic and 12 in data paths, not half and
   half, because each unit's odd share was drawn as control.
-- An op on a set whose tag RAM row holds an uncorrectable entry of another way logs ECC_UNCORRECTED at its
-  own line's address although it succeeds, where the specification logs only the op that meets the bad
-  entry. The top-level ECC tests therefore check that class's count as a lower bound.
 - The scrubber makes one report per row and per tag set write: a correctable word beside an uncorrectable
   one in its row, and a second correctable entry of the set it writes back, are corrected without a
   report of their own, as the specification says, so the scrub counts can be low when two faults meet.
