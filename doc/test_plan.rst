@@ -573,9 +573,9 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
      - directed
      - exists, ``dv/top/tb_ecc_top.py`` ``EccTagEntries``
    * - TOP-ECC-COUNTER
-     - a correctable flip in a counter line's tag entry while an acknowledgment and a core store reach the
-       counter and the scrubber runs: value, slot and state kept, one fire per crossing seen through a
-       notification into a second counter
+     - a correctable flip in a counter line's tag entry while an acknowledgment and a core store land on the
+       counter within a few cycles of each other, in both orders, and the scrubber runs: value, slot and
+       state kept, one fire per crossing seen through a notification into a second counter
      - directed
      - exists, ``dv/top/tb_ecc_top.py`` ``EccCounterUnderScrub``
    * - TOP-RANDOM

@@ -2,8 +2,10 @@
 
 import random
 
+import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
 
 from dv.common.ram_inject import RamInjector
 from dv.model import registers as reg
@@ -19,10 +21,11 @@ from dv.model.params import (
 )
 from dv.model.tile import region_for
 
-from .env import SETS, TILE_ID, window
+from .env import CLOCK_NS, SETS, window
 from .tb_cache_top import ALIAS, DOMAIN, WAY_BYTES, WAY_LOG2, CoreTest
 
 SCRUB_SOURCE = 0x1FFF
+ROUNDS = 8  # of the counter test
 MASK64 = (1 << 64) - 1
 
 
@@ -314,7 +317,27 @@ class EccRdmaSource(RdmaTest):
 @pyuvm.test()
 class EccCounterUnderScrub(RdmaTest):
     """A correctable flip in a counter line's tag entry while an acknowledgment and a core store reach the
-    counter and the scrubber runs: value, slot and sticky bit kept, and exactly one fire per crossing."""
+    counter within a few cycles of each other and the scrubber runs: value, slot and state kept, and
+    exactly one fire per crossing."""
+
+    @staticmethod
+    def now():
+        return int(get_sim_time(unit="ns")) // CLOCK_NS
+
+    async def landings(self, line, count, limit=4000):
+        """(cycle, value) of the next count changes of the counter value."""
+        clock = self.env.dut.clk_i
+        seen = []
+        last = self.counter_value(line)
+        for _ in range(limit):
+            await RisingEdge(clock)
+            value = self.counter_value(line)
+            if value != last:
+                seen.append((self.now(), value))
+                last = value
+                if len(seen) == count:
+                    return seen
+        raise AssertionError(f"counter changed {len(seen)} times, expected {count}")
 
     async def body(self):
         env = self.env
@@ -324,30 +347,51 @@ class EccCounterUnderScrub(RdmaTest):
         command = self.base + 0x100
         source = self.base + 0x400
         dest = self.base + 0x800
+        size = 64
         rng = random.Random(env.seed)
         await self.write(source, bytes(range(64)))
         await self.counter(tally, 0)
-        fires = 0
+        await self.store_word(counter + 16, 1)  # notification word
+        await self.store_word(counter + 32, tally)  # first notification address
+
+        # Round 0 measures how long the acknowledgment and a store take to land
+        await self.counter(counter, 0)
+        await env.settle()
+        watch = cocotb.start_soon(self.landings(counter, 1))
+        await self.command(command, size, source, dest, counter)
+        done = self.now()
+        ack_delay = (await watch)[0][0] - done
+        watch = cocotb.start_soon(self.landings(counter, 1))
+        issued = self.now()
+        store = self.issue_write(counter, (-size & MASK64).to_bytes(8, "little"), size=3, ident=2)
+        store_delay = (await watch)[0][0] - issued
+        await env.wait_for(store, "store to the counter")
+        env.model.ack_add(counter, self.way, size)
+        fires = 1
+        assert await self.wait_value(tally, fires), "no fire for the measuring round"
+
         scrubbed = 0
-        for round_index in range(4):
+        gaps = []
+        for round_index in range(ROUNDS):
             start = rng.randrange(1, 1000)
-            size = 64
             await self.counter(counter, start)
-            await self.store_word(counter + 16, 1)  # notification word
-            await self.store_word(counter + 32, tally)  # first notification address
             await env.settle()
             state, slot = self.counter_meta(counter)
             bank, bank_set, _ = self.ram.line_place(counter)
             self.ram.flip_entry(bank, bank_set, self.way, [rng.randrange(3 + self.ram.tag_bits + 7)])
             await self.planted()
             await self.clear_counts()
-            await self.scrub(interval=rng.choice([0, 1]))
-            await ClockCycles(env.dut.clk_i, rng.randrange(0, 300))
-            # the transfer adds size by its acknowledgment, the store takes start + size away
+            await self.scrub(interval=0)
+            # the transfer adds size by its acknowledgment, the store takes start + size away, landing
+            # within a few cycles of each other in either order
+            watch = cocotb.start_soon(self.landings(counter, 2))
             await self.command(command, size, source, dest, counter)
+            await ClockCycles(env.dut.clk_i, max(1, ack_delay - store_delay + rng.randrange(-3, 4)))
             store = self.issue_write(counter, (-(start + size) & MASK64).to_bytes(8, "little"), size=3, ident=2)
+            (first, middle), (second, final) = await watch
+            gaps.append(second - first if middle == (start + size) & MASK64 else first - second)
+            assert final == 0, f"counter at {final:#x}"
             await env.wait_for(store, "store to the counter")
-            assert await self.wait_value(counter, 0), f"counter at {self.counter_value(counter):#x}"
             fires += 1
             assert await self.wait_value(tally, fires), f"tally {self.counter_value(tally)} after {fires} fires"
             await ClockCycles(env.dut.clk_i, 600)
@@ -358,5 +402,9 @@ class EccCounterUnderScrub(RdmaTest):
             corrected, _ = await self.scrub_counts()
             scrubbed += corrected
             env.model.ack_add(counter, self.way, size)
-        env.log.info("the scrubber corrected the counter entry in %d of 4 rounds", scrubbed)
+        # a positive gap: the acknowledgment landed first, by that many cycles
+        env.log.info("landing gaps %s; the scrubber corrected the counter entry in %d of %d rounds", gaps, scrubbed,
+                     ROUNDS)
+        assert all(abs(gap) <= 8 for gap in gaps), f"acknowledgment and store did not meet: gaps {gaps}"
+        assert scrubbed >= 1, "the scrubber never came first to the flipped entry"
         await env.settle()
