@@ -1500,7 +1500,8 @@ ignored.
      - SCRUB_PROGRESS
      - RO
      - 0
-     - [15:0] ROWS checked in the current pass, [31:16] PASSES completed, saturating
+     - [15:0] ROWS checked in the current pass by all banks together, [31:16] PASSES completed,
+       saturating
    * - 0x068
      - SCRUB_CORRECTED
      - RW
