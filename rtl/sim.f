@@ -12,6 +12,7 @@ check/scn_xbar_queue_checker.sv
 check/scn_tag_pipe_checker.sv
 check/scn_queue_checker.sv
 check/scn_data_bank_checker.sv
+check/scn_scrubber_checker.sv
 check/scn_event_checker.sv
 check/scn_queue_follow_checker.sv
 check/scn_noc_if_checker.sv

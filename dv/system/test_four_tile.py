@@ -35,11 +35,7 @@ NETWORK_TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "LinkFramingErrors": "the link checker of the network input stops the simulation on a flit without a head "
-    "where a head is expected and on a head flit inside an open packet, which the specification lists as a "
-    "malformed packet to drain and as data; with the assertions let through, the tile handles both as specified",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):

@@ -59,13 +59,14 @@ module scn_noc_if_checker
 
   // NETWORK VIEW
   // Credits as the network counts them, and packet state per class on each stream.
-  logic [     HeldW-1:0] out_held_q      [NumClasses];
-  logic [     HeldW-1:0] in_held_q       [NumClasses];
+  logic [     HeldW-1:0] out_held_q                                                    [NumClasses];
+  logic [     HeldW-1:0] in_held_q                                                     [NumClasses];
   logic [NumClasses-1:0] link_out_open_q;
   logic [NumClasses-1:0] link_in_open_q;
   logic [NumClasses-1:0] source_open_q;
   logic [NumClasses-1:0] sink_open_q;
   logic [NumClasses-1:0] sink_loop_q;
+  logic [NumClasses-1:0] link_in_broken_q;  // link input broke its framing since reset
   logic [NumClasses-1:0] link_out_sent;
   logic [NumClasses-1:0] link_in_taken;
   logic [NumClasses-1:0] out_fire;
@@ -96,13 +97,14 @@ module scn_noc_if_checker
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        out_held_q[c]      <= '0;
-        in_held_q[c]       <= '0;
-        link_out_open_q[c] <= 1'b0;
-        link_in_open_q[c]  <= 1'b0;
-        source_open_q[c]   <= 1'b0;
-        sink_open_q[c]     <= 1'b0;
-        sink_loop_q[c]     <= 1'b0;
+        out_held_q[c]       <= '0;
+        in_held_q[c]        <= '0;
+        link_out_open_q[c]  <= 1'b0;
+        link_in_open_q[c]   <= 1'b0;
+        source_open_q[c]    <= 1'b0;
+        sink_open_q[c]      <= 1'b0;
+        sink_loop_q[c]      <= 1'b0;
+        link_in_broken_q[c] <= 1'b0;
       end else begin
         out_held_q[c] <= out_held_q[c] + HeldW'(noc_out_credit[c]) - HeldW'(link_out_sent[c]);
         in_held_q[c]  <= in_held_q[c] + HeldW'(noc_in_credit[c]) - HeldW'(link_in_taken[c]);
@@ -111,6 +113,9 @@ module scn_noc_if_checker
         end
         if (link_in_taken[c]) begin
           link_in_open_q[c] <= !noc_in_tail;
+          if (noc_in_head == link_in_open_q[c]) begin
+            link_in_broken_q[c] <= 1'b1;
+          end
         end
         if (out_fire[c]) begin
           source_open_q[c] <= !out_flit[c].tail;
@@ -153,10 +158,6 @@ module scn_noc_if_checker
     assert property (buffer_push[c] |-> !buffer_full[c])
     else $error("noc_if: class %0d input buffer overflow", c);
 
-    a_in_whole_packets :
-    assert property (link_in_taken[c] |-> noc_in_head == !link_in_open_q[c])
-    else $error("noc_if: class %0d packets interleaved on the link input", c);
-
     a_credit_after_init :
     assert property (noc_in_credit[c] |-> $past(init_done_i))
     else $error("noc_if: class %0d credit returned before init was done", c);
@@ -197,8 +198,10 @@ module scn_noc_if_checker
     assert property (in_valid[c] |-> in_flit[c].cls == noc_class_e'(c))
     else $error("noc_if: class %0d tile input carries another class", c);
 
+    // Broken framing on the link is legal input, drained by NI-in, so whole packets are checked only
+    // while the link has kept them.
     a_sink_whole_packets :
-    assert property (in_fire[c] |-> in_flit[c].head == !sink_open_q[c])
+    assert property (in_fire[c] && !link_in_broken_q[c] |-> in_flit[c].head == !sink_open_q[c])
     else $error("noc_if: class %0d packets interleaved on the tile input", c);
 
     a_merge_at_boundary :

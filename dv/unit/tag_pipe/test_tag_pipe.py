@@ -11,9 +11,11 @@ SOURCES = rtl_files(
     "ram/model/*.sv",
     "event/scn_queue_rule.sv",
     "bank/scn_tag_decode.sv",
+    "bank/scn_scrubber.sv",
     "bank/scn_tag_pipe.sv",
     "check/scn_tag_pipe_checker.sv",
     "check/scn_queue_checker.sv",
+    "check/scn_scrubber_checker.sv",
 ) + [TEST_DIR / "tag_pipe_tb.sv"]
 
 
