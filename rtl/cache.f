@@ -58,7 +58,10 @@ ni/scn_ni_out_source.sv
 ni/scn_ni_out_packetizer.sv
 ni/scn_ni_out_notifier.sv
 ni/scn_ni_out_core.sv
+ni/scn_ni_out_dma_read.sv
+ni/scn_ni_out_dma_write.sv
 ni/scn_ni_out.sv
+ni/scn_dma_idle.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv
 top/scn_tile.sv

@@ -23,7 +23,28 @@ module scn_ni_out_checker
     input logic                    rsp_valid,
     input remote_rsp_t             rsp,
     input logic                    err_valid,
-    input err_report_t             err_report
+    input err_report_t             err_report,
+
+    // DRAM BURSTS
+    input logic                ar_valid,
+    input logic                ar_ready,
+    input logic [  PaddrW-1:0] ar_addr,
+    input logic [ AxiLenW-1:0] ar_len,
+    input logic [ DmaTagW-1:0] ar_tag,
+    input logic                r_valid,
+    input logic [ DmaTagW-1:0] r_tag,
+    input logic                r_last,
+    input logic                aw_valid,
+    input logic                aw_ready,
+    input logic [  PaddrW-1:0] aw_addr,
+    input logic [ AxiLenW-1:0] aw_len,
+    input logic [ DmaTagW-1:0] aw_tag,
+    input logic                w_valid,
+    input logic                w_ready,
+    input logic [AxiStrbW-1:0] w_strb,
+    input logic                w_last,
+    input logic                b_valid,
+    input logic [ DmaTagW-1:0] b_tag
 );
 
   localparam int unsigned CountW = $clog2(NumXferSlots + 1);
@@ -87,7 +108,11 @@ module scn_ni_out_checker
 
   bank_locked_read :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-    bank_valid |-> (bank_req.op == BopRead) && !bank_req.cached);
+    bank_valid |-> (bank_req.op inside {BopRead, BopAckAdd}) && !bank_req.cached);
+
+  counter_add_row_zero :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    bank_valid && (bank_req.op == BopAckAdd) |-> !bank_req.row);
 
   // TRANSFER SLOTS
   logic [CountW-1:0] held_q;
@@ -161,7 +186,104 @@ module scn_ni_out_checker
   // ERRORS
   own_error_classes :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-    err_valid |-> err_report.cls inside {ErrCommandRefused, ErrTimeout, ErrStaleReply});
+    err_valid |-> err_report.cls inside {ErrCommandRefused, ErrTimeout, ErrStaleReply, ErrLocalAccess,
+        ErrReplyDropped});
+
+  // DRAM BURSTS
+  localparam int unsigned BurstBytes = 512;
+  localparam int unsigned BurstLsb = $clog2(BurstBytes);
+
+  logic [NumDmaBursts-1:0] reading_q;
+  logic [NumDmaBursts-1:0] writing_q;
+  logic [     AxiLenW-1:0] beats_left_q;
+  logic                    w_open_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reading_q <= '0;
+      writing_q <= '0;
+    end else begin
+      if (r_valid && r_last) begin
+        reading_q[r_tag] <= 1'b0;
+      end
+      if (ar_valid && ar_ready) begin
+        reading_q[ar_tag] <= 1'b1;
+      end
+      if (b_valid) begin
+        writing_q[b_tag] <= 1'b0;
+      end
+      if (aw_valid && aw_ready) begin
+        writing_q[aw_tag] <= 1'b1;
+      end
+    end
+  end
+
+  ar_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar_addr
+  ) && $stable(
+      ar_len
+  ) && $stable(
+      ar_tag
+  ));
+
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    aw_valid && !aw_ready |=> aw_valid && $stable(
+      aw_addr
+  ) && $stable(
+      aw_len
+  ) && $stable(
+      aw_tag
+  ));
+
+  w_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    w_valid && !w_ready |=> w_valid && $stable(
+      w_strb
+  ) && $stable(
+      w_last
+  ));
+
+  read_tag_free :
+  assert property (@(posedge clk_i) disable iff (!checks_on) ar_valid |-> !reading_q[ar_tag]);
+
+  write_tag_free :
+  assert property (@(posedge clk_i) disable iff (!checks_on) aw_valid |-> !writing_q[aw_tag]);
+
+  read_burst_inside_block :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    ar_valid |-> !ar_addr[TileBit] && (ar_addr[RowOffsetW-1:0] == '0)
+        && ((AxiLenW'(ar_addr[BurstLsb-1:RowOffsetW]) + ar_len) < AxiLenW'(BurstBytes / RowBytes)));
+
+  write_burst_inside_block :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    aw_valid |-> !aw_addr[TileBit] && (aw_addr[RowOffsetW-1:0] == '0)
+        && ((AxiLenW'(aw_addr[BurstLsb-1:RowOffsetW]) + aw_len) < AxiLenW'(BurstBytes / RowBytes)));
+
+  // Write data follows its address, and WLAST closes exactly the beats the AW named.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_open_q <= 1'b0;
+    end else if (aw_valid && aw_ready) begin
+      w_open_q     <= 1'b1;
+      beats_left_q <= aw_len;
+    end else if (w_valid && w_ready) begin
+      w_open_q     <= !w_last;
+      beats_left_q <= beats_left_q - 1'b1;
+    end
+  end
+
+  w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!checks_on) w_valid |-> w_open_q);
+
+  w_last_count :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    w_valid && w_open_q |-> (w_last == (beats_left_q == '0)));
+
+  no_aw_inside_burst :
+  assert property (@(posedge clk_i) disable iff (!checks_on) aw_valid |-> !w_open_q);
 
 endmodule
 
@@ -187,5 +309,24 @@ bind scn_ni_out scn_ni_out_checker u_ni_out_checker (
     .rsp_valid     (remote.rsp_valid),
     .rsp           (remote.rsp),
     .err_valid     (err.valid),
-    .err_report    (err.report)
+    .err_report    (err.report),
+    .ar_valid      (dma.ar_valid),
+    .ar_ready      (dma.ar_ready),
+    .ar_addr       (dma.ar_addr),
+    .ar_len        (dma.ar_len),
+    .ar_tag        (dma.ar_tag),
+    .r_valid       (dma.r_valid),
+    .r_tag         (dma.r_tag),
+    .r_last        (dma.r_last),
+    .aw_valid      (dma.aw_valid),
+    .aw_ready      (dma.aw_ready),
+    .aw_addr       (dma.aw_addr),
+    .aw_len        (dma.aw_len),
+    .aw_tag        (dma.aw_tag),
+    .w_valid       (dma.w_valid),
+    .w_ready       (dma.w_ready),
+    .w_strb        (dma.w_strb),
+    .w_last        (dma.w_last),
+    .b_valid       (dma.b_valid),
+    .b_tag         (dma.b_tag)
 );

@@ -1,7 +1,9 @@
 // Address decode, region check and bank op of one core beat.
 module scn_core_decode
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'b0
+) (
     input logic [TileW-1:0] tile_id_i,
 
     // BEAT
@@ -41,6 +43,7 @@ module scn_core_decode
   logic                                kind_ok;
   logic                                alias_ok;
   logic                                dram_uncached;
+  logic                                dram_remote;
   logic    [StateW+QueueSizeCodeW-1:0] alias_word;
   logic    [               StateW-1:0] new_state;
   logic    [       QueueSizeCodeW-1:0] size_code;
@@ -78,13 +81,18 @@ module scn_core_decode
       kind_ok = (region.kind == KindScratchpad);
     end else if (remote_window) begin
       kind_ok = (region.kind == KindNoncacheable);
+    end else if (Spm) begin
+      kind_ok = (region.kind == KindCacheable) || (region.kind == KindNoncacheable);
     end else begin
       kind_ok = (region.kind == KindCacheable);
     end
   end
 
+  // The spm build sends every DRAM beat to the memory tile as a remote op.
+  assign dram_remote = Spm && !addr_i[TileBit];
+
   // Non-cacheable DRAM space has no path until the miss unit lands, so it answers SLVERR unlogged.
-  assign dram_uncached = !addr_i[TileBit] && permitted && (region.kind == KindNoncacheable);
+  assign dram_uncached = !Spm && !addr_i[TileBit] && permitted && (region.kind == KindNoncacheable);
 
   // CONTROL ALIAS
   // A store that makes a queue needs the descriptor line and its body inside the region.
@@ -108,8 +116,8 @@ module scn_core_decode
     local_o  = 1'b0;
     remote_o = 1'b0;
     if (!bad_i && permitted && kind_ok && (!alias_access || alias_ok)) begin
-      local_o  = !remote_window;
-      remote_o = remote_window;
+      local_o  = !remote_window && !dram_remote;
+      remote_o = remote_window || dram_remote;
     end
     fault_o = !local_o && !remote_o;
     log_o   = fault_o && !dram_uncached;

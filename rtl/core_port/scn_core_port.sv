@@ -2,6 +2,7 @@
 module scn_core_port
   import scn_pkg::*;
 #(
+    parameter bit Spm = 1'b0,
     parameter int unsigned RobSlots = 16,
     parameter int unsigned WriteBursts = 8
 ) (
@@ -281,7 +282,9 @@ module scn_core_port
   logic      [RowBytes-1:0] op_strb;
   logic      [ DomainW-1:0] op_domain;
 
-  scn_core_decode u_decode (
+  scn_core_decode #(
+      .Spm(Spm)
+  ) u_decode (
       .tile_id_i      (tile_id_i),
       .write_i        (sel_write),
       .addr_i         (beat_addr),

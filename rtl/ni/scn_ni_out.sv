@@ -1,7 +1,9 @@
 // Network output: RDMA transfers, counter notifications and core remote ops onto the request class.
 module scn_ni_out
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'b0
+) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic        [TileW-1:0] tile_id_i,
@@ -20,18 +22,20 @@ module scn_ni_out
     input  logic [IncarnationW-1:0] inc_read_data_i,
 
     scn_flit_if.source  request_out,
+    scn_dma_if.dma      dma,
     scn_err_if.reporter err
 );
 
   localparam int unsigned BufferRows = 32;
   localparam int unsigned BufferW = $clog2(BufferRows);
   localparam int unsigned NotifyBit = ReqTagW - 1;  // rtag of a counter line read
-  localparam int unsigned LookupClients = 3;
-  localparam int unsigned FlitSources = 3;
+  localparam int unsigned DmaBit = ReqTagW - 2;  // rtag of a DRAM counter add
+  localparam int unsigned LookupClients = 4;
+  localparam int unsigned FlitSources = 4;
 
   logic unused_inputs;
-  assign unused_inputs = ^{command.xfer_claimed, config_i.memory_tile, bank_rsp.rsp.requester,
-      bank_rsp.rsp.rtag[NotifyBit-1:BufferW]};
+  assign unused_inputs = ^{command.xfer_claimed, bank_rsp.rsp.requester, bank_rsp.rsp.rtag[DmaBit-1:BufferW],
+      dma.r_last};
 
   // PORTS CLOSED IN RESET
   logic xfer_available;
@@ -59,35 +63,50 @@ module scn_ni_out
   logic                            table_err_valid;
   logic                            table_err_ready;
   err_report_t                     table_err_report;
+  logic                            job_valid;
+  logic                            job_ready;
+  dma_job_t                        job;
+  logic                            dma_release_valid;
+  logic                            dma_release_ready;
+  logic        [    XferSlotW-1:0] dma_release_slot;
 
-  scn_ni_out_table u_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tile_id_i       (tile_id_i),
-      .incarnation_i   (config_i.incarnation),
-      .command_valid_i (command.command_valid),
-      .command_i       (command.command),
-      .xfer_available_o(xfer_available),
-      .xfer_released_o (command.xfer_released),
-      .check_lookup_o  (check_lookup),
-      .check_addr_o    (check_addr),
-      .check_grant_i   (lookup_grant[0]),
-      .sched_lookup_o  (sched_lookup),
-      .sched_addr_o    (sched_addr),
-      .sched_grant_i   (lookup_grant[1]),
-      .lookup_result_i (lookup.result),
-      .inc_read_o      (inc_read_o),
-      .inc_read_tile_o (inc_read_tile_o),
-      .inc_read_data_i (inc_read_data_i),
-      .packet_valid_o  (packet_valid),
-      .packet_ready_i  (packet_ready),
-      .packet_header_o (packet_header),
-      .packet_local_o  (packet_local),
-      .packet_source_o (packet_source),
-      .packet_way_o    (packet_way),
-      .err_valid_o     (table_err_valid),
-      .err_ready_i     (table_err_ready),
-      .err_report_o    (table_err_report)
+  scn_ni_out_table #(
+      .Spm(Spm)
+  ) u_table (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tile_id_i          (tile_id_i),
+      .incarnation_i      (config_i.incarnation),
+      .memory_tile_i      (config_i.memory_tile),
+      .job_valid_o        (job_valid),
+      .job_ready_i        (job_ready),
+      .job_o              (job),
+      .dma_release_valid_i(dma_release_valid),
+      .dma_release_slot_i (dma_release_slot),
+      .dma_release_ready_o(dma_release_ready),
+      .command_valid_i    (command.command_valid),
+      .command_i          (command.command),
+      .xfer_available_o   (xfer_available),
+      .xfer_released_o    (command.xfer_released),
+      .check_lookup_o     (check_lookup),
+      .check_addr_o       (check_addr),
+      .check_grant_i      (lookup_grant[0]),
+      .sched_lookup_o     (sched_lookup),
+      .sched_addr_o       (sched_addr),
+      .sched_grant_i      (lookup_grant[1]),
+      .lookup_result_i    (lookup.result),
+      .inc_read_o         (inc_read_o),
+      .inc_read_tile_o    (inc_read_tile_o),
+      .inc_read_data_i    (inc_read_data_i),
+      .packet_valid_o     (packet_valid),
+      .packet_ready_i     (packet_ready),
+      .packet_header_o    (packet_header),
+      .packet_local_o     (packet_local),
+      .packet_source_o    (packet_source),
+      .packet_way_o       (packet_way),
+      .err_valid_o        (table_err_valid),
+      .err_ready_i        (table_err_ready),
+      .err_report_o       (table_err_report)
   );
 
   // SOURCE ROWS
@@ -108,7 +127,7 @@ module scn_ni_out
   logic                         row_poison_in;
 
   assign row_poison_in = (bank_rsp.rsp.resp != BrspOkay);
-  assign source_row_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit];
+  assign source_row_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && !bank_rsp.rsp.rtag[DmaBit];
 
   scn_ni_out_source #(
       .BufferRows(BufferRows)
@@ -142,7 +161,9 @@ module scn_ni_out
 
   logic  [FlitSources-1:0] flit_valid;
   logic  [FlitSources-1:0] flit_ready;
-  flit_t                   flits      [FlitSources];
+  flit_t                   flits             [FlitSources];
+  logic                    packet_flit_valid;
+  logic                    packet_flit_ready;
 
   scn_ni_out_packetizer u_packetizer (
       .clk_i             (clk_i),
@@ -156,8 +177,8 @@ module scn_ni_out
       .row_poison_i      (row_poison),
       .row_data_i        (row_data),
       .row_pop_o         (row_pop),
-      .flit_valid_o      (flit_valid[0]),
-      .flit_ready_i      (flit_ready[0]),
+      .flit_valid_o      (packet_flit_valid),
+      .flit_ready_i      (packet_flit_ready),
       .flit_o            (flits[0])
   );
 
@@ -213,6 +234,7 @@ module scn_ni_out
       .tile_id_i     (tile_id_i),
       .incarnation_i (config_i.incarnation),
       .timeout_i     (config_i.remote_timeout),
+      .memory_tile_i (config_i.memory_tile),
       .req_valid_i   (remote.req_valid),
       .req_ready_o   (remote_ready),
       .req_i         (remote.req),
@@ -232,14 +254,150 @@ module scn_ni_out
       .stale_report_o(stale_report)
   );
 
+  // DRAM BURSTS
+  logic                     dram_route;
+  logic                     dram_route_q;
+  logic                     dram_flit_valid;
+  logic                     dram_flit_ready;
+  logic                     add_lookup;
+  logic        [PaddrW-1:0] add_addr;
+  logic                     add_bank_valid;
+  logic                     add_bank_ready;
+  logic        [ BankW-1:0] add_bank;
+  bank_req_t                add_bank_req;
+  logic                     read_err_valid;
+  logic                     read_err_ready;
+  err_report_t              read_err_report;
+  logic                     write_err_valid;
+  logic                     write_err_ready;
+  err_report_t              write_err_report;
+
+  // Transfer packets with a DRAM target leave as write bursts in the cache build.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dram_route_q <= 1'b0;
+    end else if (packet_flit_valid && flits[0].head) begin
+      dram_route_q <= dram_route;
+    end
+  end
+
+  noc_header_t packet_flit_header;
+
+  assign packet_flit_header = noc_header_t'(flits[0].data);
+
+  logic unused_header;
+  assign unused_header = ^packet_flit_header;
+  assign dram_route = flits[0].head ? (!Spm && !packet_flit_header.target[TileBit]) : dram_route_q;
+  assign flit_valid[0] = packet_flit_valid && !dram_route;
+  assign dram_flit_valid = packet_flit_valid && dram_route;
+  assign packet_flit_ready = dram_route ? dram_flit_ready : flit_ready[0];
+
+  if (Spm) begin : g_no_dma
+    assign job_ready = 1'b0;
+    assign dma_release_valid = 1'b0;
+    assign dma_release_slot = '0;
+    assign flit_valid[3] = 1'b0;
+    assign flits[3] = '0;
+    assign read_err_valid = 1'b0;
+    assign read_err_report = '0;
+    assign dram_flit_ready = 1'b0;
+    assign add_lookup = 1'b0;
+    assign add_addr = '0;
+    assign add_bank_valid = 1'b0;
+    assign add_bank = '0;
+    assign add_bank_req = '0;
+    assign write_err_valid = 1'b0;
+    assign write_err_report = '0;
+
+    assign dma.ar_valid = 1'b0;
+    assign dma.ar_addr = '0;
+    assign dma.ar_len = '0;
+    assign dma.ar_tag = '0;
+    assign dma.aw_valid = 1'b0;
+    assign dma.aw_addr = '0;
+    assign dma.aw_len = '0;
+    assign dma.aw_tag = '0;
+    assign dma.w_valid = 1'b0;
+    assign dma.w_data = '0;
+    assign dma.w_strb = '0;
+    assign dma.w_last = 1'b0;
+
+    logic unused_dma;
+    assign unused_dma = ^{job_valid, job, flit_ready[3], dram_flit_valid, dma_release_ready, read_err_ready, write_err_ready, add_bank_ready, dma.ar_ready,
+        dma.r_valid, dma.r_data, dma.r_tag, dma.r_error, dma.aw_ready, dma.w_ready, dma.b_valid, dma.b_tag,
+        dma.b_error};
+  end else begin : g_dma
+    scn_ni_out_dma_read u_dma_read (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .tile_id_i      (tile_id_i),
+        .job_valid_i    (job_valid),
+        .job_ready_o    (job_ready),
+        .job_i          (job),
+        .ar_valid_o     (dma.ar_valid),
+        .ar_ready_i     (dma.ar_ready),
+        .ar_addr_o      (dma.ar_addr),
+        .ar_len_o       (dma.ar_len),
+        .ar_tag_o       (dma.ar_tag),
+        .r_valid_i      (dma.r_valid),
+        .r_data_i       (dma.r_data),
+        .r_tag_i        (dma.r_tag),
+        .r_error_i      (dma.r_error),
+        .flit_valid_o   (flit_valid[3]),
+        .flit_ready_i   (flit_ready[3]),
+        .flit_o         (flits[3]),
+        .release_valid_o(dma_release_valid),
+        .release_slot_o (dma_release_slot),
+        .release_ready_i(dma_release_ready),
+        .err_valid_o    (read_err_valid),
+        .err_ready_i    (read_err_ready),
+        .err_report_o   (read_err_report)
+    );
+
+    scn_ni_out_dma_write #(
+        .AddTag(ReqTagW'(1) << DmaBit)
+    ) u_dma_write (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .tile_id_i      (tile_id_i),
+        .flit_valid_i   (dram_flit_valid),
+        .flit_ready_o   (dram_flit_ready),
+        .flit_i         (flits[0]),
+        .aw_valid_o     (dma.aw_valid),
+        .aw_ready_i     (dma.aw_ready),
+        .aw_addr_o      (dma.aw_addr),
+        .aw_len_o       (dma.aw_len),
+        .aw_tag_o       (dma.aw_tag),
+        .w_valid_o      (dma.w_valid),
+        .w_ready_i      (dma.w_ready),
+        .w_data_o       (dma.w_data),
+        .w_strb_o       (dma.w_strb),
+        .w_last_o       (dma.w_last),
+        .b_valid_i      (dma.b_valid),
+        .b_tag_i        (dma.b_tag),
+        .b_error_i      (dma.b_error),
+        .lookup_o       (add_lookup),
+        .lookup_addr_o  (add_addr),
+        .lookup_grant_i (lookup_grant[3]),
+        .lookup_result_i(lookup.result),
+        .bank_valid_o   (add_bank_valid),
+        .bank_ready_i   (add_bank_ready),
+        .bank_o         (add_bank),
+        .bank_req_o     (add_bank_req),
+        .err_valid_o    (write_err_valid),
+        .err_ready_i    (write_err_ready),
+        .err_report_o   (write_err_report)
+    );
+  end
+
   // REGION LOOKUP PORT
-  // Rotating priority between the checker, the scheduler and the notifier, one lookup a cycle.
+  // Rotating priority between the checker, the scheduler, the notifier and the counter adds.
   logic [LookupClients-1:0] lookup_request;
   logic [LookupClients-1:0] lookup_mask_q;
   logic [LookupClients-1:0] lookup_masked;
   logic [LookupClients-1:0] lookup_candidates;
 
-  assign lookup_request = {notify_lookup, sched_lookup, check_lookup};
+  assign lookup_request = {add_lookup, notify_lookup, sched_lookup, check_lookup};
   assign lookup_masked = lookup_request & lookup_mask_q;
   assign lookup_candidates = (lookup_masked != '0) ? lookup_masked : lookup_request;
   assign lookup_grant = lookup_candidates & (~lookup_candidates + 1'b1);
@@ -253,7 +411,9 @@ module scn_ni_out
   end
 
   always_comb begin
-    if (lookup_grant[2]) begin
+    if (lookup_grant[3]) begin
+      lookup.addr = add_addr;
+    end else if (lookup_grant[2]) begin
       lookup.addr = notify_addr;
     end else if (lookup_grant[1]) begin
       lookup.addr = sched_addr;
@@ -263,34 +423,46 @@ module scn_ni_out
   end
 
   // BANK PORT
-  // The notifier goes first; a request waiting for ready keeps the port until it is taken.
+  // The notifier goes first, then the counter adds; a request waiting for ready keeps the port.
   logic bank_held_q;
   logic bank_notify_q;
+  logic bank_add_q;
   logic bank_notify;
+  logic bank_add;
 
   assign bank_notify = bank_held_q ? bank_notify_q : notify_bank_valid;
-  assign bank_req.valid = bank_notify ? notify_bank_valid : source_bank_valid;
-  assign bank_req.bank = bank_notify ? notify_bank : source_bank;
+  assign bank_add = bank_held_q ? bank_add_q : (!notify_bank_valid && add_bank_valid);
 
   always_comb begin
-    bank_req.req = source_bank_req;
+    bank_req.valid = source_bank_valid;
+    bank_req.bank  = source_bank;
+    bank_req.req   = source_bank_req;
     if (bank_notify) begin
+      bank_req.valid = notify_bank_valid;
+      bank_req.bank = notify_bank;
       bank_req.req = notify_bank_req;
       bank_req.req.rtag[NotifyBit] = 1'b1;
+    end else if (bank_add) begin
+      bank_req.valid = add_bank_valid;
+      bank_req.bank  = add_bank;
+      bank_req.req   = add_bank_req;
     end
   end
 
-  assign source_bank_ready = bank_req.ready && !bank_notify;
+  assign source_bank_ready = bank_req.ready && !bank_notify && !bank_add;
   assign notify_bank_ready = bank_req.ready && bank_notify;
+  assign add_bank_ready = bank_req.ready && bank_add;
   assign bank_rsp.ready = 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       bank_held_q   <= 1'b0;
       bank_notify_q <= 1'b0;
+      bank_add_q    <= 1'b0;
     end else begin
       bank_held_q   <= bank_req.valid && !bank_req.ready;
       bank_notify_q <= bank_notify;
+      bank_add_q    <= bank_add;
     end
   end
 
@@ -344,7 +516,8 @@ module scn_ni_out
     if (!rst_ni) begin
       err.valid <= 1'b0;
     end else begin
-      err.valid <= stale_valid || core_err_valid || table_err_valid || notify_err_valid;
+      err.valid <= stale_valid || core_err_valid || table_err_valid || notify_err_valid || read_err_valid
+          || write_err_valid;
     end
   end
 
@@ -355,13 +528,19 @@ module scn_ni_out
       err.report <= core_err_report;
     end else if (table_err_valid) begin
       err.report <= table_err_report;
-    end else begin
+    end else if (notify_err_valid) begin
       err.report <= notify_err_report;
+    end else if (read_err_valid) begin
+      err.report <= read_err_report;
+    end else begin
+      err.report <= write_err_report;
     end
   end
 
-  assign core_err_ready   = !stale_valid;
-  assign table_err_ready  = !stale_valid && !core_err_valid;
+  assign core_err_ready = !stale_valid;
+  assign table_err_ready = !stale_valid && !core_err_valid;
   assign notify_err_ready = !stale_valid && !core_err_valid && !table_err_valid;
+  assign read_err_ready = !stale_valid && !core_err_valid && !table_err_valid && !notify_err_valid;
+  assign write_err_ready = read_err_ready && !read_err_valid;
 
 endmodule

@@ -7,6 +7,7 @@ module scn_ni_out_core
     input logic [       TileW-1:0] tile_id_i,
     input logic [IncarnationW-1:0] incarnation_i,
     input logic [            31:0] timeout_i,
+    input logic [       TileW-1:0] memory_tile_i,  // receives DRAM-space ops
 
     // CORE PORT
     input  logic        req_valid_i,
@@ -241,7 +242,7 @@ module scn_ni_out_core
   always_ff @(posedge clk_i) begin
     if (send) begin
       header_q             <= '0;
-      header_q.dest_tile   <= req_i.addr[TileBit-1:TileLsb];
+      header_q.dest_tile   <= req_i.addr[TileBit] ? req_i.addr[TileBit-1:TileLsb] : memory_tile_i;
       header_q.source_tile <= tile_id_i;
       header_q.opcode      <= req_i.write ? OpWrite : OpRead;
       header_q.length      <= PacketLenW'(last_lane - first_lane);

@@ -94,6 +94,7 @@ module scn_ni_out_notifier
       .addr_i   (target),
       .domain_i (owner_q),
       .write_i  (1'b1),
+      .dram_i   (1'b0),
       .result_i (lookup_result_i),
       .allowed_o(allowed)
   );

@@ -6,6 +6,7 @@ module scn_ni_out_permit
     input  logic        [ PaddrW-1:0] addr_i,
     input  logic        [DomainW-1:0] domain_i,
     input  logic                      write_i,
+    input  logic                      dram_i,     // DRAM space has a path for this client
     input  region_hit_t               result_i,
     output logic                      allowed_o
 );
@@ -18,10 +19,9 @@ module scn_ni_out_permit
   assign region = result_i.region;
   assign own_window = addr_i[TileBit] && (addr_i[TileBit-1:TileLsb] == tile_id_i);
 
-  // DRAM space has no path until the miss unit lands, so it is refused here.
   always_comb begin
     if (!addr_i[TileBit]) begin
-      kind_ok = 1'b0;
+      kind_ok = dram_i && (region.kind inside {KindCacheable, KindNoncacheable});
     end else if (own_window) begin
       kind_ok = (region.kind == KindScratchpad) && !addr_i[AliasBit];
     end else begin

@@ -1,11 +1,14 @@
 // Transfer table of NI-out: command intake, address checks and the round-robin packet scheduler.
 module scn_ni_out_table
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'b0
+) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic [       TileW-1:0] tile_id_i,
     input logic [IncarnationW-1:0] incarnation_i,
+    input logic [       TileW-1:0] memory_tile_i,
 
     // COMMANDS
     input  logic     command_valid_i,
@@ -34,6 +37,14 @@ module scn_ni_out_table
     output logic                     packet_local_o,
     output logic        [PaddrW-1:0] packet_source_o,
     output logic        [  WayW-1:0] packet_way_o,
+
+    // DRAM READ JOBS AND THEIR RELEASES
+    output logic                     job_valid_o,
+    input  logic                     job_ready_i,
+    output dma_job_t                 job_o,
+    input  logic                     dma_release_valid_i,
+    input  logic     [XferSlotW-1:0] dma_release_slot_i,
+    output logic                     dma_release_ready_o,
 
     // REFUSALS
     output logic        err_valid_o,
@@ -69,6 +80,21 @@ module scn_ni_out_table
     size = (size_log2 < SizeLog2W'(RegionMinLog2)) ? SizeLog2W'(RegionMinLog2) : size_log2;
     mask = ((PaddrW - BlockLsb)'(1) << (size - SizeLog2W'(BlockLsb))) - 1'b1;
     return ((block & mask) == mask);
+  endfunction
+
+  // Tile that receives a packet for addr: DRAM space goes to the memory tile
+  function automatic logic [TileW-1:0] tile_of(logic [PaddrW-1:0] addr);
+    return addr[TileBit] ? addr[TileBit-1:TileLsb] : memory_tile_i;
+  endfunction
+
+  // A DRAM range must stay inside the region of its first byte.
+  function automatic logic range_inside(logic [PaddrW-1:0] addr, logic [SizeW-1:0] size,
+                                        logic [SizeLog2W-1:0] size_log2);
+    logic [PaddrW-1:0] last;
+    logic [SizeLog2W-1:0] shift;
+    shift = (size_log2 < SizeLog2W'(RegionMinLog2)) ? SizeLog2W'(RegionMinLog2) : size_log2;
+    last  = addr + PaddrW'(size) - 1'b1;
+    return ((addr ^ last) >> shift) == '0;
   endfunction
 
   // SLOT FREE LIST
@@ -187,9 +213,16 @@ module scn_ni_out_table
   logic                   source_ok_q;
   logic                   dest_ok_q;
   logic   [SizeLog2W-1:0] source_size_q;
+  logic   [SizeLog2W-1:0] dest_size_q;
   logic   [     WayW-1:0] source_way_q;
   logic                   check_allowed;
+  logic                   source_dram;
+  logic                   dest_dram;
+  logic                   source_other;
   logic                   source_remote;
+  logic                   source_stream;
+  logic                   ack_far;
+  logic                   dram_bad;
   logic                   ack_bad;
   logic                   ack_split;
   logic                   refuse;
@@ -207,23 +240,42 @@ module scn_ni_out_table
       .addr_i   (check_addr_o),
       .domain_i (check_entry_q.owner),
       .write_i  (check_state_q == CheckDest),
+      .dram_i   (1'b1),
       .result_i (lookup_result_i),
       .allowed_o(check_allowed)
   );
 
-  assign source_remote = (check_entry_q.source[TileBit-1:TileLsb] != tile_id_i);
+  // A DRAM source is pulled from the memory tile in the spm build and read in bursts in the cache build.
+  assign source_dram = !check_entry_q.source[TileBit];
+  assign dest_dram = !check_entry_q.dest[TileBit];
+  assign source_other = !source_dram && (check_entry_q.source[TileBit-1:TileLsb] != tile_id_i);
+  assign source_remote = source_other || (Spm && source_dram);
+  assign source_stream = !Spm && source_dram;
+
+  // The cache build credits a DRAM destination's bytes itself, so its counter must be local.
   assign ack_bad = (check_entry_q.ack != '0) && !check_entry_q.ack[TileBit];
-  assign ack_split = source_remote && (check_entry_q.ack != '0)
+  assign ack_split = source_remote && !dest_dram && (check_entry_q.ack != '0)
       && (check_entry_q.ack[TileBit-1:TileLsb] != check_entry_q.dest[TileBit-1:TileLsb]);
-  assign refuse = check_bad_q || !source_ok_q || !dest_ok_q || ack_bad || ack_split;
+  assign ack_far = !Spm && dest_dram && (check_entry_q.ack != '0)
+      && (check_entry_q.ack[TileBit-1:TileLsb] != tile_id_i);
+  assign dram_bad = (dest_dram && (source_dram || source_other)) || (source_dram && !range_inside(
+      check_entry_q.source, check_entry_q.size, source_size_q
+  )) || (dest_dram && !range_inside(
+      check_entry_q.dest, check_entry_q.size, dest_size_q
+  ));
+  assign refuse = check_bad_q || !source_ok_q || !dest_ok_q || ack_bad || ack_split || ack_far || dram_bad;
 
   always_comb begin
     if (check_bad_q || !source_ok_q) begin
       refuse_addr = check_entry_q.source;
     end else if (!dest_ok_q) begin
       refuse_addr = check_entry_q.dest;
-    end else begin
+    end else if (ack_bad || ack_split || ack_far) begin
       refuse_addr = check_entry_q.ack;
+    end else if (source_dram) begin
+      refuse_addr = check_entry_q.source;
+    end else begin
+      refuse_addr = check_entry_q.dest;
     end
   end
 
@@ -277,7 +329,8 @@ module scn_ni_out_table
       source_way_q  <= lookup_result_i.region.way;
     end
     if ((check_state_q == CheckDest) && check_grant_i) begin
-      dest_ok_q <= check_allowed;
+      dest_ok_q   <= check_allowed;
+      dest_size_q <= lookup_result_i.region.size_log2;
     end
   end
 
@@ -293,6 +346,7 @@ module scn_ni_out_table
   sched_state_e                    sched_state_q;
   logic         [NumXferSlots-1:0] active_q;
   logic         [NumXferSlots-1:0] remote_q;
+  logic         [NumXferSlots-1:0] stream_q;
   logic         [       SizeW-1:0] done_q          [NumXferSlots];
   logic         [NumXferSlots-1:0] rr_mask_q;
   logic         [NumXferSlots-1:0] rr_masked;
@@ -309,6 +363,7 @@ module scn_ni_out_table
   logic         [     DomainW-1:0] owner_q;
   logic         [      PaddrW-1:0] ack_q;
   logic                            sched_remote_q;
+  logic                            sched_stream_q;
   logic                            source_pass_q;
   logic         [       RoomW-1:0] room_q;
   logic         [        WayW-1:0] way_q;
@@ -320,6 +375,7 @@ module scn_ni_out_table
   logic         [       RoomW-1:0] length;
   logic                            last_packet;
   logic                            emit;
+  logic                            hand;
   logic                            sched_err_valid;
   logic                            sched_release;
   logic                            sched_continue;
@@ -356,6 +412,7 @@ module scn_ni_out_table
       .addr_i   (cur_source_q),
       .domain_i (owner_q),
       .write_i  (1'b0),
+      .dram_i   (1'b1),
       .result_i (lookup_result_i),
       .allowed_o(sched_allowed)
   );
@@ -367,14 +424,14 @@ module scn_ni_out_table
     if (check_fast) begin
       inc_read_o = 1'b1;
       if (source_remote) begin
-        reply_tile = check_entry_q.dest[TileBit-1:TileLsb];
+        reply_tile = tile_of(check_entry_q.dest);
       end else if (check_entry_q.ack != '0) begin
         reply_tile = check_entry_q.ack[TileBit-1:TileLsb];
       end
     end else if ((sched_state_q == SchedCheck) && (sched_remote_q || sched_grant_i)) begin
       inc_read_o = 1'b1;
       if (sched_remote_q) begin
-        reply_tile = cur_dest_q[TileBit-1:TileLsb];
+        reply_tile = tile_of(cur_dest_q);
       end else if (ack_q != '0) begin
         reply_tile = ack_q[TileBit-1:TileLsb];
       end
@@ -397,6 +454,7 @@ module scn_ni_out_table
 
   assign last_packet = (remaining_q == SizeW'(length_q));
   assign emit = packet_valid_o && packet_ready_i;
+  assign hand = job_valid_o && job_ready_i;
   assign sched_err_valid = (sched_state_q == SchedEmit) && !source_pass_q;
 
   // A transfer alone in the table goes on with its next packet from the registers it holds.
@@ -428,7 +486,7 @@ module scn_ni_out_table
         SchedEmit: begin
           if (sched_continue) begin
             sched_state_q <= SchedCheck;
-          end else if (emit || sched_release) begin
+          end else if (emit || hand || sched_release) begin
             sched_state_q <= SchedIdle;
           end
         end
@@ -441,7 +499,7 @@ module scn_ni_out_table
       if (check_accept) begin
         active_q[check_slot_q] <= 1'b1;
       end
-      if (sched_release) begin
+      if (sched_release || hand) begin
         active_q[sched_slot_q] <= 1'b0;
       end
     end
@@ -450,6 +508,7 @@ module scn_ni_out_table
   always_ff @(posedge clk_i) begin
     if (check_accept) begin
       remote_q[check_slot_q] <= source_remote;
+      stream_q[check_slot_q] <= source_stream;
       done_q[check_slot_q]   <= '0;
     end
     if (emit) begin
@@ -467,6 +526,7 @@ module scn_ni_out_table
       owner_q        <= check_entry_q.owner;
       ack_q          <= check_entry_q.ack;
       sched_remote_q <= source_remote;
+      sched_stream_q <= source_stream;
       source_pass_q  <= 1'b1;
       way_q          <= source_way_q;
       if (!source_remote && region_last_block(
@@ -497,6 +557,7 @@ module scn_ni_out_table
       owner_q        <= ram_entry.owner;
       ack_q          <= ram_entry.ack;
       sched_remote_q <= remote_q[sched_slot_q];
+      sched_stream_q <= stream_q[sched_slot_q];
     end
 
     if ((sched_state_q == SchedCheck) && inc_read_o) begin
@@ -523,7 +584,17 @@ module scn_ni_out_table
 
   // PACKET
   // The packet goes straight into the source queue, which takes it in the cycle it is offered.
-  assign packet_valid_o = (sched_state_q == SchedEmit) && source_pass_q;
+  assign packet_valid_o = (sched_state_q == SchedEmit) && source_pass_q && !sched_stream_q;
+
+  // A transfer from DRAM leaves the round robin whole, as a job for the burst reader.
+  assign job_valid_o = (sched_state_q == SchedEmit) && source_pass_q && sched_stream_q;
+  assign job_o.slot = sched_slot_q;
+  assign job_o.source = cur_source_q;
+  assign job_o.dest = cur_dest_q;
+  assign job_o.size = remaining_q;
+  assign job_o.owner = owner_q;
+  assign job_o.ack = ack_q;
+  assign job_o.stamp = stamp_q;
 
   always_comb begin
     packet_header_o             = '0;
@@ -534,12 +605,12 @@ module scn_ni_out_table
     packet_header_o.source_tile = tile_id_i;
     if (sched_remote_q) begin
       packet_header_o.opcode      = OpRead;
-      packet_header_o.dest_tile   = cur_source_q[TileBit-1:TileLsb];
+      packet_header_o.dest_tile   = tile_of(cur_source_q);
       packet_header_o.target      = cur_source_q;
       packet_header_o.return_addr = cur_dest_q;
     end else begin
       packet_header_o.opcode    = OpWrite;
-      packet_header_o.dest_tile = cur_dest_q[TileBit-1:TileLsb];
+      packet_header_o.dest_tile = tile_of(cur_dest_q);
       packet_header_o.target    = cur_dest_q;
     end
   end
@@ -552,8 +623,18 @@ module scn_ni_out_table
   // The scheduler's release wins the one release pulse of a cycle; a refusal waits for it.
   assign check_err_valid = (check_state_q == CheckDecide) && refuse && !sched_err_valid && !sched_release;
   assign check_done = check_accept || (check_err_valid && err_ready_i);
-  assign release_valid = sched_release || (check_err_valid && err_ready_i);
-  assign release_slot = sched_release ? sched_slot_q : check_slot_q;
+  assign dma_release_ready_o = !sched_release && !(check_err_valid && err_ready_i);
+  assign release_valid = sched_release || (check_err_valid && err_ready_i) || dma_release_valid_i;
+
+  always_comb begin
+    if (sched_release) begin
+      release_slot = sched_slot_q;
+    end else if (check_err_valid && err_ready_i) begin
+      release_slot = check_slot_q;
+    end else begin
+      release_slot = dma_release_slot_i;
+    end
+  end
 
   assign err_valid_o = sched_err_valid || check_err_valid;
 

@@ -335,6 +335,17 @@ package scn_pkg;
     logic [FlitW-1:0] data;
   } flit_t;
 
+  // DRAM READ JOBS OF NI-OUT
+  typedef struct packed {
+    logic [XferSlotW-1:0]    slot;
+    logic [PaddrW-1:0]       source;
+    logic [PaddrW-1:0]       dest;
+    logic [31:0]             size;
+    logic [DomainW-1:0]      owner;
+    logic [PaddrW-1:0]       ack;
+    logic [IncarnationW-1:0] stamp;
+  } dma_job_t;
+
   // CORE REMOTE OPS
   typedef struct packed {
     logic                write;

@@ -133,6 +133,7 @@ module scn_tile
   scn_bank_event_if bank_events[NumBanks] ();
   scn_ni_command_if ni_command ();
   scn_remote_if remote ();
+  scn_dma_if dma ();
   scn_err_if err_reports[NumErrReporters] ();
 
   logic [NumBanks-1:0] bank_ready;
@@ -259,7 +260,9 @@ module scn_tile
   );
 
   // CORE PORT
-  scn_core_port u_core_port (
+  scn_core_port #(
+      .Spm(Spm)
+  ) u_core_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .tile_id_i    (tile_id_i),
@@ -411,7 +414,9 @@ module scn_tile
   );
 
   // NETWORK OUTPUT
-  scn_ni_out u_ni_out (
+  scn_ni_out #(
+      .Spm(Spm)
+  ) u_ni_out (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tile_id_i      (tile_id_i),
@@ -426,8 +431,13 @@ module scn_tile
       .inc_read_o     (inc_read),
       .inc_read_data_i(inc_read_data),
       .request_out    (request_out),
+      .dma            (dma),
       .err            (err_reports[ErrNiOut])
   );
+
+  // DRAM BURSTS
+  // No memory port serves them yet in the cache build, and the spm build has none.
+  scn_dma_idle u_dma_idle (.mem(dma));
 
   for (genvar reporter = ErrMiss; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
     assign err_reports[reporter].valid  = 1'b0;

@@ -2,10 +2,11 @@
 
 from dataclasses import dataclass, field
 
-from dv.model.art import KIND_NONCACHEABLE, KIND_SCRATCHPAD
+from dv.model.art import KIND_CACHEABLE, KIND_NONCACHEABLE, KIND_SCRATCHPAD
 from dv.net.packet import OP_READ, OP_WRITE, Header, tile_of
 
 MAX_PACKET_BYTES = 256
+DMA_BURST_BYTES = 512
 ALIAS_BIT = 31
 ERR_TIMEOUT = 8
 ERR_STALE_REPLY = 5
@@ -32,13 +33,16 @@ class TransferResult:
     refused_addr: int = 0
     packets: list = field(default_factory=list)
     stopped: bool = False  # a later packet's source failed its check
+    bursts: list = field(default_factory=list)  # DRAM read bursts (address, rows) of a DRAM source
 
 
 class NiOutModel:
     """What one tile's network output sends, from the specification."""
 
-    def __init__(self, tile, regions):
+    def __init__(self, tile, regions, spm=False, memory_tile=0):
         self.tile = tile
+        self.spm = spm
+        self.memory_tile = memory_tile
         self.regions = regions  # list of dv.model.art.Region, lowest index wins
         self.incarnation = 0
         self.inc_table = [0] * 128
@@ -50,15 +54,18 @@ class NiOutModel:
                 return region
         return None
 
-    def allowed(self, addr, domain, write):
-        """Unprivileged local check of an address with a domain; DRAM space is not served yet."""
+    def allowed(self, addr, domain, write, dram=False):
+        """Unprivileged local check of an address with a domain; DRAM space only where a transfer may use it."""
         tile = tile_of(addr)
-        if tile is None:
+        if tile is None and not dram:
             return False
         region = self.lookup(addr)
         if region is None or region.owner != domain:
             return False
-        if tile == self.tile:
+        if tile is None:
+            if region.kind not in (KIND_CACHEABLE, KIND_NONCACHEABLE):
+                return False
+        elif tile == self.tile:
             if (addr >> ALIAS_BIT) & 1 or region.kind != KIND_SCRATCHPAD:
                 return False
         elif region.kind != KIND_NONCACHEABLE:
@@ -75,15 +82,29 @@ class NiOutModel:
         malformed = size >> 32 or size == 0 or any(word >> 40 for word in words[1:])
         if malformed:
             return TransferResult(True, source & ((1 << 40) - 1))
-        if not self.allowed(source, owner, write=False):
+        if not self.allowed(source, owner, write=False, dram=True):
             return TransferResult(True, source)
-        if not self.allowed(dest, owner, write=True):
+        if not self.allowed(dest, owner, write=True, dram=True):
             return TransferResult(True, dest)
         if ack and tile_of(ack) is None:
             return TransferResult(True, ack)
-        remote = tile_of(source) != self.tile
-        if remote and ack and tile_of(ack) != tile_of(dest):
+        source_dram = tile_of(source) is None
+        dest_dram = tile_of(dest) is None
+        source_other = not source_dram and tile_of(source) != self.tile
+        remote = source_other or (self.spm and source_dram)
+        stream = source_dram and not self.spm
+        if remote and ack and not dest_dram and tile_of(ack) != tile_of(dest):
             return TransferResult(True, ack)
+        if not self.spm and dest_dram and ack and tile_of(ack) != self.tile:
+            return TransferResult(True, ack)
+        dram_addr = source if source_dram else dest
+        if dest_dram and (source_dram or source_other):
+            return TransferResult(True, dram_addr)
+        for addr in (source, dest):
+            if tile_of(addr) is None:
+                shift = max(self.lookup(addr).size_log2, 10)
+                if addr >> shift != (addr + size - 1) >> shift:
+                    return TransferResult(True, dram_addr)
 
         packets = []
         done = 0
@@ -91,7 +112,7 @@ class NiOutModel:
             cur_source = source + done
             cur_dest = dest + done
             length = min(size - done, MAX_PACKET_BYTES - cur_dest % MAX_PACKET_BYTES)
-            if not remote:
+            if not remote and not stream:
                 # Every packet of a local source is checked again and stays inside its source region.
                 if not self.allowed(cur_source, owner, write=False):
                     return TransferResult(False, cur_source, packets, stopped=True)
@@ -101,7 +122,7 @@ class NiOutModel:
             if remote:
                 length = min(length, MAX_PACKET_BYTES - cur_source % MAX_PACKET_BYTES)
                 header = Header(
-                    dest_tile=tile_of(cur_source),
+                    dest_tile=self.tile_of(cur_source),
                     source_tile=self.tile,
                     opcode=OP_READ,
                     length=length - 1,
@@ -115,7 +136,7 @@ class NiOutModel:
             else:
                 reply_tile = tile_of(ack) if ack else self.tile
                 header = Header(
-                    dest_tile=tile_of(cur_dest),
+                    dest_tile=self.tile_of(cur_dest),
                     source_tile=self.tile,
                     opcode=OP_WRITE,
                     length=length - 1,
@@ -127,7 +148,25 @@ class NiOutModel:
                 payload = memory.read(cur_source, length) if memory is not None else b""
                 packets.append(Expected(header, payload, cur_source))
             done += length
-        return TransferResult(False, packets=packets)
+        bursts = self.read_bursts(source, size) if stream else []
+        return TransferResult(False, packets=packets, bursts=bursts)
+
+    def tile_of(self, addr):
+        """Tile that receives a packet for addr: DRAM space goes to the memory tile."""
+        tile = tile_of(addr)
+        return self.memory_tile if tile is None else tile
+
+    @staticmethod
+    def read_bursts(source, size):
+        """Read bursts of a DRAM source in the cache build: whole rows, ending at 512-byte boundaries."""
+        bursts = []
+        row = source & ~31
+        last_row = (source + size - 1) & ~31
+        while row <= last_row:
+            end = min((row // DMA_BURST_BYTES + 1) * DMA_BURST_BYTES, last_row + 32)
+            bursts.append((row, (end - row) // 32))
+            row = end
+        return bursts
 
     # NOTIFICATIONS
     def notify(self, line_addr, memory):

@@ -2,13 +2,15 @@
 module ni_out_tb
   import scn_pkg::*;
 #(
-    parameter int unsigned TableEntries = 8
+    parameter int unsigned TableEntries = 8,
+    parameter bit Spm = 1'b0
 ) (
     input logic             clk_i,
     input logic             rst_ni,
     input logic [TileW-1:0] tile_id_i,
     input logic [     31:0] remote_timeout_i,
     input logic [      7:0] incarnation_i,
+    input logic [TileW-1:0] memory_tile_i,
 
     // COMMANDS AND DRAINS
     input  logic                        command_valid,
@@ -55,6 +57,7 @@ module ni_out_tb
     output logic                bank_req_row,
     output logic [ DomainW-1:0] bank_req_owner,
     output logic [ ReqTagW-1:0] bank_req_rtag,
+    output logic [    RowW-1:0] bank_req_data,
     input  logic                bank_rsp_valid,
     output logic                bank_rsp_ready,
     input  logic [ ReqTagW-1:0] bank_rsp_rtag,
@@ -69,6 +72,31 @@ module ni_out_tb
     output logic             out_tail,
     output logic             out_poison,
     output logic [FlitW-1:0] out_data,
+
+    // DRAM BURSTS
+    output logic                dma_ar_valid,
+    input  logic                dma_ar_ready,
+    output logic [  PaddrW-1:0] dma_ar_addr,
+    output logic [ AxiLenW-1:0] dma_ar_len,
+    output logic [ DmaTagW-1:0] dma_ar_tag,
+    input  logic                dma_r_valid,
+    input  logic [AxiDataW-1:0] dma_r_data,
+    input  logic [ DmaTagW-1:0] dma_r_tag,
+    input  logic                dma_r_last,
+    input  logic                dma_r_error,
+    output logic                dma_aw_valid,
+    input  logic                dma_aw_ready,
+    output logic [  PaddrW-1:0] dma_aw_addr,
+    output logic [ AxiLenW-1:0] dma_aw_len,
+    output logic [ DmaTagW-1:0] dma_aw_tag,
+    output logic                dma_w_valid,
+    input  logic                dma_w_ready,
+    output logic [AxiDataW-1:0] dma_w_data,
+    output logic [AxiStrbW-1:0] dma_w_strb,
+    output logic                dma_w_last,
+    input  logic                dma_b_valid,
+    input  logic [ DmaTagW-1:0] dma_b_tag,
+    input  logic                dma_b_error,
 
     // ERROR LOG AND LOOKUP COUNT
     output logic                  err_valid,
@@ -97,6 +125,7 @@ module ni_out_tb
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_flit_if request_out ();
+  scn_dma_if dma ();
   scn_err_if err ();
 
   csr_config_t                    config_value;
@@ -106,7 +135,7 @@ module ni_out_tb
 
   assign config_value.incarnation = incarnation_i;
   assign config_value.remote_timeout = remote_timeout_i;
-  assign config_value.memory_tile = '0;
+  assign config_value.memory_tile = memory_tile_i;
 
   // REGION TABLE
   // Lowest matching index wins, as in the region table; an entry below 1 KiB matches as 1 KiB.
@@ -182,6 +211,7 @@ module ni_out_tb
   assign bank_req_row = bank_req.req.row;
   assign bank_req_owner = bank_req.req.owner;
   assign bank_req_rtag = bank_req.req.rtag;
+  assign bank_req_data = bank_req.req.data;
 
   assign bank_rsp.valid = bank_rsp_valid;
   assign bank_rsp_ready = bank_rsp.ready;
@@ -198,12 +228,38 @@ module ni_out_tb
   assign out_poison = request_out.flit.poison;
   assign out_data = request_out.flit.data;
 
+  assign dma_ar_valid = dma.ar_valid;
+  assign dma.ar_ready = dma_ar_ready;
+  assign dma_ar_addr = dma.ar_addr;
+  assign dma_ar_len = dma.ar_len;
+  assign dma_ar_tag = dma.ar_tag;
+  assign dma.r_valid = dma_r_valid;
+  assign dma.r_data = dma_r_data;
+  assign dma.r_tag = dma_r_tag;
+  assign dma.r_last = dma_r_last;
+  assign dma.r_error = dma_r_error;
+  assign dma_aw_valid = dma.aw_valid;
+  assign dma.aw_ready = dma_aw_ready;
+  assign dma_aw_addr = dma.aw_addr;
+  assign dma_aw_len = dma.aw_len;
+  assign dma_aw_tag = dma.aw_tag;
+  assign dma_w_valid = dma.w_valid;
+  assign dma.w_ready = dma_w_ready;
+  assign dma_w_data = dma.w_data;
+  assign dma_w_strb = dma.w_strb;
+  assign dma_w_last = dma.w_last;
+  assign dma.b_valid = dma_b_valid;
+  assign dma.b_tag = dma_b_tag;
+  assign dma.b_error = dma_b_error;
+
   assign err_valid = err.valid;
   assign err_cls = err.report.cls;
   assign err_addr = err.report.addr;
   assign err_source = err.report.source;
 
-  scn_ni_out u_ni_out (
+  scn_ni_out #(
+      .Spm(Spm)
+  ) u_ni_out (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .tile_id_i      (tile_id_i),
@@ -218,6 +274,7 @@ module ni_out_tb
       .inc_read_tile_o(inc_read_tile),
       .inc_read_data_i(inc_read_data),
       .request_out    (request_out),
+      .dma            (dma),
       .err            (err)
   );
 

@@ -123,13 +123,14 @@ class Banks:
 
 
 class Bench:
-    def __init__(self, dut, seed, out_ready=0.8, bank_latency=(4, 12), bank_ready=0.8, clock=True):
+    def __init__(self, dut, seed, out_ready=0.8, bank_latency=(4, 12), bank_ready=0.8, clock=True, regions=REGIONS):
         self.dut = dut
         self.rng = random.Random(seed)
         self.out_ready = out_ready
         self.memory = Memory(seed)
         self.banks = Banks(self.rng, bank_latency, bank_ready)
-        self.model = NiOutModel(TILE, REGIONS)
+        self.regions = regions
+        self.model = NiOutModel(TILE, regions)
         self.cycle = 0
         self.clear()
         self.commands = deque()
@@ -181,7 +182,7 @@ class Bench:
         self.idle_inputs()
         dut.region_we.value = 0
         dut.inc_we.value = 0
-        for index, entry in enumerate(REGIONS):
+        for index, entry in enumerate(self.regions):
             await FallingEdge(dut.clk_i)
             dut.region_we.value = 1
             dut.region_index.value = index
@@ -231,6 +232,10 @@ class Bench:
         dut.bank_rsp_resp.value = 0
         dut.bank_rsp_data.value = 0
         dut.out_ready.value = 0
+        dut.memory_tile_i.value = getattr(self, "memory_tile", 0)
+        for name in ("ar_ready", "r_valid", "r_data", "r_tag", "r_last", "r_error", "aw_ready", "w_ready", "b_valid",
+                     "b_tag", "b_error"):
+            getattr(dut, "dma_" + name).value = 0
 
     # TRAFFIC
     def command(self, size, source, dest, ack, owner=OWNER):

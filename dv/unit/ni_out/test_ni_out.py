@@ -10,3 +10,8 @@ HERE = Path(__file__).resolve().parent
 def test_ni_out():
     sources = rtl_files("ram/scn_ram_1r1w.sv", "ram/model/*.sv", "ni/scn_ni_out*.sv", "check/scn_ni_out_checker.sv")
     check("ni_out_tb", sources + [HERE / "ni_out_tb.sv"], "tb_ni_out", HERE, "ni_out", seed=1)
+
+
+def test_ni_out_dma():
+    sources = rtl_files("ram/scn_ram_1r1w.sv", "ram/model/*.sv", "ni/scn_ni_out*.sv", "check/scn_ni_out_checker.sv")
+    check("ni_out_tb", sources + [HERE / "ni_out_tb.sv"], "tb_ni_out_dma", HERE, "ni_out", seed=1)
