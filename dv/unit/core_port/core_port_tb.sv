@@ -103,6 +103,12 @@ module core_port_tb
 
   localparam int unsigned Entries = 8;
 
+`ifdef SCN_SPM_BUILD
+  localparam bit Spm = 1'b1;
+`else
+  localparam bit Spm = 1'b0;
+`endif
+
   scn_art_lookup_if lookup ();
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
@@ -181,7 +187,9 @@ module core_port_tb
   assign err_addr = err.report.addr;
   assign err_source = err.report.source;
 
-  scn_core_port u_core_port (
+  scn_core_port #(
+      .Spm(Spm)
+  ) u_core_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .tile_id_i    (tile_id_i),

@@ -12,3 +12,10 @@ def test_core_port():
         "core_port/*.sv", "check/scn_core_port_checker.sv", "check/scn_core_rob_checker.sv"
     ) + [HERE / "core_port_tb.sv"]
     check("core_port_tb", sources, "tb_core_port", HERE, "core_port", seed=1)
+
+
+def test_core_port_spm():
+    sources = rtl_files(
+        "core_port/*.sv", "check/scn_core_port_checker.sv", "check/scn_core_rob_checker.sv"
+    ) + [HERE / "core_port_tb.sv"]
+    check("core_port_tb", sources, "tb_core_port_spm", HERE, "core_port_spm", seed=1, defines={"SCN_SPM_BUILD": 1})

@@ -214,7 +214,7 @@ class NiOutModel:
         guard = (tag >> 5) & 3
         core_tag = (write << 7) | (guard << 5) | (generation & 31)
         header = Header(
-            dest_tile=tile_of(addr),
+            dest_tile=self.tile_of(addr),
             source_tile=self.tile,
             opcode=OP_WRITE if write else OP_READ,
             length=len(lanes) - 1,

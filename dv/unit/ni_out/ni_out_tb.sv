@@ -2,8 +2,7 @@
 module ni_out_tb
   import scn_pkg::*;
 #(
-    parameter int unsigned TableEntries = 8,
-    parameter bit Spm = 1'b0
+    parameter int unsigned TableEntries = 8
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -104,6 +103,13 @@ module ni_out_tb
     output logic [    PaddrW-1:0] err_addr,
     output logic [ErrSourceW-1:0] err_source
 );
+
+  // The spm build of the unit comes from a define, as the test builds take no parameters.
+`ifdef SCN_SPM_BUILD
+  localparam bit Spm = 1'b1;
+`else
+  localparam bit Spm = 1'b0;
+`endif
 
   // Simulation starts from random inputs, so the checkers stay off until the first clock edge has passed.
   // The flag needs a known value before the first edge, which only a testbench may give it.

@@ -431,7 +431,7 @@ class Bench:
 
         # Rules of the link that hold whatever the model says
         assert header.source_tile == TILE and header.opcode in (OP_WRITE, OP_READ), f"{where}: source or opcode"
-        assert tile_of(header.target) == header.dest_tile, f"{where}: target outside dest_tile's window"
+        assert self.model.tile_of(header.target) == header.dest_tile, f"{where}: target outside dest_tile's window"
         assert header.target // 256 == (header.target + header.nbytes - 1) // 256, f"{where}: crosses 256 bytes"
         if header.opcode == OP_READ and not header.core:
             last = header.return_addr + header.nbytes - 1
