@@ -311,6 +311,17 @@ buffer row by row as flits leave, so back-to-back packets leave with no idle lin
 between active transfers at packet boundaries. Requests are stamped from the incarnation table with the
 incarnation of the tile that will receive the reply.
 
+In the cache build NI-out reaches DRAM through ``scn_dma_if``, whose memory side is the miss unit's AXI
+master (IDs 16 to 31). A transfer with a DRAM source leaves the round robin and goes to the burst reader
+(``scn_ni_out_dma_read``). It keeps up to 16 bursts of 512 bytes in flight into a 256-row stream buffer,
+one 16-row segment per burst tag, and asks for a burst only when its segment is free. A feeder passes the
+rows in order to a second packetizer, which sends WRITEs cut at 256-byte destination boundaries. A row
+shared by two packets stays queued for the second. DRAM data for the own scratchpad therefore lands through
+the loopback and NI-in like any WRITE. Transfers with a DRAM destination are packetized as usual, and the
+flits of a packet with a DRAM target are turned into one write burst (``scn_ni_out_dma_write``). After BRESP
+the packet's byte count is added to the local ack counter through NI-out's bank port. In the spm build the
+same packets go to the memory tile instead.
+
 Core remote ops are non-posted. The core port keeps one per line in flight, reserves the buffer for a load's
 data before the READ leaves, and completes an op that has no reply within the timeout with an error.
 
@@ -331,9 +342,9 @@ to EVICTING, and core ops that find an EVICTING line are nacked until it is repl
 clean. The clean and invalidate walks and the reconfiguration walk use the same state. A read of a line still
 in the write-back buffer is held until that write's BRESP.
 
-Refills, write-back reads, DMA landings and maintenance ops use the miss unit's requester. Read IDs come
-from one pool of 32 shared by MSHRs and DMA bursts. The DMA path keeps at least 16 bursts of 512 bytes in
-flight, which covers the 150-cycle memory latency of the streaming target.
+Refills, write-back reads and maintenance ops use the miss unit's requester. Read IDs come from one pool of
+32 shared by MSHRs (0 to 15) and NI-out's DMA bursts (16 to 31). The DMA path keeps 16 bursts of 512 bytes
+in flight, which covers the 150-cycle memory latency of the streaming target.
 
 The memory port is reset with the tile. An isolator on the memory side of the link, reset with the memory
 system and not with the tile, finishes any write burst that the tile's reset cut with zero-strobe beats,

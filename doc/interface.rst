@@ -366,6 +366,14 @@ The spm build
 
 ``scn_spm_top`` has exactly the ports of ``scn_cache_top`` without the ``m_axi_*`` group.
 
+The spm build has no tag compare, miss unit, reconfiguration or memory port, and all of its 512 KiB are
+scratchpad and event lines. The walk after reset makes every line of every way, way 0 included, a SCRATCHPAD
+line with zeroed rows, and region entries only say which way backs which part of the own window. DRAM space
+is reached through the memory tile named in ``MEMORY_TILE``: core loads and stores to DRAM are remote ops
+to it, and transfers with a DRAM source or destination send it READs and WRITEs (see Transfers). A cacheable
+entry is served as non-cacheable. A packet for DRAM space that reaches an spm tile is answered as a denied
+access.
+
 
 Reset and initialisation
 ========================
@@ -584,8 +592,9 @@ Each beat of a burst is looked up on its own. Its matched entry decides the path
      - the line's bank, locked way, event rules of its line state
    * - control alias
      - the line's tag: state and metadata
-   * - cacheable, DRAM space (cache build)
-     - the line's bank with tag compare; a miss allocates and refills
+   * - cacheable, DRAM space
+     - cache build: the line's bank with tag compare, and a miss allocates and refills; spm build: as
+       non-cacheable
    * - non-cacheable, DRAM space
      - cache build: a single-beat transaction on the memory port; spm build: a remote op to the memory tile
        named in ``MEMORY_TILE``
@@ -1163,14 +1172,24 @@ Transfers
 =========
 
 A fired command becomes a transfer. Its source, destination and ack addresses are checked first. The
-transfer is refused, nothing is sent and a refused command is logged when:
+transfer is refused, nothing is sent and a refused command is logged when one of the rules below is broken.
+The address logged is that of the first rule broken, in this order:
 
-- size is 0, or a word has bits set above its field;
-- the source fails the read check or the destination the write check (see Permissions and domains);
-- the ack address is nonzero and not in a tile window;
-- source and destination are both DRAM, or the source is another tile and the destination is DRAM;
-- the source is another tile or (spm build) DRAM, and the destination and a nonzero ack address lie on
-  different tiles.
+- size is 0, or a word has bits set above its field (the source address is logged);
+- the source fails the read check (source logged), or the destination the write check (destination
+  logged), see Permissions and domains. An address in DRAM space passes with a cacheable or non-cacheable
+  entry of the owner domain that grants the local permission;
+- the ack address is nonzero and not in a tile window; or the source is another tile or (spm build) DRAM,
+  the destination is a tile, and a nonzero ack address lies on another tile than the destination; or
+  (cache build) the destination is DRAM and a nonzero ack address is not on the own tile (the ack address
+  is logged);
+- the destination is DRAM and the source is DRAM or another tile; or a DRAM source or destination range,
+  from its first byte to its last, does not lie inside the region that holds its first byte (a region
+  below 1 KiB counts as 1 KiB). The DRAM address is logged, the source when it is in DRAM, else the
+  destination.
+
+The checks of tile-window addresses look at the first byte only, as the receiving tile checks every packet.
+Notification addresses in DRAM space are refused in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1184,24 +1203,80 @@ transfer is refused, nothing is sent and a refused command is logged when:
      - WRITEs to the destination tile, each acknowledged to the ack address
    * - own window
      - DRAM
-     - cache build: memory port writes, then the tile credits the ack counter itself (local add or ACK
-       packet); spm build: WRITEs to the memory tile, acknowledged after BRESP
+     - cache build: one write burst on the memory port per packet, then the tile adds the packet's bytes to
+       the ack counter itself; spm build: WRITEs to the memory tile, acknowledged after its BRESP
    * - another tile
      - own or a third tile
      - READs to the source tile; RDATAs land at the destination and credit the ack counter there
    * - DRAM
      - own or another tile
-     - cache build: memory port reads of up to 512 bytes, then WRITEs as for a local source; spm build: READs
-       to the memory tile
+     - cache build: read bursts on the memory port, then WRITEs as for a local source; spm build: READs to
+       the memory tile, whose RDATAs credit the ack counter at the destination
    * - DRAM or another tile
      - DRAM
      - refused (DRAM to DRAM and remote to DRAM)
 
 Transfers are byte granular. Packets carry up to 256 bytes and never cross a 256-byte boundary of their
-target (or return) address. Packets of one transfer and of different transfers may arrive in any order, and
-every byte is acknowledged exactly once, so the ack counter of a transfer of size s gains exactly s when all
-its packets land without failure. The tile round-robins between active transfers at packet boundaries. A
-source row with an uncorrectable word is sent with its flits poisoned.
+target (or return) address, and a packet of a local source never crosses the end of its source region.
+Packets of one transfer and of different transfers may arrive in any order, and every byte is acknowledged
+exactly once, so the ack counter of a transfer of size s gains exactly s when all its packets land without
+failure. The tile round-robins between active transfers at packet boundaries. A source row with an
+uncorrectable word is sent with its flits poisoned.
+
+A packet or remote op whose address lies in DRAM space goes to the tile in ``MEMORY_TILE``, read when the
+packet is built. Software changes ``MEMORY_TILE`` only while no DRAM traffic is in flight.
+
+DRAM source in the cache build
+------------------------------
+
+The source is read in bursts on the memory port with IDs 16 to 31. The bursts cover the 32-byte rows from
+the row of the first byte to the row of the last byte, in order, and each burst ends at a 512-byte boundary
+of the source or at the last row, so a burst has 1 to 16 beats (ARSIZE 5, INCR). Up to 16 bursts are in
+flight. A burst is asked for only while the tile holds buffer room for all its beats, and read data is
+never held up.
+
+The packets are those of a local source of the same size, cut at 256-byte boundaries of the destination
+only, with the same header fields (domain, ack address, incarnation of the ack tile). Their data is sent as
+soon as its beats have arrived. A transfer with a DRAM source leaves the round robin when its first packet
+is due: such transfers are read one after another, in the order they reach that point, and the bursts of
+the next one start while the packets of the one before are still leaving. Their packets take turns with the
+packets of other transfers at packet boundaries. The slot frees when the last packet has left.
+
+A read beat answered with an error response poisons the flits of every packet that carries a byte of its
+row, so the receiver answers those packets with failure ACKs and credits none of their bytes. Each failed
+burst is logged once as a local access error, with the address of its first row and the source
+{NI-out, own tile, owner domain}. The transfer goes on with its other packets.
+
+DRAM destination in the cache build
+-----------------------------------
+
+The packets are cut as for any destination, at 256-byte boundaries of the DRAM address and at the end of
+the source region, and each packet becomes one write burst with IDs 16 to 31: AWADDR is the row of its
+first byte, AWLEN the number of rows less one, and WSTRB sets exactly the packet's bytes. The write data of
+a burst follows its address, and up to 16 bursts are in flight. A beat whose source row holds an
+uncorrectable word is written with no strobe.
+
+When a burst's BRESP has arrived and the ack address is nonzero, the tile adds the packet's byte count to
+the ack counter as an ACK would. The add is checked like a store of the owner domain to the ack address
+(an own-window scratchpad region of that owner with local write permission). An add that meets a line
+other than a COUNTER line changes nothing.
+A burst that got an error response, or that carried a poisoned beat, adds nothing and sets the counter's
+sticky error. An error response is logged as a local access error with the burst's address. An add that
+fails the check is dropped and logged as a dropped reply with the ack address. The slot frees when the last
+packet's data has left, before its BRESP, as for a transfer over the network.
+
+The memory side of the link holds the bursts of a tile that is reset (see Reset of one tile alone), so after
+a reset no response of an older burst reaches the tile and no counter add is made for it.
+
+DRAM in the spm build
+---------------------
+
+The spm build has no memory port. A transfer with a DRAM source sends READs to the memory tile, with the
+DRAM address as target and the destination as return address, and the memory tile's RDATAs credit the ack
+counter on the destination tile as in any remote pull. A transfer with a DRAM destination sends WRITEs to
+the memory tile, which acknowledges each one to the ack address after its BRESP. Core loads and stores to
+DRAM space are remote ops to the memory tile (see Core port), with the acknowledgment, timeout, stale reply
+and incarnation rules of any other tile.
 
 
 Where requests meet
@@ -1247,6 +1322,17 @@ it touches. A packet of several rows is not atomic against other ops: each of it
        fail (SLVERR or failure reply); ops that still find it locked complete normally
    * - a core beat and an EVICTING line
      - the beat waits until the line is replaced, invalidated or cleaned
+   * - a DRAM transfer and a cached copy of one of its lines (cache build)
+     - transfers never look up the cache. A DRAM source is read from memory as it is, without a dirty
+       cached copy that has not been cleaned. A DRAM destination is written in memory only, and a cached
+       copy of a destination line stays stale until it is invalidated. Software cleans the source range and
+       invalidates the destination range by maintenance before it fires the command, and leaves both alone
+       until the transfer's bytes are acknowledged.
+   * - a core access and a transfer on one line
+     - the order is free. On a scratchpad line each row of a packet or burst and each core beat is atomic
+       and they run in bank grant order. On a DRAM line a core store is seen by a transfer that reads the
+       line only if the store reached memory before the burst read it, and a transfer that writes the line
+       and a core store to it reach memory in a free order.
    * - a load waiting for its refill and a younger core store to its line
      - the store waits until the load has replayed, so the load returns the older data
 
@@ -1552,6 +1638,12 @@ Per-class registers exist for classes 0 to 11 (offsets 0x100 to 0x1bc). STATUS r
 an access can complete, RECONF_BUSY while a reconfiguration runs, SPM_BUILD = 1 in the spm build, and
 RECONF_PRESENT and MAINT_PRESENT = 1 where the reconfiguration unit and the miss unit are built.
 
+Every register exists in both builds. In the spm build the reconfiguration and maintenance registers read
+and write as listed, but every start is refused: ``REFUSED`` is set, ``BUSY`` and ``DONE`` stay 0, and
+nothing else changes. ``STATUS`` reads SPM_BUILD = 1, RECONF_PRESENT = 0 and MAINT_PRESENT = 0 there.
+``MEMORY_TILE`` is used by the spm build for every DRAM access. The cache build reaches DRAM through its
+memory port, and the register only holds its value there.
+
 Region table fields
 -------------------
 
@@ -1652,9 +1744,9 @@ current release expects them:
 - memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access
   error for a request (with a failure reply) and as a dropped reply for a reply;
 - patrol scrubber: a correctable data error stays in the RAM until an op rewrites its row;
-- network interface in the tops: no credit is returned and nothing is sent, a remote beat waits with no
-  response and holds the core beats issued after it, pending fires are not drained, and a fired command
-  keeps its transfer slot.
+- memory port of the cache build for NI-out's bursts: no burst is accepted. A transfer with a DRAM source
+  keeps its transfer slot and sends nothing, and the first packet of a transfer with a DRAM destination
+  waits for its AW, which holds every later packet of a local source, so local transfers stop until reset.
 
 
 Figures

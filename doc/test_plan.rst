@@ -268,6 +268,11 @@ Core port
        non-cacheable DRAM beats refused; a remote beat without a ready network output holds later beats
      - directed
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``remote_and_dram``, ``remote_waits_without_ni``
+   * - CP-SPM
+     - spm build: cacheable and non-cacheable DRAM beats become remote ops, one a line, and DRAM without a
+       region or permission answers SLVERR with a log entry
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port_spm.py`` ``dram_beats_to_ni_out``, ``dram_faults``
    * - CA-QUEUE-END
      - entering QUEUE with a body that ends exactly at the region end is accepted, one entry more is refused
      - directed
@@ -365,6 +370,32 @@ Network interface
      - target
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``write_at_link_rate``, ``remote_write_latency``;
        ``dv/unit/ni_out/tb_ni_out.py`` ``test_throughput``, ``test_latency``
+   * - NI-DMA-1
+     - DRAM sources and destinations of the cache build against a memory on the burst interface with
+       150-cycle reads and random ready on AR, AW and W, mixed with local transfers and every DRAM refusal;
+       bursts end at 512-byte boundaries, write strobes cover exactly each packet, counter adds after BRESP
+     - random
+     - exists, ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_random``
+   * - NI-DMA-2
+     - error responses on read beats and write bursts, uncorrectable source rows of DRAM writes: poisoned
+       flits, failure adds, one log entry per failed burst
+     - directed
+     - exists, ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_errors``
+   * - NI-DMA-3
+     - sixteen 512-byte read bursts in flight, and the unit share of the DRAM-to-scratchpad figure (payload
+       bytes per cycle on the request output from a 150-cycle memory)
+     - target
+     - exists, ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_bursts_in_flight``,
+       ``test_dram_to_scratchpad_rate``; measured 28.3 bytes per cycle
+   * - NI-DMA-4
+     - reset with read and write bursts outstanding, then new DRAM transfers
+     - directed
+     - exists, ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_reset_mid_transfer``
+   * - NI-SPM-1
+     - spm build: DRAM sources pulled from and DRAM destinations written to the memory tile, refusals, core
+       DRAM ops sent to the memory tile
+     - random
+     - exists, ``dv/unit/ni_out/tb_ni_out_spm.py`` ``test_spm_dram_transfers``, ``test_spm_core_dram_ops``
 
 Miss unit and reconfiguration (cache build)
 -------------------------------------------
@@ -471,7 +502,7 @@ Top-level tests run four tiles of the cache build, and the spm build once it lan
    * - TOP-DRAM
      - DRAM to scratchpad against a 150-cycle AXI memory
      - target
-     - planned
+     - planned until the memory port carries NI-out's bursts; the network output's share is NI-DMA-3
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
