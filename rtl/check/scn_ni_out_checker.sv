@@ -252,6 +252,13 @@ module scn_ni_out_checker
   write_tag_free :
   assert property (@(posedge clk_i) disable iff (!checks_on) aw_valid |-> !writing_q[aw_tag]);
 
+  // The memory side answers only bursts that are outstanding.
+  read_data_of_outstanding_burst :
+  assert property (@(posedge clk_i) disable iff (!checks_on) r_valid |-> reading_q[r_tag]);
+
+  response_of_outstanding_burst :
+  assert property (@(posedge clk_i) disable iff (!checks_on) b_valid |-> writing_q[b_tag]);
+
   read_burst_inside_block :
   assert property (@(posedge clk_i) disable iff (!checks_on)
     ar_valid |-> !ar_addr[TileBit] && (ar_addr[RowOffsetW-1:0] == '0)

@@ -22,6 +22,7 @@ from tb_ni_out import (
 )
 
 ERR_LOCAL_ACCESS = 2
+ERR_REPLY_DROPPED = 4
 OP_ACK_ADD = 2
 DMA_BIT = 6
 DRAM = 0x40000000  # a 1 GiB cacheable region
@@ -204,7 +205,9 @@ class DmaBench(Bench):
         owner = header.domain
         if error:
             self.errors_expected.append((ERR_LOCAL_ACCESS, addr, err_source(TILE, owner)))
-        if header.ack_addr:
+        if header.ack_addr and not self.model.allowed(header.ack_addr, owner, write=True):
+            self.errors_expected.append((ERR_REPLY_DROPPED, header.ack_addr, err_source(TILE, owner)))
+        elif header.ack_addr:
             failure = int(error or poisoned)
             self.adds_expected[(header.ack_addr & ~63, 0 if failure else nbytes, failure)] += 1
 
@@ -245,6 +248,8 @@ def random_dram_command(rng, kind):
         return size, dram(0x1000), dram(0x9000), ack_own
     if kind == "remote_to_dram":
         return size, remote(REMOTE, 0x40), dram(0x2000), ack_own
+    if kind == "dram_ack_denied":  # the counter belongs to another domain: the add is dropped
+        return size, own(local), dram(rng.randrange(1 << 20)), own(0x20040)
     if kind == "dram_ack_far":
         return size, own(local), dram(0x3000), remote(THIRD, 0x40)
     if kind == "dram_past_region":
@@ -255,6 +260,7 @@ def random_dram_command(rng, kind):
 
 
 DMA_GOOD = ["dram_to_own", "dram_to_remote", "own_to_dram"]
+DMA_ADD_DENIED = ["dram_ack_denied"]
 DMA_BAD = ["dram_to_dram", "remote_to_dram", "dram_ack_far", "dram_past_region", "dram_no_region"]
 
 
@@ -264,7 +270,7 @@ async def test_dram_random(dut):
     bench = await start_dma(dut, 31, out_ready=0.8, bank_ready=0.8)
     rng = bench.rng
     for _ in range(80):
-        kind = rng.choice(DMA_GOOD * 3 + DMA_BAD + ["local"])
+        kind = rng.choice(DMA_GOOD * 3 + DMA_BAD + DMA_ADD_DENIED + ["local"])
         if kind == "local":
             bench.command(rng.randrange(1, 600), own(rng.randrange(0x4000)), remote(REMOTE, rng.randrange(1 << 20)),
                           own(0x7F00))
