@@ -1239,8 +1239,10 @@ The packets are those of a local source of the same size, cut at 256-byte bounda
 only, with the same header fields (domain, ack address, incarnation of the ack tile). Their data is sent as
 soon as its beats have arrived. A transfer with a DRAM source leaves the round robin when its first packet
 is due: such transfers are read one after another, in the order they reach that point, and the bursts of
-the next one start while the packets of the one before are still leaving. Their packets take turns with the
-packets of other transfers at packet boundaries. The slot frees when the last packet has left.
+the next one start while the packets of the one before are still leaving. The reader takes two such
+transfers at a time, and a further one waits in the round robin without holding up the others. Their
+packets take turns with the packets of other transfers at packet boundaries. The slot frees when the last
+packet has left.
 
 A read beat answered with an error response poisons the flits of every packet that carries a byte of its
 row, so the receiver answers those packets with failure ACKs and credits none of their bytes. Each failed

@@ -391,6 +391,11 @@ Network interface
      - reset with read and write bursts outstanding, then new DRAM transfers
      - directed
      - exists, ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_reset_mid_transfer``
+   * - NI-DMA-5
+     - five DRAM-source transfers, more than the burst reader takes, and a local transfer behind them that
+       finishes before the first DRAM one
+     - directed
+     - exists, ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_jobs_wait_alone``
    * - NI-SPM-1
      - spm build: DRAM sources pulled from and DRAM destinations written to the memory tile, refusals, core
        DRAM ops sent to the memory tile

@@ -54,24 +54,42 @@ module scn_ni_out_dma_write
   logic [NumDmaBursts-1:0] busy_q;
   logic [NumDmaBursts-1:0] failed_q;
   logic [NumDmaBursts-1:0] mem_error_q;
-  logic [      PaddrW-1:0] ack_q       [NumDmaBursts];
-  logic [      PaddrW-1:0] addr_q      [NumDmaBursts];
-  logic [     DomainW-1:0] owner_q     [NumDmaBursts];
-  logic [  PacketLenW-1:0] length_q    [NumDmaBursts];
+  logic [      PaddrW-1:0] ack_q        [NumDmaBursts];
+  logic [      PaddrW-1:0] addr_q       [NumDmaBursts];
+  logic [     DomainW-1:0] owner_q      [NumDmaBursts];
+  logic [  PacketLenW-1:0] length_q     [NumDmaBursts];
   logic [NumDmaBursts-1:0] free_first;
+  logic [     DmaTagW-1:0] first_free;
   logic [     DmaTagW-1:0] free_tag;
   logic                    tag_free;
+  logic                    aw_waiting_q;
+  logic [     DmaTagW-1:0] aw_tag_q;
 
   assign free_first = ~busy_q & (busy_q + 1'b1);
   assign tag_free   = (busy_q != '1);
 
   always_comb begin
-    free_tag = '0;
+    first_free = '0;
     for (int tag = 0; tag < NumDmaBursts; tag++) begin
       if (free_first[tag]) begin
-        free_tag |= DmaTagW'(tag);
+        first_free |= DmaTagW'(tag);
       end
     end
+  end
+
+  // A waiting AW keeps its tag, although a lower one may free meanwhile.
+  assign free_tag = aw_waiting_q ? aw_tag_q : first_free;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_waiting_q <= 1'b0;
+    end else begin
+      aw_waiting_q <= aw_valid_o && !aw_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    aw_tag_q <= free_tag;
   end
 
   // ADDRESS AND DATA

@@ -486,7 +486,7 @@ module scn_ni_out_table
         SchedEmit: begin
           if (sched_continue) begin
             sched_state_q <= SchedCheck;
-          end else if (emit || hand || sched_release) begin
+          end else if (emit || job_valid_o || sched_release) begin
             sched_state_q <= SchedIdle;
           end
         end
@@ -586,7 +586,8 @@ module scn_ni_out_table
   // The packet goes straight into the source queue, which takes it in the cycle it is offered.
   assign packet_valid_o = (sched_state_q == SchedEmit) && source_pass_q && !sched_stream_q;
 
-  // A transfer from DRAM leaves the round robin whole, as a job for the burst reader.
+  // A transfer from DRAM leaves the round robin whole, as a job for the burst reader. While the reader
+  // has no room for it, it keeps its turn in the round robin and the others go on.
   assign job_valid_o = (sched_state_q == SchedEmit) && source_pass_q && sched_stream_q;
   assign job_o.slot = sched_slot_q;
   assign job_o.source = cur_source_q;

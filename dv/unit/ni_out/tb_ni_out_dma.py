@@ -352,3 +352,20 @@ async def test_dram_reset_mid_transfer(dut):
     bench.check_dma()
 
 
+
+
+@cocotb.test()
+async def test_dram_jobs_wait_alone(dut):
+    """Local transfers go on while more DRAM-source transfers wait than the burst reader takes."""
+    bench = await start_dma(dut, 36, out_ready=1.0)
+    for number in range(5):
+        bench.command(16384, dram(0x40000 * (number + 1)), remote(REMOTE, 0x100000 * (number + 1)), own(0x7F00))
+    for _ in range(40):
+        await bench.step()
+    bench.command(512, own(0x1000), remote(THIRD, 0x2000), own(0x7F40))
+    await bench.run()
+    bench.check_errors()
+    local = [cycle for cycle, header, _ in bench.sent_packets if header.dest_tile == THIRD]
+    dram_packets = [cycle for cycle, header, _ in bench.sent_packets if header.dest_tile == REMOTE]
+    first_job_end = sorted(dram_packets)[63]
+    assert max(local) < first_job_end, f"the local transfer ended at {max(local)}, the first DRAM one at {first_job_end}"
