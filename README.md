@@ -92,10 +92,15 @@ may be up to two cycles late.
 ## Known issues
 
 - The miss unit is not built. The memory port stays idle, a cacheable access misses and answers SLVERR, a
-  non-cacheable DRAM access answers SLVERR, commands with a DRAM source or destination are refused, the
-  maintenance registers refuse every command, and the DRAM streaming target is not measured.
-- The spm build reaches DRAM through a memory tile, which is not built: its DRAM accesses answer SLVERR. The
-  spm build has no top-level test yet; it is linted and elaborated only.
+  non-cacheable DRAM access answers SLVERR, and the maintenance registers refuse every command. NI-out's DRAM
+  bursts meet a memory side that accepts nothing, so a transfer with a DRAM source keeps its slot and sends
+  nothing, and a transfer with a DRAM destination stops every later transfer that reads the own scratchpad
+  until reset. The DRAM streaming target is measured only at the NI-out unit (28.3 B/cycle).
+- The spm build sends its DRAM loads, stores and transfers to the memory tile in `MEMORY_TILE`, but a
+  cache-build tile does not yet serve DRAM-space packets as a memory tile, so they fail there. The spm build
+  has no top-level test yet; it is linted, elaborated and tested at the core-port and NI-out units.
+- DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
+  transfers behind it, though not the others.
 - Queue data rules (enqueue, dequeue, parked reads, follow-on FIFOs) are not built. Data ops on QUEUE lines
   answer SLVERR, and the protocol-model counterexamples that involve queues have no directed test yet.
 - The top-level test `CommitUnderTraffic` fails and is kept as an expected failure: a single-beat write
@@ -117,7 +122,8 @@ may be up to two cycles late.
   unit, and the error log's per-class capture is larger than it needs to be.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
-  half, because each unit's odd share was drawn as control.
+- Of the 33 planted faults in `dv/mutants.tsv`, 21 are in control logic and 12 in data paths, not half and
+  half, because each unit's odd share was drawn as control. M37 survives because it is equivalent (a one-bit
+  pointer), shown with Yosys's equivalence passes rather than eqy, and is waived in `dv/mutants_waived.txt`.
 - A CI run took 11 minutes on eight cores, past the ten-minute aim; on two cores it will take longer.
 - Formal proofs and coverage are not set up yet.
