@@ -1748,7 +1748,7 @@ current release expects them:
 - patrol scrubber: a correctable data error stays in the RAM until an op rewrites its row;
 - memory port of the cache build for NI-out's bursts: no burst is accepted. A transfer with a DRAM source
   keeps its transfer slot and sends nothing, and the first packet of a transfer with a DRAM destination
-  waits for its AW, which holds every later packet of a local source, so local transfers stop until reset.
+  waits for its AW and holds every later packet of a transfer that does not read DRAM, until reset.
 
 
 Figures

@@ -15,3 +15,4 @@ check/scn_event_checker.sv
 check/scn_noc_if_checker.sv
 check/scn_ni_in_checker.sv
 check/scn_ni_out_checker.sv
+check/scn_ni_out_dma_checker.sv

@@ -94,8 +94,8 @@ may be up to two cycles late.
 - The miss unit is not built. The memory port stays idle, a cacheable access misses and answers SLVERR, a
   non-cacheable DRAM access answers SLVERR, and the maintenance registers refuse every command. NI-out's DRAM
   bursts meet a memory side that accepts nothing, so a transfer with a DRAM source keeps its slot and sends
-  nothing, and a transfer with a DRAM destination stops every later transfer that reads the own scratchpad
-  until reset. The DRAM streaming target is measured only at the NI-out unit (28.3 B/cycle).
+  nothing, and a transfer with a DRAM destination stops every later transfer that does not read DRAM until
+  reset. The DRAM streaming target is measured only at the NI-out unit (28.3 B/cycle).
 - The spm build sends its DRAM loads, stores and transfers to the memory tile in `MEMORY_TILE`, but a
   cache-build tile does not yet serve DRAM-space packets as a memory tile, so they fail there. The spm build
   has no top-level test yet; it is linted, elaborated and tested at the core-port and NI-out units.
