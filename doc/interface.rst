@@ -1264,8 +1264,8 @@ the ack counter as an ACK would. The add is checked like a store of the owner do
 other than a COUNTER line changes nothing.
 A burst that got an error response, or that carried a poisoned beat, adds nothing and sets the counter's
 sticky error. An error response is logged as a local access error with the burst's address. An add that
-fails the check is dropped and logged as a dropped reply with the ack address. The slot frees when the last
-packet's data has left, before its BRESP, as for a transfer over the network.
+fails the check is dropped and logged as a dropped reply with the ack address. The slot frees once the last
+packet has been built, before its data has left and before its BRESP, as for a transfer over the network.
 
 The memory side of the link holds the bursts of a tile that is reset (see Reset of one tile alone), so after
 a reset no response of an older burst reaches the tile and no counter add is made for it.
