@@ -18,3 +18,4 @@ check/scn_queue_follow_checker.sv
 check/scn_noc_if_checker.sv
 check/scn_ni_in_checker.sv
 check/scn_ni_out_checker.sv
+check/scn_ni_out_dma_checker.sv

@@ -15,9 +15,7 @@ TESTS = [
     "SpmDramThroughMemoryTile",
 ]
 
-KNOWN_ISSUES = {
-    "SpmDramThroughMemoryTile": "the spm build's path to the memory tile is not built: DRAM-space beats answer SLVERR",
-}
+KNOWN_ISSUES = {}
 
 
 def sources():

@@ -97,15 +97,17 @@ may be up to two cycles late.
 ## Known issues
 
 - The miss unit is not built. The memory port stays idle, a cacheable access misses and answers SLVERR, a
-  non-cacheable DRAM access answers SLVERR, commands with a DRAM source or destination are refused, the
-  maintenance registers refuse every command, and the DRAM streaming target is not measured.
-- The spm build reaches DRAM through a memory tile, which is not built: its DRAM accesses answer SLVERR. The
-  spm build has no top-level test yet; it is linted and elaborated only.
+  non-cacheable DRAM access answers SLVERR, and the maintenance registers refuse every command. NI-out's DRAM
+  bursts meet a memory side that accepts nothing, so a transfer with a DRAM source keeps its slot and sends
+  nothing, and a transfer with a DRAM destination stops every later transfer that does not read DRAM until
+  reset. The DRAM streaming target is measured only at the NI-out unit (28.3 B/cycle).
+- The spm build sends its DRAM loads, stores and transfers to the memory tile in `MEMORY_TILE`, but a
+  cache-build tile does not yet serve DRAM-space packets as a memory tile, so they fail there. The spm build
+  has no top-level test yet; it is linted, elaborated and tested at the core-port and NI-out units.
+- DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
+  transfers behind it, though not the others.
 - A local core dequeue whose response address lies outside the own window answers SLVERR, because its
   stamp would need a second read port on the incarnation table. Remote core ops may enqueue but not dequeue.
-- The queue top-level tests (TOP-QUEUE-ORDER, -FULL, -WRAP, TOP-REPLY-QUEUE) are not written yet, and the tile
-  reference model has no queue rules, so the cache-top `ControlAlias` test, written when queue data ops
-  answered SLVERR, now disagrees with the RTL on the queue part of its script.
 - The top-level test `CommitUnderTraffic` fails and is kept as an expected failure: a single-beat write
   answered OKAY while a region-table commit flips the entry's write permission is missing from a later read
   of its line. The cause is not found yet, so a commit under write traffic can lose a write.
@@ -124,7 +126,8 @@ may be up to two cycles late.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
 - Of the 33 planted faults in `dv/mutants.tsv`, 21 are in control logic and 12 in data paths, not half and
-  half, because each unit's odd share was drawn as control.
+  half, because each unit's odd share was drawn as control. M44 survives because it is equivalent (a one-bit
+  pointer), shown with Yosys's equivalence passes rather than eqy, and is waived in `dv/mutants_waived.txt`.
 - The scrubber makes one report per row and per tag set write: a correctable word beside an uncorrectable
   one in its row, and a second correctable entry of the set it writes back, are corrected without a
   report of their own, as the specification says, so the scrub counts can be low when two faults meet.
