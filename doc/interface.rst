@@ -1376,8 +1376,10 @@ Registers
 =========
 
 The registers are 32 bits at word-aligned offsets. Once the tile has initialised, accesses complete with no
-wait state, except a read of ``INC_TABLE_DATA``, which may wait a few cycles while the network output reads
-the table. Writes honour ``apb_pstrb``: bytes whose strobe is clear keep their value. An access to an offset
+wait state, with two exceptions. A read of ``INC_TABLE_DATA`` may wait a few cycles while the network output
+reads the table. In the cache build, an access to a region table register (offsets 0x010 to 0x02c) that
+directly follows a write of ``RECONF_CONTROL`` with START set waits one cycle while the reconfiguration unit
+reads the table. Writes honour ``apb_pstrb``: bytes whose strobe is clear keep their value. An access to an offset
 not listed, or not word aligned, and a write to a read-only register answer PSLVERR and change nothing.
 Writes to read-only fields of a read-write register are ignored, and reserved bits read 0. ``apb_pprot`` is
 ignored.

@@ -1,6 +1,6 @@
 """Region table reference model: shadow entries, atomic commit, lowest-index lookup."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 PADDR_W = 40
 NUM_REGIONS = 64
@@ -93,4 +93,9 @@ class RegionTable:
         return 0, 0, Region()
 
     def lookup_packed(self, addr):
-        return pack_hit(*self.lookup(addr))
+        """Lookup result as the table port returns it: the base as matched, zero below the size."""
+        hit, index, region = self.lookup(addr)
+        if hit:
+            shift = min(max(region.size_log2, REGION_MIN_LOG2), PADDR_W)
+            region = replace(region, base=((addr >> shift) << shift) >> REGION_MIN_LOG2)
+        return pack_hit(hit, index, region)

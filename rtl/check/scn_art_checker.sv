@@ -1,18 +1,24 @@
-// Assertions on the region table: one winner per lookup and atomic commits.
+// Assertions on the region table: one winner per lookup, commit sources and atomic commits.
 module scn_art_checker
   import scn_pkg::*;
 #(
-    parameter int unsigned NumPorts = 3
+    parameter int unsigned NumPorts = 3,
+    parameter int unsigned AttributesW = 21
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input region_t                      shadow       [NumRegions],
-    input region_t                      active       [NumRegions],
-    input logic                         commit,
-    input logic        [RegionIdxW-1:0] commit_index,
-    input logic        [NumRegions-1:0] match        [  NumPorts],
-    input logic        [NumRegions-1:0] winner       [  NumPorts],
-    input region_hit_t                  lookup_result[  NumPorts]
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          commit,
+    input logic        [ RegionIdxW-1:0] commit_index,
+    input region_t                       commit_entry,
+    input logic        [ RegionIdxW-1:0] read_index_q,
+    input logic                          last_write_q,
+    input logic        [ RegionIdxW-1:0] last_write_index_q,
+    input logic        [AttributesW-1:0] attributes        [NumRegions],
+    input logic        [RegionBaseW-1:0] breaks_on_one     [NumRegions],
+    input logic        [RegionBaseW-1:0] breaks_on_zero    [NumRegions],
+    input logic        [ NumRegions-1:0] match             [  NumPorts],
+    input logic        [ NumRegions-1:0] winner            [  NumPorts],
+    input region_hit_t                   lookup_result     [  NumPorts]
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -31,18 +37,22 @@ module scn_art_checker
   assign checks_on = rst_ni && reset_seen;
 
   // PREVIOUS CYCLE
-  logic                     checking_q;
-  logic                     commit_q;
-  logic    [RegionIdxW-1:0] commit_index_q;
-  region_t                  committed_q;
-  region_t                  active_q       [NumRegions];
+  logic                      checking_q;
+  logic                      commit_q;
+  logic    [ RegionIdxW-1:0] commit_index_q;
+  region_t                   committed_q;
+  logic    [AttributesW-1:0] attributes_q    [NumRegions];
+  logic    [RegionBaseW-1:0] breaks_on_one_q [NumRegions];
+  logic    [RegionBaseW-1:0] breaks_on_zero_q[NumRegions];
 
   always_ff @(posedge clk_i) begin
-    checking_q     <= rst_ni;
-    commit_q       <= commit;
-    commit_index_q <= commit_index;
-    committed_q    <= shadow[commit_index];
-    active_q       <= active;
+    checking_q       <= rst_ni;
+    commit_q         <= commit;
+    commit_index_q   <= commit_index;
+    committed_q      <= commit_entry;
+    attributes_q     <= attributes;
+    breaks_on_one_q  <= breaks_on_one;
+    breaks_on_zero_q <= breaks_on_zero;
   end
 
   // LOOKUPS
@@ -67,27 +77,61 @@ module scn_art_checker
   end
 
   // COMMITS
+  // The table has the committed entry only from the last shadow write or the last read index.
+  a_commit_source :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      commit |-> (last_write_q && last_write_index_q == commit_index)
+      || (read_index_q == commit_index));
+
+  logic [RegionBaseW-1:0] compared;
+  logic [AttributesW-1:0] committed_attributes;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < RegionBaseW; bit_index++) begin
+      compared[bit_index] = 32'(committed_q.size_log2) <= bit_index + RegionMinLog2;
+    end
+  end
+
+  assign committed_attributes = {
+    committed_q.valid,
+    committed_q.kind,
+    committed_q.size_log2,
+    committed_q.way,
+    committed_q.owner,
+    committed_q.local_perm,
+    committed_q.remote_perm
+  };
+
   a_commit_whole_entry :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-      checking_q && commit_q |-> active[commit_index_q] == committed_q);
+      checking_q && commit_q |-> attributes[commit_index_q] == committed_attributes
+      && breaks_on_zero[commit_index_q] == (compared & committed_q.base)
+      && breaks_on_one[commit_index_q] == (compared & ~committed_q.base));
 
   for (genvar entry = 0; entry < NumRegions; entry++) begin : g_entry
     a_only_commit_changes :
     assert property (@(posedge clk_i) disable iff (!checks_on)
         checking_q && !(commit_q && commit_index_q == RegionIdxW'(entry))
-        |-> active[entry] == active_q[entry]);
+        |-> attributes[entry] == attributes_q[entry]
+        && breaks_on_one[entry] == breaks_on_one_q[entry]
+        && breaks_on_zero[entry] == breaks_on_zero_q[entry]);
   end
 
 endmodule
 
 bind scn_art scn_art_checker u_art_checker (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .shadow       (shadow),
-    .active       (active),
-    .commit       (art_config.commit),
-    .commit_index (art_config.commit_index),
-    .match        (match),
-    .winner       (winner),
-    .lookup_result(lookup_result)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .commit            (art_config.commit),
+    .commit_index      (art_config.commit_index),
+    .commit_entry      (commit_entry),
+    .read_index_q      (read_index_q),
+    .last_write_q      (last_write_q),
+    .last_write_index_q(last_write_index_q),
+    .attributes        (attributes),
+    .breaks_on_one     (breaks_on_one),
+    .breaks_on_zero    (breaks_on_zero),
+    .match             (match),
+    .winner            (winner),
+    .lookup_result     (lookup_result)
 );

@@ -91,6 +91,7 @@ module scn_csr
   logic                base_ready;
   logic                inc_data_read;
   logic                inc_data_q;
+  logic                art_wait;
   logic                transfer;
   logic                write_accept;
   logic                unmapped;
@@ -103,7 +104,7 @@ module scn_csr
   assign access        = psel && penable;
   assign base_ready    = rst_ni && init_done_i;
   assign inc_data_read = !pwrite && (paddr == RegIncTableData);
-  assign pready        = base_ready && (!inc_data_read || inc_data_q);
+  assign pready        = base_ready && (!inc_data_read || inc_data_q) && !art_wait;
   assign transfer      = access && pready;
   assign pslverr       = transfer && (unmapped || (pwrite && read_only));
   assign write_accept  = transfer && pwrite && !unmapped && !read_only;
@@ -348,7 +349,6 @@ module scn_csr
     end
   end
 
-  assign art_config.read_index = art_index_q;
   assign art_config.shadow_index = art_index_q;
   assign art_config.shadow_entry = shadow_next;
   assign art_config.shadow_write = write_to(
@@ -442,6 +442,25 @@ module scn_csr
       maint_start_q    <= maint_start;
       maint_done_q     <= maint_done_i || (maint_done_q && !maint_start);
       maint_refused_q  <= maint_refused_i || (maint_refused_q && !maint_start);
+    end
+  end
+
+  // REGION TABLE READ PORT
+  // The table answers a read index in the next cycle. A start write presents its entry for the
+  // reconfiguration unit to check in the start cycle, and the unit takes the read index in that cycle,
+  // so a region table access right after it waits one cycle.
+  logic art_register;
+  logic art_stale_q;
+
+  assign art_config.read_index = reconf_start ? merged[ReconfIndexLsb+:RegionIdxW] : art_index_q;
+  assign art_register = (paddr >= RegArtIndex) && (paddr <= RegArtActiveCtl);
+  assign art_wait = art_stale_q && art_register;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      art_stale_q <= 1'b0;
+    end else begin
+      art_stale_q <= ReconfPresent && reconf_start_q;
     end
   end
 

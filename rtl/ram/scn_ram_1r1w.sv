@@ -1,7 +1,8 @@
 // Two-port RAM wrapper, one read and one write port: flops up to 4096 bits, fakeregfile tiles above.
 module scn_ram_1r1w #(
     parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64
+    parameter int unsigned Width = 64,
+    parameter bit UseMacro = 1'b0  // register-file tiles whatever the size
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,
@@ -17,7 +18,7 @@ module scn_ram_1r1w #(
   localparam int unsigned MacroAddrW = 6;
   localparam int unsigned MacroW = 64;
 
-  if (Depth * Width <= FlopLimit) begin : g_flops
+  if (!UseMacro && (Depth * Width <= FlopLimit)) begin : g_flops
 
     logic [Width-1:0] mem[Depth];
 

@@ -53,6 +53,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.model = RegionTable()
         self.anchors = [self.rng.getrandbits(PADDR_W) for _ in range(6)]
+        self.last_read = 0
+        self.last_write = None
         self.idle()
 
     def idle(self):
@@ -75,11 +77,21 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
         self.model.reset()
+        self.last_read = 0
+        self.last_write = None
         self.dut.rst_ni.value = 1
 
+    def commit_choice(self):
+        """A commit names the entry read or written in the cycle before."""
+        if self.last_write is not None and self.rng.random() < 0.5:
+            return self.last_write
+        return self.last_read
+
     async def cycle(self, shadow_write=None, commit=None, addrs=None, read_index=0):
-        """Drive one cycle, check the combinational outputs, then clock the model."""
+        """Drive one cycle, check the lookups and the readback of the last read index."""
         dut = self.dut
+        if commit is not None:
+            assert commit in (self.last_read, self.last_write), "test breaks the commit rule"
         dut.shadow_write.value = int(shadow_write is not None)
         if shadow_write is not None:
             dut.shadow_index.value = shadow_write[0]
@@ -99,10 +111,12 @@ class Bench:
                 f"{port} lookup {addr:#012x}: got {got:#x}, expected {expected:#x} "
                 f"({self.model.lookup(addr)})"
             )
-        assert int(dut.read_shadow.value) == self.model.shadow[read_index].pack(), "shadow readback"
-        assert int(dut.read_active.value) == self.model.active[read_index].pack(), "active readback"
+        assert int(dut.read_shadow.value) == self.model.shadow[self.last_read].pack(), "shadow readback"
+        assert int(dut.read_active.value) == self.model.active[self.last_read].pack(), "active readback"
         await RisingEdge(dut.clk_i)
         self.model.step(shadow_write, commit)
+        self.last_read = read_index
+        self.last_write = shadow_write[0] if shadow_write is not None else None
 
     async def fill(self):
         for index in range(NUM_REGIONS):
@@ -125,8 +139,9 @@ async def random_lookups(dut):
             index = rng.randrange(NUM_REGIONS) if rng.random() < 0.5 else rng.randrange(8)
             shadow_write = (index, random_region(rng, bench.anchors))
         if rng.random() < 0.2:
-            commit = rng.randrange(NUM_REGIONS) if rng.random() < 0.5 else rng.randrange(8)
-        await bench.cycle(shadow_write, commit, read_index=rng.randrange(NUM_REGIONS))
+            commit = bench.commit_choice()
+        read_index = rng.randrange(NUM_REGIONS) if rng.random() < 0.5 else rng.randrange(8)
+        await bench.cycle(shadow_write, commit, read_index=read_index)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -167,7 +182,7 @@ async def reset_mid_traffic(dut):
         for _ in range(200):
             await bench.cycle(
                 (rng.randrange(NUM_REGIONS), random_region(rng, bench.anchors)),
-                rng.randrange(NUM_REGIONS),
+                bench.commit_choice(),
                 read_index=rng.randrange(NUM_REGIONS),
             )
         # Traffic keeps running while reset is low
@@ -177,6 +192,8 @@ async def reset_mid_traffic(dut):
         for _ in range(3):
             await RisingEdge(dut.clk_i)
         bench.model.reset()
+        bench.last_read = 0
+        bench.last_write = None
         dut.rst_ni.value = 1
         region = Region(valid=1, kind=1, size_log2=12, base=rng.getrandbits(30), way=3)
         await bench.cycle(shadow_write=(5, region), read_index=5)

@@ -8,5 +8,7 @@ HERE = Path(__file__).resolve().parent
 
 
 def test_art():
-    sources = rtl_files("art/*.sv", "check/scn_art_checker.sv") + [HERE / "art_tb.sv"]
+    sources = rtl_files(
+        "ram/scn_ram_1r1w.sv", "ram/model/fakeregfile_64x64.sv", "art/*.sv", "check/scn_art_checker.sv"
+    ) + [HERE / "art_tb.sv"]
     check("art_tb", sources, "tb_art", HERE, "art", seed=1)
