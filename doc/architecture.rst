@@ -357,6 +357,56 @@ keeps the line and retries it after a short delay. There is no abort, so a line 
 BUSY high. A register commit in the same cycle as the walk's own commit is held for one cycle.
 
 
+Region table and error log
+==========================
+
+The active entries are flops, because the three lookups read all 64 of them every cycle. For each base bit
+an entry keeps two flags, set at commit from the base and the size: an address bit of 1 breaks the match,
+or an address bit of 0 does. A lookup therefore needs one gate per bit and no size decode, and it returns
+the winning entry's attributes with the base as matched (address bits at and above the region size, zero
+below and on a miss). The shadow entries, and a copy of the active entries as committed, sit in two 64x64
+register files, since only readback and commit read them. Flops per entry say which entries were written
+or committed since reset, and the others read as zero.
+
+The table reads both register files at ``read_index`` every cycle and answers in the next cycle, with the
+shadow write and the commit of that cycle bypassed. A commit takes its entry from the shadow write of the
+cycle before when that names the same entry, and from the readback otherwise, so a commit must name the
+entry written or read in the cycle before. The checker asserts this rule.
+
+- Register commits name ``ART_INDEX``, which is also the read index, and which changes at least two cycles
+  before the next access, so reads and field merges need no wait state.
+- A walk commit follows its own shadow write, and a held register commit follows the walk commit.
+- A write of ``RECONF_CONTROL`` with START set presents its index for one cycle, so the unit checks the
+  entry in the start cycle. The unit takes the read index in that cycle, so a region table access right
+  after it waits one cycle.
+
+The error log counts every report. Each class captures its first error only from the units that raise it,
+which keeps the capture multiplexers to one or a few inputs per class:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Reporter
+     - Classes
+   * - core port
+     - LOCAL_ACCESS
+   * - tag pipe (eight)
+     - ECC_CORRECTED, ECC_UNCORRECTED, SLOTS_EXHAUSTED
+   * - data bank (eight)
+     - ECC_CORRECTED, ECC_UNCORRECTED
+   * - event unit
+     - FIRE_OVERFLOW
+   * - network input
+     - REMOTE_ACCESS, REPLY_DROPPED, STALE_REPLY, POISON, MALFORMED
+   * - network output
+     - STALE_REPLY, TIMEOUT, COMMAND_REFUSED
+   * - miss unit
+     - LOCAL_ACCESS
+
+A unit that raises a class outside this table must be added to it; the log checker flags such a report.
+
+
 RAMs
 ====
 
@@ -382,8 +432,14 @@ macros.
      - sets per bank rows by 16 entries
      - 64 rows by 544 bits: nine 64x64 side by side
      - 16 rows by 576 bits: nine 64x64 side by side
+   * - region table shadow and active copy
+     - 64 entries by 51 bits
+     - one 64x64 each
+     - one 64x64 each
 
 Tables above 4,096 bits (transfer table, MSHR and write-back data, packet buffers) also use the wrappers.
+The region table asks ``scn_ram_1r1w`` for macros although its tables are smaller, so they do not become
+flops with full-width selects.
 
 
 Reset

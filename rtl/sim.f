@@ -4,6 +4,7 @@ ram/model/fakeram7_256x32.sv
 ram/model/fakeregfile_64x64.sv
 check/scn_art_checker.sv
 check/scn_csr_checker.sv
+check/scn_err_log_checker.sv
 check/scn_core_port_checker.sv
 check/scn_core_rob_checker.sv
 check/scn_bank_xbar_checker.sv

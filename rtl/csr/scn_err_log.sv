@@ -37,12 +37,51 @@ module scn_err_log
     end
   end
 
+  // CAPTURE SOURCES
+  // Each class captures only from the reporters that raise it, which keeps the capture muxes to a
+  // few inputs. A report outside this table is counted but not captured, and the checker flags it.
+  function automatic logic [NumErrReporters-1:0] class_sources(err_class_e cls);
+    logic [NumErrReporters-1:0] sources;
+    sources = '0;
+    unique case (cls)
+      ErrEccCorrected, ErrEccUncorrected: begin
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          sources[ErrTagBase+bank]  = 1'b1;
+          sources[ErrDataBase+bank] = 1'b1;
+        end
+      end
+      ErrSlotsExhausted: begin
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          sources[ErrTagBase+bank] = 1'b1;
+        end
+      end
+      ErrLocalAccess: begin
+        sources[ErrCore] = 1'b1;
+        sources[ErrMiss] = 1'b1;
+      end
+      ErrStaleReply: begin
+        sources[ErrNiIn]  = 1'b1;
+        sources[ErrNiOut] = 1'b1;
+      end
+      ErrRemoteAccess, ErrReplyDropped, ErrPoison, ErrMalformed: sources[ErrNiIn] = 1'b1;
+      ErrTimeout, ErrCommandRefused: sources[ErrNiOut] = 1'b1;
+      ErrFireOverflow: sources[ErrEvent] = 1'b1;
+      default: sources = '0;
+    endcase
+    return sources;
+  endfunction
+
   // PER CLASS
-  logic [NumErrClasses-1:0] status_cleared;
+  logic [  NumErrClasses-1:0] status_cleared;
+  logic [NumErrReporters-1:0] class_capture  [NumErrClasses];  // reports this class may capture
 
   assign status_cleared = status_o & ~status_clear_i;
 
   for (genvar cls = 0; cls < NumErrClasses; cls++) begin : g_class
+
+    localparam logic [NumErrReporters-1:0] Sources = class_sources(err_class_e'(cls));
+
+    assign class_capture[cls] = class_hit[cls] & Sources;
 
     logic [     HitsW-1:0] hits;
     logic [    CountW-1:0] count_base;
@@ -51,14 +90,14 @@ module scn_err_log
     logic [    PaddrW-1:0] first_addr;
     logic [ErrSourceW-1:0] first_source;
 
-    // Reporters of one cycle all count; the lowest-numbered one is captured.
+    // Reporters of one cycle all count; the lowest-numbered source is captured.
     always_comb begin
       hits = '0;
       first_addr = '0;
       first_source = '0;
       for (int reporter = NumErrReporters - 1; reporter >= 0; reporter--) begin
         hits += HitsW'(class_hit[cls][reporter]);
-        if (class_hit[cls][reporter]) begin
+        if (class_capture[cls][reporter]) begin
           first_addr   = report_i[reporter].addr;
           first_source = report_i[reporter].source;
         end
@@ -67,7 +106,7 @@ module scn_err_log
 
     assign count_base = count_clear_i[cls] ? '0 : count_o[cls];
     assign count_sum = {1'b0, count_base} + (CountW + 1)'(hits);
-    assign capture = (hits != '0) && !status_cleared[cls];
+    assign capture = (class_capture[cls] != '0) && !status_cleared[cls];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin

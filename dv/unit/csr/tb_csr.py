@@ -16,6 +16,7 @@ from dv.model.csr import (
     NUM_ERR_CLASSES,
     NUM_REPORTERS,
     REG,
+    REPORTER_CLASSES,
     REPORT_W,
     CsrModel,
     Inputs,
@@ -175,7 +176,7 @@ class Bench:
         self.tasks = []
 
     async def reporters(self, rate, classes=None):
-        """Random reports, several per cycle and often into one class."""
+        """Random reports of each reporter's own classes, several per cycle and often into one class."""
         dut = self.dut
         rng = self.rng
         while True:
@@ -183,12 +184,17 @@ class Bench:
             valid = 0
             packed = 0
             hot = rng.randrange(NUM_ERR_CLASSES + 2)
-            for reporter in range(NUM_REPORTERS):
-                if rng.random() < rate:
+            for reporter, own in enumerate(REPORTER_CLASSES):
+                allowed = own if classes is None else [cls for cls in own if cls in classes]
+                if allowed and rng.random() < rate:
                     valid |= 1 << reporter
-                    cls = hot if rng.random() < 0.5 else rng.randrange(16)
+                    if hot in allowed and rng.random() < 0.5:
+                        cls = hot
+                    else:
+                        # Codes 12 to 15 name no class and are ignored
+                        cls = rng.choice(allowed) if rng.random() < 0.9 else rng.randrange(NUM_ERR_CLASSES, 16)
                     if classes is not None:
-                        cls = rng.choice(classes)
+                        cls = rng.choice(allowed)
                     report = Report(cls=cls, addr=rng.getrandbits(PADDR_W), source=rng.getrandbits(13))
                     packed |= report.pack() << (REPORT_W * reporter)
             dut.err_valid.value = valid
@@ -401,18 +407,21 @@ async def error_log(dut):
     bench.stop_tasks()
     await RisingEdge(dut.clk_i)
     dut.err_valid.value = 0
-    # First class: clear everything, then one report per reporter with distinct classes in one cycle
+    # First class: clear everything, then five reports of four classes in one cycle
     await bench.write("ERR_STATUS", 0xFFF)
     await bench.read("ERR_FIRST_CLASS", 0)
     await RisingEdge(dut.clk_i)
-    reports = [Report(cls=c, addr=0x80_1234_5600 + c, source=c) for c in (7, 3, 7, 11, 2)]
-    dut.err_valid.value = 0b11111
-    dut.err_report.value = sum(report.pack() << (REPORT_W * r) for r, report in enumerate(reports))
+    classes = {1: 1, 9: 1, 17: 10, 18: 3, 19: 11}
+    dut.err_valid.value = sum(1 << r for r in classes)
+    dut.err_report.value = sum(
+        Report(cls=c, addr=0x80_1234_5600 + r, source=r).pack() << (REPORT_W * r) for r, c in classes.items()
+    )
     await RisingEdge(dut.clk_i)
     dut.err_valid.value = 0
-    await bench.read("ERR_FIRST_CLASS", (1 << 31) | 7)
-    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 7 + 4, 0x1234_5607)
-    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 7 + 12, 7)
+    await bench.read("ERR_FIRST_CLASS", (1 << 31) | 1)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 1 + 4, 0x1234_5601)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 1 + 12, 1)
+    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 3 + 4, 0x1234_5612)
     await bench.write("ERR_IRQ_ENABLE", 1 << 11)
     await bench.write("IRQ_ENABLE", 1)
     await bench.read("IRQ_STATUS", 1)
@@ -420,15 +429,15 @@ async def error_log(dut):
     await bench.write("ERR_STATUS", 1 << 11)
     await bench.read("IRQ_STATUS", 0)
     assert int(dut.irq_o.value) == 0
-    # Saturation: all five reporters into one class
-    bench.spawn(bench.reporters(1.0, classes=[5]))
-    while bench.model.err_count[5] < COUNT_MAX:
+    # Saturation: all sixteen bank reporters into one class
+    bench.spawn(bench.reporters(1.0, classes=[0]))
+    while bench.model.err_count[0] < COUNT_MAX:
         await RisingEdge(dut.clk_i)
     for _ in range(20):
         await RisingEdge(dut.clk_i)
-    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5, COUNT_MAX)
-    await bench.write(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5, 0)
-    await bench.read(ERR_CLASS_BASE + ERR_CLASS_STRIDE * 5)
+    await bench.read(ERR_CLASS_BASE, COUNT_MAX)
+    await bench.write(ERR_CLASS_BASE, 0)
+    await bench.read(ERR_CLASS_BASE)
     bench.stop_tasks()
 
 
