@@ -468,7 +468,9 @@ link 12; network 4; input buffer, decode, region check, two bank writes and the 
 Layout runs unit by unit at 128 KiB from one config and SDC, because a whole tile at that size is still far
 past what one run takes: a bank slice (tag pipe and data bank), the crossbar, the region table, the network
 output, the network input with ``scn_noc_if``, the event unit, the miss unit, the core port, and the
-registers with the reconfiguration unit. The full-size design is synthesized and timed whole.
+registers with the reconfiguration unit. The full-size design is synthesized and timed whole, with every
+unit kept as a block of its own so that ABC maps one unit at a time. Flattened, the tile reaches ABC as a
+single network of about 475,000 gates, and that run had not finished after half an hour.
 
 
 Protocol models

@@ -18,3 +18,11 @@ set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
+
+# EXCEPTIONS
+# The tile number is a strap held constant while rst_ni is high (interface specification, Ports),
+# so no path from it is timed.
+set strap_ports [get_ports -quiet tile_id_i*]
+if {[llength $strap_ports] > 0} {
+  set_false_path -from $strap_ports
+}

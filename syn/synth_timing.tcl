@@ -25,7 +25,7 @@ report_cell_usage
 # SLOW CORNER
 report_worst_slack -max -digits 0
 report_tns -max -digits 0
-report_checks -scenes WC -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+report_checks -scenes WC -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
   -format end -digits 0
 report_checks -scenes WC -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -format short
