@@ -470,7 +470,10 @@ past what one run takes: a bank slice (tag pipe and data bank), the crossbar, th
 output, the network input with ``scn_noc_if``, the event unit, the miss unit, the core port, and the
 registers with the reconfiguration unit. The full-size design is synthesized and timed whole, with every
 unit kept as a block of its own so that ABC maps one unit at a time. Flattened, the tile reaches ABC as a
-single network of about 475,000 gates, and that run had not finished after half an hour.
+single network of about 475,000 gates, and that run had not finished after half an hour. Two timing
+exceptions apply, each with its reason beside it in the constraints: a false path from ``tile_id_i``,
+a strap held constant while the tile runs, and, before placement only, from ``rst_ni``, whose fan-out is
+not buffered until placement.
 
 
 Protocol models

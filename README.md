@@ -72,7 +72,8 @@ packages and runs the checks that CI runs.
 | `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt` |
 | `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI |
 | `make model` | the two rumur protocol models, outside CI |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7, outside CI |
+| `make synth` | the full-size cache build through the OpenROAD flow on ASAP7, unit by unit, timed at the slow corner before placement; prints cells per unit and slack per unit, outside CI |
+| `make pnr` | layout of units at 128 KiB through the same flow, outside CI |
 
 The test command used by CI is `bash .ci/run`.
 
@@ -85,6 +86,8 @@ The test command used by CI is `bash .ci/run`.
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured, no miss unit | |
+| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 803,952 in all; region table 34,818; four units past the limit (see known issues) | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -372 ps, core port (see known issues) | `make synth` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -112,9 +115,16 @@ may be up to two cycles late.
   across tiles, remote pull and local copies through the loopback at the system level, an acknowledgment and
   a core store meeting on one counter in one cycle, a tile reset while others send to it, and the
   third-tile incarnation case.
-- `make synth` did not finish on the full-size design within the time given to it, and `make pnr` has not
-  routed a unit yet. The region table alone synthesizes to about 71,000 cells, past the layout limit for one
-  unit, and the error log's per-class capture is larger than it needs to be.
+- The full-size cache build misses 360 MHz before placement by 372 ps at the slow corner. Every failing
+  endpoint (about 5,900) lies on one path family: a core-port beat address through the region table lookup
+  and the core-port decode into the write tracker, or into NI-out's capture of a core remote op. The core
+  port selects, looks up and issues a beat in one cycle, and the fix is a pipeline stage there. Two attempts
+  did not close it. A false path from the tile-number strap took 257 ps off the worst path, and a
+  priority-tree select in the region table gained 124 ps in a unit run but added 5,600 cells, past the
+  layout limit, so it was not kept.
+- Four units are past the 40,000-cell layout limit at full size: the crossbar (248,402 cells, most of them
+  its 32 request queues with 256-bit rows in flops), NI-in (49,966), NI-out (48,833) and the core port
+  (43,934). `make pnr` has not routed a unit yet.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
 - Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
