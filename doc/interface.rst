@@ -1372,7 +1372,10 @@ Outcomes
      - nothing sent
      - COMMAND_REFUSED
 
-A full queue is not an error and is not logged.
+A full queue is not an error and is not logged. A core beat that the region table passes and its line
+refuses is logged once by its bank, at the beat's address (the alias address for a control alias store) and
+with the source the core port gives its own refusals. When such an op also meets a tag error, only the tag
+error is logged.
 
 Error log
 ---------

@@ -45,7 +45,11 @@ module scn_tag_decode
     output tag_payload_t            meta_o,
     output logic                    change_o,   // way_o takes meta_o
     output logic                    heal_o,     // a walk rewrites an uncorrectable entry
-    output logic         [WayW-1:0] way_o
+    output logic         [WayW-1:0] way_o,
+
+    // Core op refused here, logged as a local access
+    output logic              refused_o,
+    output logic [PaddrW-1:0] refused_addr_o
 );
 
   localparam int unsigned WordBytes = WordW / 8;
@@ -131,6 +135,7 @@ module scn_tag_decode
   bank_resp_e  queue_resp;
   queue_meta_t queue_next;
   logic        queue_follow;
+  logic        queue_full;
   logic        queue_parked;
   logic        queue_reserved;
 
@@ -149,6 +154,7 @@ module scn_tag_decode
       .resp_o     (queue_resp),
       .meta_o     (queue_next),
       .follow_o   (queue_follow),
+      .full_o     (queue_full),
       .record_o   (follow_record_o)
   );
 
@@ -420,6 +426,26 @@ module scn_tag_decode
   assign way_o = way;
   assign heal_o = valid_i && (req_i.op == BopMaint) && current_poison && (resp == BrspOkay);
   assign change_o = valid_i && !nack && (next != current);
+
+  // REFUSAL
+  // A full queue and a denied counter slot answer SLVERR without a local access entry. The bank
+  // never sees the beat address, so the lowest enabled byte stands for it.
+  logic [RowOffsetW-1:0] first_byte;
+
+  always_comb begin
+    first_byte = '0;
+    for (int byte_index = RowBytes - 1; byte_index >= 0; byte_index--) begin
+      if (req_i.strb[byte_index]) begin
+        first_byte = RowOffsetW'(byte_index);
+      end
+    end
+  end
+
+  assign refused_o = valid_i && core && !nack && (req_i.op != BopMaint) && (resp == BrspError)
+      && !slot_denied_o && !(queue_full && (req_i.op == BopWrite) && (current.state == StQueue));
+  assign refused_addr_o = {
+    !req_i.cached, req_i.tag, req_i.bank_set, BankW'(Bank), req_i.row, first_byte
+  };
 
   assign data_op_o = '{
           op: op,

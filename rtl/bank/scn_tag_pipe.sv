@@ -198,6 +198,8 @@ module scn_tag_pipe
   logic                            t2_slot_free;
   logic         [CounterSlotW-1:0] t2_slot_freed;
   logic                            t2_slot_denied;
+  logic                            t2_refused;
+  logic         [      PaddrW-1:0] t2_refused_addr;
 
   scn_tag_decode #(
       .Spm (Spm),
@@ -233,7 +235,9 @@ module scn_tag_pipe
       .meta_o             (t2_meta),
       .change_o           (t2_change),
       .way_o              (t2_way),
-      .heal_o             (t2_heal)
+      .heal_o             (t2_heal),
+      .refused_o          (t2_refused),
+      .refused_addr_o     (t2_refused_addr)
   );
 
   assign port.nack = nack;
@@ -255,7 +259,7 @@ module scn_tag_pipe
   end
 
   // ERROR REPORT
-  // One report per op: an uncorrectable tag outranks a corrected one, both outrank slot exhaustion.
+  // One report per op: an uncorrectable tag outranks a corrected one, both outrank a refusal.
   err_class_e              t2_error_class;
   logic       [PaddrW-1:0] t2_error_addr;
 
@@ -264,13 +268,17 @@ module scn_tag_pipe
       t2_error_class = ErrEccUncorrected;
     end else if (t2_corrected) begin
       t2_error_class = ErrEccCorrected;
+    end else if (t2_refused) begin
+      t2_error_class = ErrLocalAccess;
     end else begin
       t2_error_class = ErrSlotsExhausted;
     end
   end
 
   always_comb begin
-    if (t2_req.cached) begin
+    if (t2_error_class == ErrLocalAccess) begin
+      t2_error_addr = t2_refused_addr;
+    end else if (t2_req.cached) begin
       t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};
     end else begin
       // A control alias access is reported at its alias address
@@ -295,7 +303,7 @@ module scn_tag_pipe
     end else begin
       d1_write     <= t2_pass && (t2_change || t2_corrected || t2_heal);
       d1_slot_free <= t2_pass && t2_slot_free;
-      d1_report    <= t2_pass && (t2_corrected || t2_uncorrectable || t2_slot_denied);
+      d1_report    <= t2_pass && (t2_corrected || t2_uncorrectable || t2_slot_denied || t2_refused);
       d1_add       <= t2_pass && (t2_op.op == DopAdd);
       d2_add       <= d1_add;
       last_write   <= d1_write;

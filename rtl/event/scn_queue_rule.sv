@@ -15,6 +15,7 @@ module scn_queue_rule
     output bank_resp_e    resp_o,
     output queue_meta_t   meta_o,
     output logic          follow_o,  // needs one follow-on entry
+    output logic          full_o,    // enqueue refused by a full queue
     output queue_follow_t record_o
 );
 
@@ -109,6 +110,7 @@ module scn_queue_rule
     resp_o = BrspOkay;
     meta_o = meta_i;
     follow_o = 1'b0;
+    full_o = 1'b0;
     deliver = 1'b0;
     from_entry = 1'b0;
     failure = 1'b0;
@@ -128,6 +130,7 @@ module scn_queue_rule
       if (items_full) begin
         // Full is no error: the core gets SLVERR, a packet a failure ACK without the error flag.
         resp_o = (requester_i == ReqCore) ? BrspError : BrspMiss;
+        full_o = 1'b1;
       end else if (count < 0) begin
         follow_o = 1'b1;
         deliver = 1'b1;

@@ -40,7 +40,7 @@ D_NONE, D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO, D_META = range(8)
 # Responses
 OKAY, ERROR, ECC, MISSED = range(4)
 # Error classes
-ERR_CORRECTED, ERR_UNCORRECTED, ERR_SLOTS = 0, 1, 9
+ERR_CORRECTED, ERR_UNCORRECTED, ERR_LOCAL, ERR_SLOTS = 0, 1, 2, 9
 
 FULL_ROW = (1 << ROW_BYTES) - 1
 RAM_DATA_OPS = (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO)
@@ -172,6 +172,7 @@ class Expect:
     xfer_claim: bool = False
     slot_free: int = None
     slot_denied: bool = False
+    full: bool = False
     write: bool = False
     report: int = None
     addr: int = 0
@@ -221,6 +222,12 @@ class TagModel:
         set_bits = op.bank_set << BANK_W | BANK
         window = 1 << 39 | TILE << 32 | low << (15) | set_bits << 6
         return window
+
+    def access_addr(self, op):
+        """Address of a core access: window bit, the tag bits it carries, set, bank, row and its lowest
+        enabled byte."""
+        low = (op.strb & -op.strb).bit_length() - 1 if op.strb else 0
+        return (not op.cached) << 39 | op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6 | op.row << 5 | low
 
     def decide(self, requester, op, answer, pending_adds, from_ram):
         exp = Expect(strb=op.strb, data=op.data)
@@ -408,7 +415,11 @@ class TagModel:
                 exp.report = ERR_CORRECTED
             elif exp.slot_denied:
                 exp.report = ERR_SLOTS
-            if op.cached:
+            elif core and op.op != B_MAINT and exp.resp == ERROR and not exp.full:
+                exp.report = ERR_LOCAL
+            if exp.report == ERR_LOCAL:
+                exp.addr = self.access_addr(op)
+            elif op.cached:
                 exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
             else:
                 exp.addr = self.line_addr(op)
@@ -451,6 +462,7 @@ class TagModel:
             follow.value = item
             if count == entries:
                 exp.resp = ERROR if core else MISSED
+                exp.full = True
                 return None
             if count < 0:
                 follow.deliver = 1
@@ -1428,3 +1440,61 @@ async def queue_failure_keeps_stamp(dut):
     assert failed.deliver and failed.failure and not failed.own_stamp
     assert failed.value == 9 << 48 | stamp << 40 | (third & ~7)
     assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -8
+
+
+@cocotb.test()
+async def refusals_logged(dut):
+    """A core op refused at its line reports one local access error at its own address, the alias address
+    for a control alias store. A full queue and a nacked op that retries report nothing."""
+    bank_set, way = 20, 9
+    bench = await queue_setup(dut, 26, bank_set, way, 0)
+    line = line_of(bank_set, way)
+    alias = line | 1 << 31
+    own = TILE << 17
+    both_words = Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFFFF)
+    part_word = Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xF0)
+    dram_reply = dequeue(bank_set, way, 0x2000)
+    no_state = ctrl_write(bank_set, way, INVALID, word=2)
+    no_state.tag = own | 1 << 16
+    for op in (both_words, part_word, dram_reply):
+        op.tag = own
+        op.owner = 6
+        bench.push(op)
+    bench.push(no_state)
+    await bench.drain()
+    assert bench.stats.reports == [
+        (ERR_LOCAL, line),
+        (ERR_LOCAL, line + 4),
+        (ERR_LOCAL, line + 8),
+        (ERR_LOCAL, alias + 16),
+    ]
+
+    # Leaving QUEUE with a read parked
+    bench.push(dequeue(bank_set, way, own_address(0x40)))
+    leave = ctrl_write(bank_set, way, SCRATCHPAD)
+    leave.tag = own | 1 << 16
+    bench.push(leave)
+    await bench.drain()
+    assert bench.stats.reports[4:] == [(ERR_LOCAL, alias)]
+    assert bench.model.lines[bank_set][way] == (QUEUE, queue_meta(0, -1, 0))
+
+    # Full queue of items, then a dequeue nacked for want of a follow-on entry
+    errors = bench.stats.resps.get(ERROR, 0)
+    bench.push(ctrl_write(bank_set, way, QUEUE))
+    for item in range(9):
+        bench.push(enqueue(bank_set, way, 0x300 + item))
+    await bench.drain()
+    assert queue_fields(bench.model.lines[bank_set][way][1])[1] == 8
+    assert bench.stats.resps.get(ERROR, 0) == errors + 1
+    assert len(bench.stats.reports) == 5
+    errors += 1
+    nacks = bench.stats.nacks
+    bench.p_follow = 0.0
+    bench.push(dequeue(bank_set, way, own_address(0x80)))
+    for _ in range(10):
+        await bench.cycle()
+    assert bench.stats.nacks > nacks
+    bench.p_follow = 1.0
+    await bench.drain()
+    assert bench.stats.resps.get(ERROR, 0) == errors
+    assert len(bench.stats.reports) == 5
