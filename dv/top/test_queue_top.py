@@ -16,16 +16,7 @@ TESTS = [
     "QueueOrderMixed",
 ]
 
-QUEUE_DATA = "queue data ops are not built: an enqueue or dequeue on a QUEUE line answers SLVERR or fails"
-UNLOGGED = QUEUE_DATA + "; the queue RTL under way answers refused core queue stores with SLVERR and logs nothing"
-KNOWN_ISSUES = {
-    "QueueWordRules": UNLOGGED,
-    "QueueLeave": UNLOGGED,
-    "QueueWrap": QUEUE_DATA,
-    "QueueFull": QUEUE_DATA,
-    "ReplyToQueueWord": QUEUE_DATA,
-    "QueueOrderMixed": QUEUE_DATA,
-}
+KNOWN_ISSUES = {}
 
 
 def run(tests, seed):
