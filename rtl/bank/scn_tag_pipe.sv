@@ -242,6 +242,8 @@ module scn_tag_pipe
   logic                            t2_slot_free;
   logic         [CounterSlotW-1:0] t2_slot_freed;
   logic                            t2_slot_denied;
+  logic                            t2_refused;
+  logic         [      PaddrW-1:0] t2_refused_addr;
 
   scn_tag_decode #(
       .Spm (Spm),
@@ -277,7 +279,9 @@ module scn_tag_pipe
       .meta_o             (t2_meta),
       .change_o           (t2_change),
       .way_o              (t2_way),
-      .heal_o             (t2_heal)
+      .heal_o             (t2_heal),
+      .refused_o          (t2_refused),
+      .refused_addr_o     (t2_refused_addr)
   );
 
   assign port.nack = nack;
@@ -324,8 +328,8 @@ module scn_tag_pipe
   end
 
   // ERROR REPORT
-  // One report per op: an uncorrectable tag outranks a corrected one, both outrank slot exhaustion.
-  // A locked op meets only its own way's entry, a cached op every entry it compares.
+  // One report per op: an uncorrectable tag outranks a corrected one, both outrank slot exhaustion and a
+  // refusal. A locked op meets only its own way's entry, a cached op every entry it compares.
   err_class_e              t2_error_class;
   logic       [PaddrW-1:0] t2_error_addr;
   logic                    t2_meets_poison;
@@ -339,6 +343,8 @@ module scn_tag_pipe
       t2_error_class = ErrEccUncorrected;
     end else if (t2_corrected) begin
       t2_error_class = ErrEccCorrected;
+    end else if (t2_refused) begin
+      t2_error_class = ErrLocalAccess;
     end else begin
       t2_error_class = ErrSlotsExhausted;
     end
@@ -348,6 +354,8 @@ module scn_tag_pipe
     if (t2_scrub) begin
       // RAM location of the entry, as data errors are reported
       t2_error_addr = PaddrW'({t2_req.way, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)});
+    end else if (t2_error_class == ErrLocalAccess) begin
+      t2_error_addr = t2_refused_addr;
     end else if (t2_req.cached) begin
       t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};
     end else begin
@@ -377,7 +385,7 @@ module scn_tag_pipe
           : (t2_change || t2_corrected || t2_heal));
       d1_slot_free <= t2_pass && t2_slot_free;
       d1_report    <= t2_pass && (t2_scrub ? (scrub_entry_corrected || scrub_entry_poisoned)
-          : (t2_corrected || t2_meets_poison || t2_slot_denied));
+          : (t2_corrected || t2_meets_poison || t2_slot_denied || t2_refused));
       d1_scrub <= t2_pass && t2_scrub;
       d1_add <= t2_pass && (t2_op.op == DopAdd);
       d2_add <= d1_add;
