@@ -88,8 +88,11 @@ class CoreScoreboard(pyuvm.uvm_component):
         self.window = None
 
     def _with_other_table(self, action):
+        return self._with_table(self.window, action)
+
+    def _with_table(self, table, action):
         saved = self.model.regions.active
-        self.model.regions.active = self.window
+        self.model.regions.active = table
         try:
             return action()
         finally:
@@ -197,8 +200,14 @@ class CoreScoreboard(pyuvm.uvm_component):
         if other == mine:
             return run()
         # Two tables give two outcomes: BRESP tells which one happened, so the effect waits for it.
-        # Tests keep such writes single-beat and read their bytes only after the window.
-        expect.deferred.append({mine: run, other: lambda: self._with_other_table(run)})
+        # Tests keep such writes single-beat and read their bytes only after the window. The effect
+        # uses the two tables of this moment, because the window may turn before BRESP arrives.
+        mine_table = list(self.model.regions.active)
+        other_table = list(self.window)
+        expect.deferred.append({
+            mine: lambda: self._with_table(mine_table, run),
+            other: lambda: self._with_table(other_table, run),
+        })
         return OKAY
 
     def _dry_write(self, beat, aw):

@@ -39,9 +39,7 @@ TESTS = [
 SEED_TESTS = ["BringUp", "ResetInTraffic", "ManyIdsInFlight", "RandomShort"]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "CommitUnderTraffic": "a write answered OKAY while the entry's write permission flips is missing from the later read",
-}
+KNOWN_ISSUES = {}
 
 
 def cases(names):

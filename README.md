@@ -98,9 +98,6 @@ may be up to two cycles late.
   spm build has no top-level test yet; it is linted and elaborated only.
 - Queue data rules (enqueue, dequeue, parked reads, follow-on FIFOs) are not built. Data ops on QUEUE lines
   answer SLVERR, and the protocol-model counterexamples that involve queues have no directed test yet.
-- The top-level test `CommitUnderTraffic` fails and is kept as an expected failure: a single-beat write
-  answered OKAY while a region-table commit flips the entry's write permission is missing from a later read
-  of its line. The cause is not found yet, so a commit under write traffic can lose a write.
 - The patrol scrubber is not built, so a correctable error found by a plain read is corrected in the answer
   but stays in the RAM until a write covers it.
 - The reconfiguration walk has no write-back of dirty lines (none exist without the miss unit) and no
