@@ -43,7 +43,8 @@ contain.
      - hang
      - A nack blocks only younger core ops. Missing stores merge into a 64-byte line buffer with a byte mask,
        so no merge slot can run out.
-     - MS-1 not yet written
+     - miss unit ``StoreStream`` (64 back-to-back 8-byte stores to one missing line, then read back); MS-1
+       at the top not yet written
    * - R4
      - A hit read that corrected its data in D2 and returned in D3 reached RVALID at cycle 8 or later
        instead of 6.
@@ -58,7 +59,7 @@ contain.
      - data corruption
      - Missing stores merge into the MSHR line buffer, and the refill writes memory data only under bytes no
        store wrote, so the line is valid already holding the older store.
-     - MS-2 not yet written
+     - miss unit ``SameBytesDuringRefill``; MS-2 at the top not yet written
    * - R6
      - A 512-entry queue holding 512 items has a 10-bit signed count that wraps to -512, so the next enqueue
        is sent to a stale parked-read address. A queue placed near the end of a 1 KiB region has its body in
@@ -147,17 +148,20 @@ contain.
        The load misses and waits for its MSHR; the store merges into the same MSHR and completes. The refill
        installs the line with 1 and the replayed load returns 1 instead of 0.
      - data corruption
-     - Until a missing load has replayed, younger core stores to its line are held, including those already
-       in X and T1. Specified; the miss unit is not built yet.
-     - MS-3 not yet written
+     - A store that finds a load of its line waiting in the MSHR is nacked until the fill, and the nack takes
+       the younger ops of the bank in X and T1 with it. The load is answered from the line buffer before the
+       fill.
+     - miss unit ``LoadBeforeStore``; MS-3 at the top not yet written
    * - R19
      - A dirty victim is copied out in two row reads. Between them a core store to row 0 still finds DIRTY,
        hits and completes; the tag is then replaced and memory receives the old row. A clean and the
        reconfiguration walk have the same gap.
      - data corruption
-     - The first row read also sets the EVICTING state, and core ops that find an EVICTING line are nacked
-       until it is replaced, invalidated or cleaned. Specified; the miss unit is not built yet.
-     - MS-4 not yet written
+     - The victim becomes EVICTING in the T2 of the miss that chooses it, before its first row read, and core
+       ops that find an EVICTING line are nacked until it is replaced. Clean maintenance and the walk's
+       write-back are not built yet.
+     - miss unit ``RandomEvictions`` (random stores racing copy-outs of dirty victims, then every line read
+       back); MS-4 not yet written
    * - R20
      - Tile A pulls data from B into C, with the ack address on C. The READ carried A's own incarnation, B
        echoes it, and C drops every RDATA because its incarnation differs. If the two happen to match after
@@ -172,8 +176,9 @@ contain.
        take the next burst's data as its missing beats.
      - data corruption
      - A tile reset also resets its memory link. An isolator on the memory side completes cut write bursts
-       with zero strobes and drains and discards old responses before a new address passes. Specified; the
-       memory port is not built yet.
+       with zero strobes and drains and discards old responses before a new address passes. The tile holds
+       its address and data valids low in reset. The isolator belongs to the memory system and is not part
+       of the tile's RTL.
      - MS-5 not yet written
    * - R22
      - A counter holds -64. An ACK of 64 bytes is granted, and one cycle later a control alias store that

@@ -221,7 +221,7 @@ Memory port, AXI4 master (cache build)
    * - ``m_axi_awsize``, ``m_axi_arsize``
      - out
      - 3
-     - 5 for lines and DMA bursts, the core beat's size for non-cacheable beats
+     - always 5
    * - ``m_axi_awburst``, ``m_axi_arburst``
      - out
      - 2
@@ -256,14 +256,31 @@ Memory port, AXI4 master (cache build)
      - standard handshakes
 
 The master never has two reads in flight with one ID, nor two writes. Responses may return in any order
-across IDs. It never issues a read of a line while a write of that line is outstanding, and it never
-crosses a 4 KiB boundary. A response other than OKAY is treated as an error of the access that caused it
-(see the error table).
+across IDs, and read beats of different IDs may interleave. The miss unit never issues a read of a line
+while its own write of that line is outstanding, and no transaction crosses a 4 KiB boundary. A response
+other than OKAY is treated as an error of the access that caused it (see the error table). RREADY and BREADY
+are high whenever ``rst_ni`` is high, and ARVALID, AWVALID, WVALID, RREADY and BREADY are low while it is
+low.
 
 Memory IDs 0 to 15 belong to the miss unit and IDs 16 to 31 to the DRAM bursts of NI-out, on both channels,
-so a burst's ID is 16 plus its burst tag. The two sources take each address channel in round robin, and
-write data follows the order of the write addresses. NI-out asks for a read burst only while it holds room
-for all of its beats, so read data never waits for NI-out.
+so a burst's ID is 16 plus its burst tag. The miss unit's IDs are fixed by bank b (0 to 7):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ID
+     - Use
+   * - read 2b, 2b+1
+     - the two MSHRs of bank b: a line refill (two beats) or a non-cacheable load (one beat)
+   * - write b
+     - the write-back line of bank b (two beats, all strobes)
+   * - write 8+b
+     - the non-cacheable store of bank b (one beat, the store's strobes)
+
+The miss unit and NI-out take each address channel in round robin, and write data follows the order of the
+write addresses. NI-out asks for a read burst only while it holds room for all of its beats, so read data
+never waits for NI-out.
 
 Network link
 ------------
@@ -651,23 +668,68 @@ A failure reply completes the beat with SLVERR.
 Memory beats (cache build)
 --------------------------
 
-A cacheable beat that hits is served in its bank. A miss allocates an MSHR, choosing a victim by tree
-pseudo-LRU among ways that are unlocked and not reserved, and refills the whole line. A store that misses
-merges its bytes into the MSHR's line buffer and completes; the refill writes memory data only under the
-bytes no store has written, so the line becomes valid with every earlier store in it. A load that misses
-waits for the refill and is replayed.
+Each bank owns two of the 16 MSHRs and one of the eight write-back lines, so every miss of a line is handled
+by its own bank's share. A cacheable core beat is decided in its bank by what its line finds:
 
-Until a missing load has replayed, younger core stores to its line are held back, including those already
-on their way to the bank, so the load returns the data from before them. Stores to the line with no older
-waiting load merge as above.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-A dirty victim is copied out in two row reads before its tag is replaced. The first row read also marks the
-line EVICTING, and a core beat that finds an EVICTING line waits (it is retried) until the line is replaced,
-invalidated or cleaned. A clean by address or set/way and the reconfiguration walk use the same marking.
-The copy goes to an eight-line write-back buffer and then to the memory port.
+   * - Line finds
+     - Outcome
+   * - a CLEAN or DIRTY way with its tag
+     - served in the bank; a store makes the line DIRTY
+   * - an open MSHR of its bank holding the line
+     - a store merges its bytes into the MSHR's 64-byte line buffer and answers OKAY at once; a load waits in
+       the MSHR. A store is retried instead while a load of that line waits in the MSHR.
+   * - no way and no MSHR
+     - a free MSHR of the bank is taken together with a victim way, and the store merges or the load waits as
+       above. With no free MSHR of the bank or no eligible victim, the beat is retried.
+   * - an EVICTING way with its tag and no open MSHR, or an MSHR of the line that is closed or serves a
+       non-cacheable beat
+     - retried
 
-A non-cacheable DRAM beat becomes one single-beat transaction on the memory port. A failed refill answers
-SLVERR to every beat waiting for that line and installs nothing.
+A retried beat keeps its place among the core's beats to its line, and beats to other lines go on (see
+Where requests meet).
+
+The victim is chosen among the ways of the set that are INVALID, CLEAN, or DIRTY while the bank's write-back
+line is free, and are not blocked by a running reconfiguration of that set. The lowest-numbered INVALID way
+is taken first, otherwise the choice of the set's tree pseudo-LRU among the eligible ways. Locked and
+EVICTING ways are never victims. Every hit and every fill makes its way the most recently used. The victim
+becomes EVICTING when it is chosen and stays reserved until its fill. It keeps its old tag when it was CLEAN
+or DIRTY, so beats to the old line are retried until then, and it takes the new line's tag when it was
+INVALID.
+
+A DIRTY victim is copied out right after it is chosen, in two row reads into the bank's write-back line,
+and written to memory as one two-beat burst with all strobes. The line stays in the write-back line until
+its write response arrives.
+
+The MSHR reads its line as one two-beat burst. Memory data lands in the line buffer only under bytes that no
+store has written. When the burst is complete and a DIRTY victim has been copied out, the MSHR closes. Every
+load waiting in it is then answered from the buffer, in a free order among them, and two fill ops write the
+rows into the victim way and make the line CLEAN, or DIRTY when a store merged. The MSHR is free again when
+the fill is done and every waiting load has been answered.
+
+On one line this gives:
+
+- a waiting load returns the bytes of the stores that merged before it, and memory data elsewhere;
+- a store younger than a waiting load is retried until the fill and then hits, so the load never returns
+  its bytes;
+- stores that merge in order leave the younger bytes in the line;
+- the refill read of a line, and a non-cacheable beat to it, wait while the bank's write-back line holds that
+  line without its write response.
+
+A refill that gets SLVERR or DECERR on any beat answers SLVERR to every load waiting in the MSHR, installs
+nothing (the victim way becomes INVALID after its copy-out) and is logged. Stores that merged into that MSHR
+were answered OKAY already and their bytes are lost. A write-back that gets an error response is logged,
+and its data is lost.
+
+A non-cacheable DRAM beat also passes its line's bank, which gives it a free MSHR of that bank. It becomes one
+single-beat transaction of 32 bytes at the row address: a load reads the row and returns it, a store writes
+its own strobes. The beat is retried while any MSHR of the bank holds its line, and a store is retried while
+another non-cacheable store of the bank is outstanding. A load answers when its R beat arrives and a store
+when its B arrives, with SLVERR when the response was not OKAY (logged). Loads that waited and non-cacheable
+beats are answered through the core port's reorder buffer, so the AXI order per ID holds.
 
 
 Line states
@@ -694,7 +756,7 @@ skip them, and the 24 tag bits (26 at the layout size) hold metadata.
      - cache line newer than memory
    * - EVICTING
      - 3
-     - dirty cache line being copied out; core beats to it wait
+     - victim way reserved for a refill, its old line being copied out; core beats matching its tag wait
    * - SCRATCHPAD
      - 4
      - plain data, metadata zero
@@ -1246,9 +1308,18 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - an op uses the entry it matched. Ops matched before a removal that find their line no longer locked
        fail (SLVERR or failure reply); ops that still find it locked complete normally
    * - a core beat and an EVICTING line
-     - the beat waits until the line is replaced, invalidated or cleaned
+     - the beat waits until the line is replaced, invalidated or cleaned, unless an open MSHR holds the
+       beat's line (see Memory beats)
    * - a load waiting for its refill and a younger core store to its line
-     - the store waits until the load has replayed, so the load returns the older data
+     - the store waits until the fill, so the load returns the older data
+   * - core stores missing one line
+     - they merge into the MSHR in the order the core port issued them; the younger bytes win
+   * - misses of two lines of one bank
+     - each takes an MSHR of the bank; a third waits until one is free, and hits to other lines go on
+   * - a refill or non-cacheable beat and the write-back of the same line
+     - the read waits for the write response, so it returns the written-back data
+   * - a reconfiguration block and a victim choice in its sets
+     - a blocked way is never chosen; a victim chosen before the block keeps its MSHR until its fill
 
 
 Reconfiguration and maintenance
@@ -1645,8 +1716,12 @@ Parts not yet built
 Until the units below land, the built RTL gives these outcomes, and a reference model configured for the
 current release expects them:
 
-- miss unit: a cacheable beat that misses and a non-cacheable DRAM beat answer SLVERR, the latter without a
-  log entry; maintenance commands are refused and ``STATUS.MAINT_PRESENT`` reads 0;
+- maintenance: clean and invalidate commands are refused and ``STATUS.MAINT_PRESENT`` reads 0;
+- reconfiguration with the miss unit: the lock walk does not write back DIRTY lines, so a DIRTY line of the
+  way is refused and retried until the walk is started on a clean way, and ``RECONF_STATUS.BUSY`` stays high
+  meanwhile;
+- DRAM bursts of NI-out: the memory port never carries IDs 16 to 31, and commands with a DRAM source or
+  destination are refused;
 - queues: a control alias store naming QUEUE sets the line up, but every other op on a QUEUE line except
   control alias loads and stores answers SLVERR or fails;
 - memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access

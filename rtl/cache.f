@@ -14,6 +14,8 @@ if/scn_core_reply_if.sv
 if/scn_err_if.sv
 if/scn_flit_if.sv
 if/scn_dma_if.sv
+if/scn_miss_bank_if.sv
+if/scn_miss_rsp_if.sv
 ecc/scn_secded_encode.sv
 ecc/scn_secded_decode.sv
 ram/scn_ram_1p.sv
@@ -33,6 +35,7 @@ xbar/scn_bank_xbar.sv
 bank/scn_row_encode.sv
 bank/scn_row_decode.sv
 bank/scn_bank_fifo.sv
+miss/scn_miss_replace.sv
 bank/scn_tag_decode.sv
 bank/scn_tag_pipe.sv
 bank/scn_data_bank.sv
@@ -59,6 +62,11 @@ ni/scn_ni_out_packetizer.sv
 ni/scn_ni_out_notifier.sv
 ni/scn_ni_out_core.sv
 ni/scn_ni_out.sv
+miss/scn_miss_arbiter.sv
+miss/scn_miss_address.sv
+miss/scn_miss_axi.sv
+miss/scn_miss_slice.sv
+miss/scn_miss.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv
 top/scn_tile.sv

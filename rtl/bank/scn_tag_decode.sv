@@ -25,6 +25,12 @@ module scn_tag_decode
     input logic                    busy_i,
     input logic                    xfer_grant_i,
 
+    // Miss unit view and replacement state of the set
+    input mshr_view_t [MshrsPerBank-1:0] mshr_i,
+    input logic                          wb_free_i,
+    input logic       [     NumWays-1:0] blocked_i,
+    input logic       [       PlruW-1:0] plru_i,
+
     // Event unit claims
     output logic                    slot_claim_o,
     output logic [      PaddrW-1:0] slot_line_o,
@@ -33,6 +39,12 @@ module scn_tag_decode
     output logic                    slot_free_o,
     output logic [CounterSlotW-1:0] slot_freed_o,
     output logic                    slot_denied_o,
+
+    // Miss unit claim and replacement update
+    output logic                    claim_o,
+    output miss_claim_t             claim_info_o,
+    output logic                    touch_o,
+    output logic        [PlruW-1:0] plru_o,
 
     // Outcome
     output logic                    nack_o,
@@ -73,7 +85,62 @@ module scn_tag_decode
 
   assign hit = |match;
   assign any_poison = |poison_i;
-  assign way = req_i.cached ? hit_way : req_i.way;
+
+  // MISS DECISION
+  // A cached core op that misses, or finds the EVICTING way of a line with an open MSHR, goes to the
+  // bank's MSHRs. Locked and EVICTING ways are never victims.
+  logic                    victim_found;
+  logic [        WayW-1:0] victim_way;
+  logic [        WayW-1:0] touch_way;
+  logic [MshrsPerBank-1:0] mshr_match;
+  logic [MshrsPerBank-1:0] mshr_free;
+  logic [    MshrSelW-1:0] match_sel;
+  logic [    MshrSelW-1:0] free_sel;
+  logic                    uncached_store_busy;
+  logic                    allocate;
+
+  always_comb begin
+    match_sel = '0;
+    free_sel = '0;
+    uncached_store_busy = 1'b0;
+    for (int m = MshrsPerBank - 1; m >= 0; m--) begin
+      mshr_match[m] = mshr_i[m].valid && (mshr_i[m].tag == req_i.tag)
+          && (mshr_i[m].bank_set == req_i.bank_set);
+      mshr_free[m] = !mshr_i[m].valid;
+      if (mshr_match[m]) begin
+        match_sel = MshrSelW'(m);
+      end
+      if (mshr_free[m]) begin
+        free_sel = MshrSelW'(m);
+      end
+      if (mshr_i[m].valid && mshr_i[m].uncached && mshr_i[m].write) begin
+        uncached_store_busy = 1'b1;
+      end
+    end
+  end
+
+  if (Spm) begin : g_no_replace
+    assign victim_found = 1'b0;
+    assign victim_way = '0;
+    assign plru_o = plru_i;
+    logic unused_replace;
+    assign unused_replace = ^{wb_free_i, blocked_i, touch_way};
+  end else begin : g_replace
+    scn_miss_replace u_replace (
+        .payload_i  (payload_i),
+        .blocked_i  (blocked_i),
+        .wb_free_i  (wb_free_i),
+        .plru_i     (plru_i),
+        .found_o    (victim_found),
+        .victim_o   (victim_way),
+        .touch_way_i(touch_way),
+        .plru_o     (plru_o)
+    );
+  end
+
+  assign allocate = !hit && !(|mshr_match) && (|mshr_free) && victim_found;
+  assign way = req_i.uncached ? '0 : req_i.cached ? (allocate ? victim_way : hit_way) : req_i.way;
+  assign touch_way = way;
   assign current = payload_i[way];
   assign current_poison = poison_i[way];
 
@@ -141,6 +208,10 @@ module scn_tag_decode
   tag_payload_t next;
   logic nack;
   logic core;
+  logic claim;
+  logic claim_alloc;
+  logic divert;     // the answer comes from the miss unit later
+  logic touch;
 
   assign core = (requester_i == ReqCore);
 
@@ -155,8 +226,41 @@ module scn_tag_decode
     xfer_claim_o = 1'b0;
     slot_free_o = 1'b0;
     slot_denied_o = 1'b0;
+    claim = 1'b0;
+    claim_alloc = 1'b0;
+    divert = 1'b0;
+    touch = 1'b0;
 
-    if (req_i.op == BopMaint) begin
+    if (req_i.uncached) begin
+      // Non-cacheable DRAM beat: one MSHR, one per line, one store per bank
+      if (Spm || !(req_i.op inside {BopRead, BopWrite})) begin
+        resp = BrspError;
+      end else if ((|mshr_match) || !(|mshr_free)
+                   || ((req_i.op == BopWrite) && uncached_store_busy)) begin
+        nack = 1'b1;
+      end else begin
+        claim = 1'b1;
+        claim_alloc = 1'b1;
+        divert = 1'b1;
+      end
+
+    end else if ((requester_i == ReqMiss) && (req_i.op == BopEvictRead)) begin
+      op = DopRead;
+
+    end else if ((requester_i == ReqMiss) && (req_i.op == BopFill)) begin
+      if (req_i.owner[FillDropBit]) begin
+        next.state = StInvalid;
+        next.tag   = '0;
+      end else begin
+        op = DopWrite;
+        if (req_i.row) begin
+          next.state = req_i.owner[FillDirtyBit] ? StDirty : StClean;
+          next.tag = req_i.tag;
+          touch = 1'b1;
+        end
+      end
+
+    end else if (req_i.op == BopMaint) begin
       // Region walk by set and way: never nacked, a refused line is retried by the walk
       unique case (maint_op_e'(req_i.data[StateW-1:0]))
         MaintLock: begin
@@ -200,19 +304,49 @@ module scn_tag_decode
         resp = BrspError;
       end else if (any_poison) begin
         resp = BrspEcc;
-      end else if (!hit) begin
-        resp = BrspMiss;
-      end else if (current.state == StEvicting) begin
-        if (core) begin
+      end else if (!core) begin
+        if (!hit || (current.state == StEvicting)) begin
+          resp = BrspMiss;
+        end else if (req_i.op == BopRead) begin
+          op = DopRead;
+        end else begin
+          op = row_full ? DopWrite : DopMerge;
+          next.state = StDirty;
+        end
+      end else if (hit && (current.state inside {StClean, StDirty})) begin
+        if (req_i.op == BopRead) begin
+          op = DopRead;
+        end else begin
+          op = row_full ? DopWrite : DopMerge;
+          next.state = StDirty;
+        end
+        touch = 1'b1;
+      end else if (|mshr_match) begin
+        // Secondary miss: a store merges unless a load waits, a load waits for the refill
+        if (!mshr_i[match_sel].open || mshr_i[match_sel].uncached
+            || ((req_i.op == BopWrite) && mshr_i[match_sel].loads)) begin
           nack = 1'b1;
         end else begin
-          resp = BrspMiss;
+          claim  = 1'b1;
+          divert = (req_i.op == BopRead);
         end
-      end else if (req_i.op == BopRead) begin
-        op = DopRead;
-      end else begin
-        op = row_full ? DopWrite : DopMerge;
-        next.state = StDirty;
+      end else if (hit && (current.state == StEvicting)) begin
+        nack = 1'b1;
+      end else if (!hit) begin
+        if (allocate) begin
+          claim = 1'b1;
+          claim_alloc = 1'b1;
+          divert = (req_i.op == BopRead);
+          touch = 1'b1;
+          // The victim is reserved under EVICTING until its fill; an empty way takes the new tag
+          // so that no stale tag can match.
+          next.state = StEvicting;
+          if (current.state == StInvalid) begin
+            next.tag = req_i.tag;
+          end
+        end else begin
+          nack = 1'b1;
+        end
       end
 
     end else if (current_poison) begin
@@ -345,6 +479,11 @@ module scn_tag_decode
       endcase
     end
 
+    if (!valid_i || nack) begin
+      claim = 1'b0;
+      touch = 1'b0;
+    end
+
     if (!valid_i) begin
       nack = 1'b0;
       slot_claim_o = 1'b0;
@@ -354,7 +493,25 @@ module scn_tag_decode
     end
   end
 
-  assign nack_o = nack;
+  assign nack_o  = nack;
+  assign claim_o = claim;
+  assign touch_o = touch;
+
+  always_comb begin
+    claim_info_o            = '0;
+    claim_info_o.alloc      = claim_alloc;
+    claim_info_o.uncached   = req_i.uncached;
+    claim_info_o.write      = (req_i.op == BopWrite);
+    claim_info_o.mshr       = claim_alloc ? free_sel : match_sel;
+    claim_info_o.victim_way = victim_way;
+    claim_info_o.victim     = current;
+    claim_info_o.tag        = req_i.tag;
+    claim_info_o.bank_set   = req_i.bank_set;
+    claim_info_o.row        = req_i.row;
+    claim_info_o.strb       = req_i.strb;
+    claim_info_o.data       = req_i.data;
+    claim_info_o.rtag       = req_i.rtag;
+  end
   assign slot_freed_o = counter_meta.slot;
   assign meta_o = next;
   assign way_o = way;
@@ -363,9 +520,9 @@ module scn_tag_decode
 
   assign data_op_o = '{
           op: op,
-          requester: requester_i,
+          requester: divert ? ReqMiss : requester_i,
           rtag: req_i.rtag,
-          resp: resp,
+          resp: divert ? BrspMiss : resp,
           half_addr: {req_i.bank_set, way},
           row: req_i.row,
           strb: strb,

@@ -13,6 +13,7 @@ module scn_tag_pipe
     scn_bank_port_if.pipe port,
     scn_data_pipe_if.tag  data_pipe,
     scn_event_if.pipe     event_port,
+    scn_miss_bank_if.pipe miss,
     scn_err_if.reporter   err
 );
 
@@ -185,6 +186,24 @@ module scn_tag_pipe
   assign t2_corrected = !t2_bypass && t2_read_corrected;
   assign t2_uncorrectable = !t2_bypass && t2_read_uncorrectable;
 
+  // REPLACEMENT STATE
+  // Flops, because a touch in T2 must be seen by the next op of the set in T2.
+  logic [PlruW-1:0] plru_q       [SetsPerBank];
+  logic [PlruW-1:0] t2_plru_next;
+  logic             t2_touch;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < SetsPerBank; set++) begin
+        plru_q[set] <= '0;
+      end
+    end else if (t2_valid && t2_touch) begin
+      plru_q[SetIndexW'(t2_req.bank_set)] <= t2_plru_next;
+    end
+  end
+
+  assign miss.blocked_set = t2_req.bank_set;
+
   // T2 DECODE
   logic                            d1_add;
   logic         [CounterSlotW-1:0] d1_add_slot;
@@ -216,6 +235,14 @@ module scn_tag_pipe
       .slot_granted_i     (event_port.slot_granted),
       .busy_i             (event_port.busy),
       .xfer_grant_i       (event_port.xfer_grant),
+      .mshr_i             (miss.view),
+      .wb_free_i          (miss.wb_free),
+      .blocked_i          (miss.blocked_ways),
+      .plru_i             (plru_q[SetIndexW'(t2_req.bank_set)]),
+      .claim_o            (miss.claim),
+      .claim_info_o       (miss.claim_info),
+      .touch_o            (t2_touch),
+      .plru_o             (t2_plru_next),
       .slot_claim_o       (event_port.slot_claim),
       .slot_line_o        (event_port.slot_line),
       .busy_slot_o        (event_port.busy_slot),

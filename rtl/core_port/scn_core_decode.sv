@@ -1,7 +1,9 @@
 // Address decode, region check and bank op of one core beat.
 module scn_core_decode
   import scn_pkg::*;
-(
+#(
+    parameter bit MissPresent = 1'b0
+) (
     input logic [TileW-1:0] tile_id_i,
 
     // BEAT
@@ -83,7 +85,8 @@ module scn_core_decode
     end
   end
 
-  // Non-cacheable DRAM space has no path until the miss unit lands, so it answers SLVERR unlogged.
+  // Non-cacheable DRAM space goes to the miss unit through its bank; without one it answers SLVERR
+  // unlogged.
   assign dram_uncached = !addr_i[TileBit] && permitted && (region.kind == KindNoncacheable);
 
   // CONTROL ALIAS
@@ -111,6 +114,9 @@ module scn_core_decode
       local_o  = !remote_window;
       remote_o = remote_window;
     end
+    if (!bad_i && dram_uncached && MissPresent) begin
+      local_o = 1'b1;
+    end
     fault_o = !local_o && !remote_o;
     log_o   = fault_o && !dram_uncached;
   end
@@ -126,7 +132,8 @@ module scn_core_decode
     end else begin
       req_o.op = write_i ? BopWrite : BopRead;
     end
-    req_o.cached   = !addr_i[TileBit];
+    req_o.uncached = dram_uncached;
+    req_o.cached   = !addr_i[TileBit] && !dram_uncached;
     req_o.way      = region.way;
     req_o.tag      = addr_i[TileBit-1:TagLsb];
     req_o.bank_set = addr_i[SetLsb+BankW+:BankSetW];

@@ -3,7 +3,8 @@ module scn_core_port
   import scn_pkg::*;
 #(
     parameter int unsigned RobSlots = 16,
-    parameter int unsigned WriteBursts = 8
+    parameter int unsigned WriteBursts = 8,
+    parameter bit MissPresent = 1'b0
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -54,6 +55,7 @@ module scn_core_port
     scn_bank_req_if.requester bank_req,
     scn_bank_rsp_if.requester bank_rsp,
     scn_remote_if.core        remote,
+    scn_miss_rsp_if.core      miss_rsp,
     scn_err_if.reporter       err
 );
 
@@ -281,7 +283,9 @@ module scn_core_port
   logic      [RowBytes-1:0] op_strb;
   logic      [ DomainW-1:0] op_domain;
 
-  scn_core_decode u_decode (
+  scn_core_decode #(
+      .MissPresent(MissPresent)
+  ) u_decode (
       .tile_id_i      (tile_id_i),
       .write_i        (sel_write),
       .addr_i         (beat_addr),
@@ -400,18 +404,28 @@ module scn_core_port
   end
 
   // RETURNS
-  logic bank_read_return;
-  logic bank_write_return;
-  logic bank_error;
-  logic remote_read_return;
-  logic remote_write_return;
+  // Miss unit answers share the remote return port and wait while NI-out returns, which always sinks.
+  logic        bank_read_return;
+  logic        bank_write_return;
+  logic        bank_error;
+  logic        late_valid;
+  remote_rsp_t late_rsp;
+  logic        remote_read_return;
+  logic        remote_write_return;
 
   assign bank_rsp.ready = 1'b1;
   assign bank_read_return = bank_rsp.valid && !bank_rsp.rsp.rtag[WriteBit];
   assign bank_write_return = bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit];
   assign bank_error = (bank_rsp.rsp.resp != BrspOkay);
-  assign remote_read_return = remote.rsp_valid && !remote.rsp.tag[WriteBit];
-  assign remote_write_return = remote.rsp_valid && remote.rsp.tag[WriteBit];
+  assign miss_rsp.ready = !remote.rsp_valid;
+  assign late_valid = remote.rsp_valid || miss_rsp.valid;
+  assign late_rsp = remote.rsp_valid ? remote.rsp : miss_rsp.rsp;
+  assign remote_read_return = late_valid && !late_rsp.tag[WriteBit];
+  assign remote_write_return = late_valid && late_rsp.tag[WriteBit];
+
+  // A miss unit answer carries the bank op's rtag, with no guard
+  logic unused_miss_tag;
+  assign unused_miss_tag = ^miss_rsp.rsp.tag[WriteBit-1:IndexW];
 
   // READ REORDER BUFFER
   scn_core_rob #(
@@ -430,9 +444,9 @@ module scn_core_port
       .bank_error_i  (bank_error),
       .bank_data_i   (bank_rsp.rsp.data),
       .remote_valid_i(remote_read_return),
-      .remote_slot_i (remote.rsp.tag[SlotW-1:0]),
-      .remote_error_i(remote.rsp.error),
-      .remote_data_i (remote.rsp.data),
+      .remote_slot_i (late_rsp.tag[SlotW-1:0]),
+      .remote_error_i(late_rsp.error),
+      .remote_data_i (late_rsp.data),
       .r_id_o        (s_axi_rid),
       .r_data_o      (s_axi_rdata),
       .r_resp_o      (s_axi_rresp),
@@ -459,8 +473,8 @@ module scn_core_port
       .bank_entry_i  (bank_rsp.rsp.rtag[EntryW-1:0]),
       .bank_error_i  (bank_error),
       .remote_valid_i(remote_write_return),
-      .remote_entry_i(remote.rsp.tag[EntryW-1:0]),
-      .remote_error_i(remote.rsp.error),
+      .remote_entry_i(late_rsp.tag[EntryW-1:0]),
+      .remote_error_i(late_rsp.error),
       .b_id_o        (s_axi_bid),
       .b_resp_o      (s_axi_bresp),
       .b_valid_o     (s_axi_bvalid),

@@ -485,6 +485,7 @@ module scn_ni_in_reply
   end
 
   assign op_req_o = '{
+          uncached: 1'b0,
           op: op_add ? BopAckAdd : BopWrite,
           cached: 1'b0,
           way: op_add ? add_way : ctx_way_q,

@@ -286,6 +286,7 @@ module scn_ni_in_request
   // Bank op of the current row
   assign op_bank_o = op_row[BankLsb-RowOffsetW+:BankW];
   assign op_req_o = '{
+          uncached: 1'b0,
           op: read_active_q ? BopRead : BopWrite,
           cached: 1'b0,
           way: ctx_way_q,

@@ -200,6 +200,7 @@ package scn_pkg;
   } bank_op_e;
 
   typedef struct packed {
+    logic                uncached;  // non-cacheable DRAM beat, served by the miss unit
     bank_op_e            op;
     logic                cached;    // compare tags, else use the region's way
     logic [WayW-1:0]     way;
@@ -248,6 +249,44 @@ package scn_pkg;
   function automatic logic bop_both_rows(bank_op_e op);
     return op inside {BopCtrlWrite, BopMaint};
   endfunction
+
+  // MISS UNIT
+  // Each bank owns two MSHRs and one write-back line, so the eight tag pipes never claim the same one.
+  localparam int unsigned MshrsPerBank = NumMshrs / NumBanks;
+  localparam int unsigned MshrSelW = $clog2(MshrsPerBank);
+  localparam int unsigned MshrW = $clog2(NumMshrs);
+  localparam int unsigned PlruW = NumWays - 1;
+
+  // MSHR as the tag pipe of its bank sees it
+  typedef struct packed {
+    logic                valid;
+    logic                open;      // merges and waiting loads still join
+    logic                uncached;
+    logic                write;     // non-cacheable store
+    logic                loads;     // a load waits, so younger stores are nacked
+    logic [TagW-1:0]     tag;
+    logic [BankSetW-1:0] bank_set;
+  } mshr_view_t;
+
+  // Claim of a core op at T2: a new MSHR, a merge into one, or a load waiting on one
+  typedef struct packed {
+    logic                alloc;
+    logic                uncached;
+    logic                write;
+    logic [MshrSelW-1:0] mshr;
+    logic [WayW-1:0]     victim_way;
+    tag_payload_t        victim;      // victim entry before the claim
+    logic [TagW-1:0]     tag;
+    logic [BankSetW-1:0] bank_set;
+    logic                row;
+    logic [RowBytes-1:0] strb;
+    logic [RowW-1:0]     data;
+    logic [ReqTagW-1:0]  rtag;
+  } miss_claim_t;
+
+  // Fill flags ride in the owner field of a BopFill
+  localparam int unsigned FillDirtyBit = 0;
+  localparam int unsigned FillDropBit = 1;  // failed refill: the way becomes INVALID
 
   // DATA PIPE (tag pipe to data bank)
   typedef enum logic [2:0] {

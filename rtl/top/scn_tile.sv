@@ -134,6 +134,11 @@ module scn_tile
   scn_ni_command_if ni_command ();
   scn_remote_if remote ();
   scn_err_if err_reports[NumErrReporters] ();
+  scn_miss_bank_if miss_bank[NumBanks] ();
+  scn_miss_rsp_if miss_rsp ();
+  scn_bank_req_if walk_req ();
+  scn_bank_rsp_if walk_rsp ();
+  scn_dma_if dma ();
 
   logic [NumBanks-1:0] bank_ready;
   logic [NumBanks-1:0] data_ready;
@@ -239,8 +244,8 @@ module scn_tile
         .refused_o       (reconf_refused),
         .csr_config      (csr_art_config),
         .art_config      (art_config),
-        .bank_req        (bank_req[ReqMiss]),
-        .bank_rsp        (bank_rsp[ReqMiss]),
+        .bank_req        (walk_req),
+        .bank_rsp        (walk_rsp),
         .block_valid_o   (block_valid),
         .block_way_o     (block_way),
         .block_set_o     (block_set),
@@ -259,7 +264,9 @@ module scn_tile
   );
 
   // CORE PORT
-  scn_core_port u_core_port (
+  scn_core_port #(
+      .MissPresent(!Spm)
+  ) u_core_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .tile_id_i    (tile_id_i),
@@ -305,6 +312,7 @@ module scn_tile
       .bank_req     (bank_req[ReqCore]),
       .bank_rsp     (bank_rsp[ReqCore]),
       .remote       (remote),
+      .miss_rsp     (miss_rsp),
       .err          (err_reports[ErrCore])
   );
 
@@ -334,6 +342,7 @@ module scn_tile
         .port        (bank_port[bank]),
         .data_pipe   (data_pipe[bank]),
         .event_port  (event_port[bank]),
+        .miss        (miss_bank[bank]),
         .err         (err_reports[ErrTagBase+bank])
     );
 
@@ -429,55 +438,180 @@ module scn_tile
       .err            (err_reports[ErrNiOut])
   );
 
-  for (genvar reporter = ErrMiss; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
-    assign err_reports[reporter].valid  = 1'b0;
-    assign err_reports[reporter].report = '0;
+  // MISS UNIT AND MEMORY PORT
+  if (Spm) begin : g_no_miss
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_idle_bank
+      assign miss_bank[bank].view = '0;
+      assign miss_bank[bank].wb_free = 1'b0;
+      assign miss_bank[bank].blocked_ways = '0;
+
+      logic unused_claim;
+      assign unused_claim = ^{
+          miss_bank[bank].blocked_set, miss_bank[bank].claim, miss_bank[bank].claim_info
+      };
+    end
+    assign miss_rsp.valid = 1'b0;
+    assign miss_rsp.rsp = '0;
+    assign err_reports[ErrMiss].valid = 1'b0;
+    assign err_reports[ErrMiss].report = '0;
+    assign walk_req.valid = 1'b0;
+    assign walk_req.bank = '0;
+    assign walk_req.req = '0;
+    assign walk_rsp.ready = 1'b1;
+    assign walk_rsp.valid = 1'b0;
+    assign walk_rsp.rsp = '0;
+    assign dma.ar_ready = 1'b0;
+    assign dma.r_valid = 1'b0;
+    assign dma.r_data = '0;
+    assign dma.r_tag = '0;
+    assign dma.r_last = 1'b0;
+    assign dma.r_error = 1'b0;
+    assign dma.aw_ready = 1'b0;
+    assign dma.w_ready = 1'b0;
+    assign dma.b_valid = 1'b0;
+    assign dma.b_tag = '0;
+    assign dma.b_error = 1'b0;
+
+    assign m_axi_awid = '0;
+    assign m_axi_awaddr = '0;
+    assign m_axi_awlen = '0;
+    assign m_axi_awsize = '0;
+    assign m_axi_awburst = '0;
+    assign m_axi_awlock = 1'b0;
+    assign m_axi_awcache = '0;
+    assign m_axi_awprot = '0;
+    assign m_axi_awvalid = 1'b0;
+    assign m_axi_wdata = '0;
+    assign m_axi_wstrb = '0;
+    assign m_axi_wlast = 1'b0;
+    assign m_axi_wvalid = 1'b0;
+    assign m_axi_bready = 1'b0;
+    assign m_axi_arid = '0;
+    assign m_axi_araddr = '0;
+    assign m_axi_arlen = '0;
+    assign m_axi_arsize = '0;
+    assign m_axi_arburst = '0;
+    assign m_axi_arlock = 1'b0;
+    assign m_axi_arcache = '0;
+    assign m_axi_arprot = '0;
+    assign m_axi_arvalid = 1'b0;
+    assign m_axi_rready = 1'b0;
+
+    // The spm build has no memory port
+    logic unused_memory;
+    assign unused_memory = ^{
+        m_axi_awready,
+        m_axi_wready,
+        m_axi_bid,
+        m_axi_bresp,
+        m_axi_bvalid,
+        m_axi_arready,
+        m_axi_rid,
+        m_axi_rdata,
+        m_axi_rresp,
+        m_axi_rlast,
+        m_axi_rvalid,
+        block_valid,
+        block_way,
+        block_set,
+        block_set_mask,
+        miss_rsp.ready,
+        dma.ar_valid,
+        dma.ar_addr,
+        dma.ar_len,
+        dma.ar_tag,
+        dma.aw_valid,
+        dma.aw_addr,
+        dma.aw_len,
+        dma.aw_tag,
+        dma.w_valid,
+        dma.w_data,
+        dma.w_strb,
+        dma.w_last
+    };
+  end else begin : g_miss
+    scn_miss u_miss (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .tile_id_i       (tile_id_i),
+        .pipes           (miss_bank),
+        .bank_req        (bank_req[ReqMiss]),
+        .bank_rsp        (bank_rsp[ReqMiss]),
+        .walk_req        (walk_req),
+        .walk_rsp        (walk_rsp),
+        .block_valid_i   (block_valid),
+        .block_way_i     (block_way),
+        .block_set_i     (block_set),
+        .block_set_mask_i(block_set_mask),
+        .core_rsp        (miss_rsp),
+        .dma             (dma),
+        .err             (err_reports[ErrMiss]),
+        .m_axi_awid      (m_axi_awid),
+        .m_axi_awaddr    (m_axi_awaddr),
+        .m_axi_awlen     (m_axi_awlen),
+        .m_axi_awsize    (m_axi_awsize),
+        .m_axi_awburst   (m_axi_awburst),
+        .m_axi_awlock    (m_axi_awlock),
+        .m_axi_awcache   (m_axi_awcache),
+        .m_axi_awprot    (m_axi_awprot),
+        .m_axi_awvalid   (m_axi_awvalid),
+        .m_axi_awready   (m_axi_awready),
+        .m_axi_wdata     (m_axi_wdata),
+        .m_axi_wstrb     (m_axi_wstrb),
+        .m_axi_wlast     (m_axi_wlast),
+        .m_axi_wvalid    (m_axi_wvalid),
+        .m_axi_wready    (m_axi_wready),
+        .m_axi_bid       (m_axi_bid),
+        .m_axi_bresp     (m_axi_bresp),
+        .m_axi_bvalid    (m_axi_bvalid),
+        .m_axi_bready    (m_axi_bready),
+        .m_axi_arid      (m_axi_arid),
+        .m_axi_araddr    (m_axi_araddr),
+        .m_axi_arlen     (m_axi_arlen),
+        .m_axi_arsize    (m_axi_arsize),
+        .m_axi_arburst   (m_axi_arburst),
+        .m_axi_arlock    (m_axi_arlock),
+        .m_axi_arcache   (m_axi_arcache),
+        .m_axi_arprot    (m_axi_arprot),
+        .m_axi_arvalid   (m_axi_arvalid),
+        .m_axi_arready   (m_axi_arready),
+        .m_axi_rid       (m_axi_rid),
+        .m_axi_rdata     (m_axi_rdata),
+        .m_axi_rresp     (m_axi_rresp),
+        .m_axi_rlast     (m_axi_rlast),
+        .m_axi_rvalid    (m_axi_rvalid),
+        .m_axi_rready    (m_axi_rready)
+    );
   end
 
-  // MEMORY PORT, NOT BUILT YET
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
+  // DMA SIDE, IDLE UNTIL NI-OUT DRIVES IT
+  assign dma.ar_valid = 1'b0;
+  assign dma.ar_addr  = '0;
+  assign dma.ar_len   = '0;
+  assign dma.ar_tag   = '0;
+  assign dma.aw_valid = 1'b0;
+  assign dma.aw_addr  = '0;
+  assign dma.aw_len   = '0;
+  assign dma.aw_tag   = '0;
+  assign dma.w_valid  = 1'b0;
+  assign dma.w_data   = '0;
+  assign dma.w_strb   = '0;
+  assign dma.w_last   = 1'b0;
 
   // Inputs of the parts not built yet
   logic unused_inputs;
   assign unused_inputs = ^{
-      m_axi_awready,
-      m_axi_wready,
-      m_axi_bid,
-      m_axi_bresp,
-      m_axi_bvalid,
-      m_axi_arready,
-      m_axi_rid,
-      m_axi_rdata,
-      m_axi_rresp,
-      m_axi_rlast,
-      m_axi_rvalid,
-      block_valid,
-      block_way,
-      block_set,
-      block_set_mask,
+      dma.ar_ready,
+      dma.r_valid,
+      dma.r_data,
+      dma.r_tag,
+      dma.r_last,
+      dma.r_error,
+      dma.aw_ready,
+      dma.w_ready,
+      dma.b_valid,
+      dma.b_tag,
+      dma.b_error,
       reconf_unlock,
       reconf_index,
       maint_clean,

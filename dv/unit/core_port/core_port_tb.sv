@@ -107,6 +107,11 @@ module core_port_tb
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_remote_if remote ();
+  scn_miss_rsp_if miss_rsp ();
+
+  // No miss unit here
+  assign miss_rsp.valid = 1'b0;
+  assign miss_rsp.rsp   = '0;
   scn_err_if err ();
 
   // REGION TABLE
@@ -227,6 +232,7 @@ module core_port_tb
       .bank_req     (bank_req),
       .bank_rsp     (bank_rsp),
       .remote       (remote),
+      .miss_rsp     (miss_rsp),
       .err          (err)
   );
 

@@ -69,6 +69,24 @@ module tag_pipe_tb
   scn_data_pipe_if data_pipe ();
   scn_event_if event_port ();
   scn_err_if err ();
+  scn_miss_bank_if miss ();
+
+  // Every MSHR busy, open to no line: a cached core op that misses is nacked
+  always_comb begin
+    for (int m = 0; m < MshrsPerBank; m++) begin
+      miss.view[m] = '{
+          valid: 1'b1,
+          open: 1'b0,
+          uncached: 1'b0,
+          write: 1'b0,
+          loads: 1'b0,
+          tag: '1,
+          bank_set: '1
+      };
+    end
+  end
+  assign miss.wb_free = 1'b0;
+  assign miss.blocked_ways = '0;
 
   scn_tag_pipe #(
       .Spm (Spm),
@@ -81,6 +99,7 @@ module tag_pipe_tb
       .port        (port.pipe),
       .data_pipe   (data_pipe.tag),
       .event_port  (event_port.pipe),
+      .miss        (miss.pipe),
       .err         (err.reporter)
   );
 
@@ -88,6 +107,7 @@ module tag_pipe_tb
   assign port.grant = grant_i;
   assign port.grant_requester = requester_e'(grant_requester_i);
   assign port.grant_req = '{
+          uncached: 1'b0,
           op: bank_op_e'(grant_op_i),
           cached: grant_cached_i,
           way: grant_way_i,

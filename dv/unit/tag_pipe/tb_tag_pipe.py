@@ -208,6 +208,18 @@ class TagModel:
                 if state == COUNTER:
                     exp.slot_free = slot
                 new = (INVALID, 0)
+        elif requester == MISS and op.op == B_EVICT_READ:
+            # Copy-out row read of a victim, whatever its state
+            exp.way = op.way
+            exp.dop = D_READ
+        elif requester == MISS and op.op == B_FILL:
+            exp.way = op.way
+            if op.owner & 2:
+                new = (INVALID, 0)
+            else:
+                exp.dop = D_WRITE
+                if op.row:
+                    new = (DIRTY if op.owner & 1 else CLEAN, op.tag)
         elif op.cached:
             if self.spm or op.op not in (B_READ, B_WRITE):
                 exp.resp = ERROR
@@ -221,7 +233,11 @@ class TagModel:
                 ]
                 assert len(hits) <= 1, "model state holds a tag twice"
                 if not hits:
-                    exp.resp = MISSED
+                    # the testbench's MSHRs are all busy, so a core miss waits
+                    if core:
+                        exp.nack = True
+                    else:
+                        exp.resp = MISSED
                 else:
                     way = hits[0]
                     exp.way = way

@@ -9,6 +9,7 @@ SOURCES = rtl_files(
     "ecc/*.sv",
     "ram/*.sv",
     "ram/model/*.sv",
+    "miss/scn_miss_replace.sv",
     "bank/scn_tag_decode.sv",
     "bank/scn_tag_pipe.sv",
     "check/scn_tag_pipe_checker.sv",

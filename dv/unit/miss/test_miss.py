@@ -1,0 +1,39 @@
+"""Miss unit tests with the crossbar and bank pipelines."""
+
+from pathlib import Path
+
+import pytest
+
+from dv.common.sim import check, rtl_files
+
+HERE = Path(__file__).resolve().parent
+SETS = 128
+
+TESTS = ["StoreStream", "LoadBeforeStore", "SameBytesDuringRefill", "RandomEvictions", "NonCacheable"]
+
+
+def sources():
+    return rtl_files(
+        "ecc/*.sv",
+        "ram/*.sv",
+        "ram/model/*.sv",
+        "xbar/*.sv",
+        "bank/*.sv",
+        "miss/*.sv",
+        "check/scn_miss_checker.sv",
+    ) + [HERE / "miss_tb.sv"]
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_miss(name):
+    check(
+        "miss_tb",
+        sources(),
+        "tb_miss",
+        HERE,
+        "miss",
+        seed=1,
+        testcase=[name],
+        defines={"SCN_SETS": SETS},
+        extra_env={"SCN_SET_W": str(SETS.bit_length() - 1), "SCN_SEED": "1"},
+    )

@@ -1,0 +1,535 @@
+// One bank's share of the miss unit: two MSHRs with line buffers and one write-back line.
+module scn_miss_slice
+  import scn_pkg::*;
+#(
+    parameter int unsigned Bank = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // TAG PIPE OF THE BANK
+    scn_miss_bank_if.miss pipe,
+
+    // RECONFIGURATION BLOCK
+    input logic            block_valid_i,
+    input logic [WayW-1:0] block_way_i,
+    input logic [SetW-1:0] block_set_i,
+    input logic [SetW-1:0] block_set_mask_i,
+
+    // BANK OPS, through the miss unit's requester
+    output logic      op_valid_o,
+    input  logic      op_ready_i,
+    output bank_req_t op_req_o,
+    input  logic      op_rsp_valid_i,  // rtag names this slice
+    input  bank_rsp_t op_rsp_i,
+
+    // READ ADDRESS, ID from the MSHR
+    output logic                ar_valid_o,
+    input  logic                ar_ready_i,
+    output logic [MshrSelW-1:0] ar_mshr_o,
+    output logic [  PaddrW-1:0] ar_addr_o,
+    output logic                ar_line_o,   // two beats, else one
+
+    // READ DATA
+    input logic                r_valid_i,
+    input logic [MshrSelW-1:0] r_mshr_i,
+    input logic [AxiDataW-1:0] r_data_i,
+    input logic                r_last_i,
+    input logic                r_error_i,
+
+    // WRITE ADDRESS, write-back line or non-cacheable store
+    output logic              aw_valid_o,
+    input  logic              aw_ready_i,
+    output logic              aw_store_o,
+    output logic [PaddrW-1:0] aw_addr_o,
+
+    // WRITE DATA, read while the write is outstanding
+    output logic [    RowW-1:0] wb_row_o    [RowsPerLine],
+    output logic [    RowW-1:0] store_data_o,
+    output logic [RowBytes-1:0] store_strb_o,
+
+    // WRITE RESPONSE
+    input logic b_valid_i,
+    input logic b_store_i,
+    input logic b_error_i,
+
+    // ANSWERS TO THE CORE
+    output logic [MshrsPerBank-1:0] answerable_o,  // waiting loads may read the buffer
+    output logic [MshrsPerBank-1:0] answer_error_o,
+    input logic [MshrsPerBank-1:0] loads_pending_i,
+    output logic [RowW-1:0] buffer_row_o[MshrsPerBank][RowsPerLine],
+    output logic store_done_o,
+    output logic store_error_o,
+    output logic [ReqTagW-1:0] store_rtag_o,
+    input logic store_taken_i,
+
+    // ERROR EVENTS
+    output logic              error_o,
+    output logic [PaddrW-1:0] error_addr_o
+);
+
+  localparam int unsigned Mshrs = MshrsPerBank;
+
+  // Op kinds in rtag[1:0]
+  localparam logic [1:0] KindEvict0 = 2'd0;
+  localparam logic [1:0] KindEvict1 = 2'd1;
+  localparam logic [1:0] KindFill0 = 2'd2;
+  localparam logic [1:0] KindFill1 = 2'd3;
+
+  function automatic logic [PaddrW-1:0] line_addr(logic [TagW-1:0] tag, logic [BankSetW-1:0] set);
+    return {1'b0, tag, set, BankW'(Bank), LineOffsetW'(0)};
+  endfunction
+
+  // MSHR STATE
+  logic [Mshrs-1:0] valid_q;
+  logic [Mshrs-1:0] open_q;
+  logic [Mshrs-1:0] uncached_q;
+  logic [Mshrs-1:0] write_q;
+  logic [Mshrs-1:0] loads_q;
+  logic [TagW-1:0] tag_q[Mshrs];
+  logic [BankSetW-1:0] set_q[Mshrs];
+  logic [WayW-1:0] way_q[Mshrs];
+  logic [Mshrs-1:0] ar_wait_q;
+  logic [Mshrs-1:0] beat_q;  // refill beat expected next
+  logic [Mshrs-1:0] data_q;  // memory data complete
+  logic [Mshrs-1:0] error_q;
+  logic [Mshrs-1:0] copy_q;  // victim still being copied out
+  logic [Mshrs-1:0] fill0_q;  // row 0 fill issued
+  logic [Mshrs-1:0] fill1_q;  // row 1 fill issued
+  logic [Mshrs-1:0] filled_q;  // row 1 fill answered
+  logic [Mshrs-1:0] store_b_q;  // non-cacheable store answered by memory
+  logic row_q[Mshrs];
+  logic [ReqTagW-1:0] rtag_q[Mshrs];
+  logic [RowW-1:0] buffer_q[Mshrs][RowsPerLine];
+  logic [RowBytes-1:0] mask_q[Mshrs][RowsPerLine];
+
+  // WRITE-BACK LINE
+  logic wb_valid_q;
+  logic [TagW-1:0] wb_tag_q;
+  logic [BankSetW-1:0] wb_set_q;
+  logic [WayW-1:0] wb_way_q;
+  logic [MshrSelW-1:0] wb_owner_q;
+  logic [RowsPerLine-1:0] wb_issued_q;
+  logic [RowsPerLine-1:0] wb_read_q;
+  logic wb_aw_q;
+  logic [RowW-1:0] wb_data_q[RowsPerLine];
+
+  logic wb_copied;
+
+  assign wb_copied = &wb_read_q;
+
+  // VIEW FOR T2
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      pipe.view[m].valid    = valid_q[m];
+      pipe.view[m].open     = open_q[m];
+      pipe.view[m].uncached = uncached_q[m];
+      pipe.view[m].write    = write_q[m];
+      pipe.view[m].loads    = loads_q[m];
+      pipe.view[m].tag      = tag_q[m];
+      pipe.view[m].bank_set = set_q[m];
+    end
+  end
+
+  assign pipe.wb_free = !wb_valid_q;
+
+  logic [SetW-1:0] t2_set;
+
+  assign t2_set = {pipe.blocked_set, BankW'(Bank)};
+
+  always_comb begin
+    pipe.blocked_ways = '0;
+    if (block_valid_i && (((t2_set ^ block_set_i) & block_set_mask_i) == '0)) begin
+      pipe.blocked_ways[block_way_i] = 1'b1;
+    end
+  end
+
+  // CLAIM
+  miss_claim_t             claim;
+  logic        [Mshrs-1:0] claim_hit;
+  logic                    claim_dirty;
+
+  assign claim = pipe.claim_info;
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      claim_hit[m] = pipe.claim && (claim.mshr == MshrSelW'(m));
+    end
+  end
+
+  assign claim_dirty = pipe.claim && claim.alloc && !claim.uncached
+      && (claim.victim.state == StDirty);
+
+  // BANK OP CHOICE
+  // Copy-out reads go first, then fills of the MSHRs in index order.
+  logic                op_evict;
+  logic                op_evict_row;
+  logic [   Mshrs-1:0] fill_ready;
+  logic                op_fill;
+  logic [MshrSelW-1:0] op_mshr;
+  logic                op_fill_row;
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      fill_ready[m] = valid_q[m] && !uncached_q[m] && !open_q[m] && !fill1_q[m];
+    end
+  end
+
+  assign op_evict = wb_valid_q && !(&wb_issued_q);
+  assign op_evict_row = wb_issued_q[0];
+
+  always_comb begin
+    op_fill = 1'b0;
+    op_mshr = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (fill_ready[m]) begin
+        op_fill = 1'b1;
+        op_mshr = MshrSelW'(m);
+      end
+    end
+  end
+
+  // A failed refill sends only the row 1 op, which makes the way INVALID.
+  assign op_fill_row = fill0_q[op_mshr] || error_q[op_mshr];
+
+  always_comb begin
+    op_req_o = '0;
+    op_req_o.cached = 1'b0;
+    if (op_evict) begin
+      op_req_o.op       = BopEvictRead;
+      op_req_o.way      = wb_way_q;
+      op_req_o.tag      = wb_tag_q;
+      op_req_o.bank_set = wb_set_q;
+      op_req_o.row      = op_evict_row;
+      op_req_o.rtag     = {2'b00, BankW'(Bank), wb_owner_q, op_evict_row ? KindEvict1 : KindEvict0};
+    end else begin
+      op_req_o.op = BopFill;
+      op_req_o.way = way_q[op_mshr];
+      op_req_o.tag = tag_q[op_mshr];
+      op_req_o.bank_set = set_q[op_mshr];
+      op_req_o.row = op_fill_row;
+      op_req_o.strb = '1;
+      op_req_o.data = buffer_q[op_mshr][op_fill_row];
+      op_req_o.owner[FillDirtyBit] = |{mask_q[op_mshr][0], mask_q[op_mshr][1]};
+      op_req_o.owner[FillDropBit] = error_q[op_mshr];
+      op_req_o.rtag = {2'b00, BankW'(Bank), op_mshr, op_fill_row ? KindFill1 : KindFill0};
+    end
+  end
+
+  assign op_valid_o = op_evict || op_fill;
+
+  logic op_take;
+  logic op_take_evict;
+
+  assign op_take = op_valid_o && op_ready_i;
+  assign op_take_evict = op_take && op_evict;
+
+  // OP RESPONSES
+  logic [         1:0] rsp_kind;
+  logic [MshrSelW-1:0] rsp_mshr;
+
+  assign rsp_kind = op_rsp_i.rtag[1:0];
+  assign rsp_mshr = op_rsp_i.rtag[2+:MshrSelW];
+
+  // READ ADDRESS
+  logic [   Mshrs-1:0] ar_want;
+  logic [MshrSelW-1:0] ar_pick;
+
+  // Memory never sees a read of a line whose write-back is still outstanding.
+  function automatic logic wb_conflict(logic [TagW-1:0] tag, logic [BankSetW-1:0] set);
+    return wb_valid_q && (wb_tag_q == tag) && (wb_set_q == set);
+  endfunction
+
+  always_comb begin
+    ar_pick = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      ar_want[m] = valid_q[m] && ar_wait_q[m] && !(uncached_q[m] && write_q[m]) &&
+          !wb_conflict(tag_q[m], set_q[m]);
+      if (ar_want[m]) begin
+        ar_pick = MshrSelW'(m);
+      end
+    end
+  end
+
+  assign ar_valid_o = |ar_want;
+  assign ar_mshr_o = ar_pick;
+  assign ar_line_o = !uncached_q[ar_pick];
+  assign ar_addr_o = uncached_q[ar_pick] ? (line_addr(
+      tag_q[ar_pick], set_q[ar_pick]
+  ) | (PaddrW'(row_q[ar_pick]) << RowOffsetW)) : line_addr(
+      tag_q[ar_pick], set_q[ar_pick]
+  );
+
+  // WRITE ADDRESS
+  // The write-back line goes first; a non-cacheable store waits for a write-back of its line.
+  logic [   Mshrs-1:0] aw_want;
+  logic [MshrSelW-1:0] aw_pick;
+  logic                aw_wb;
+
+  always_comb begin
+    aw_pick = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      aw_want[m] = valid_q[m] && uncached_q[m] && write_q[m] && ar_wait_q[m] &&
+          !wb_conflict(tag_q[m], set_q[m]);
+      if (aw_want[m]) begin
+        aw_pick = MshrSelW'(m);
+      end
+    end
+  end
+
+  assign aw_wb = wb_valid_q && wb_copied && !wb_aw_q;
+  assign aw_valid_o = aw_wb || (|aw_want);
+  assign aw_store_o = !aw_wb;
+  assign aw_addr_o = aw_wb ? line_addr(
+      wb_tag_q, wb_set_q
+  ) : (line_addr(
+      tag_q[aw_pick], set_q[aw_pick]
+  ) | (PaddrW'(row_q[aw_pick]) << RowOffsetW));
+
+  // The one non-cacheable store of the bank
+  logic [MshrSelW-1:0] store_mshr;
+
+  always_comb begin
+    store_mshr = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (valid_q[m] && uncached_q[m] && write_q[m]) begin
+        store_mshr = MshrSelW'(m);
+      end
+    end
+  end
+
+  assign wb_row_o = wb_data_q;
+  assign store_data_o = buffer_q[store_mshr][row_q[store_mshr]];
+  assign store_strb_o = mask_q[store_mshr][row_q[store_mshr]];
+
+  // ANSWERS
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      answerable_o[m]   = valid_q[m] && data_q[m] && (uncached_q[m] || !open_q[m]);
+      answer_error_o[m] = error_q[m];
+    end
+  end
+
+  assign buffer_row_o = buffer_q;
+  assign store_done_o = valid_q[store_mshr] && uncached_q[store_mshr] && write_q[store_mshr]
+      && store_b_q[store_mshr];
+  assign store_error_o = error_q[store_mshr];
+  assign store_rtag_o = rtag_q[store_mshr];
+
+  // MSHR UPDATE
+  logic [Mshrs-1:0] release_mshr;
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      if (uncached_q[m]) begin
+        release_mshr[m] = valid_q[m] && (write_q[m]
+            ? (store_b_q[m] && store_taken_i && (store_mshr == MshrSelW'(m)))
+            : (data_q[m] && !loads_pending_i[m]));
+      end else begin
+        release_mshr[m] = valid_q[m] && filled_q[m] && !loads_pending_i[m];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      open_q    <= '0;
+      uncached_q <= '0;
+      write_q   <= '0;
+      loads_q   <= '0;
+      ar_wait_q <= '0;
+      beat_q    <= '0;
+      data_q    <= '0;
+      error_q   <= '0;
+      copy_q    <= '0;
+      fill0_q   <= '0;
+      fill1_q   <= '0;
+      filled_q  <= '0;
+      store_b_q <= '0;
+    end else begin
+      for (int m = 0; m < Mshrs; m++) begin
+        // Allocation
+        if (claim_hit[m] && claim.alloc) begin
+          valid_q[m]    <= 1'b1;
+          open_q[m]     <= !claim.uncached;
+          uncached_q[m] <= claim.uncached;
+          write_q[m]    <= claim.write;
+          loads_q[m]    <= !claim.write;
+          ar_wait_q[m]  <= 1'b1;
+          beat_q[m]     <= 1'b0;
+          data_q[m]     <= 1'b0;
+          error_q[m]    <= 1'b0;
+          copy_q[m]     <= claim_dirty;
+          fill0_q[m]    <= 1'b0;
+          fill1_q[m]    <= 1'b0;
+          filled_q[m]   <= 1'b0;
+          store_b_q[m]  <= 1'b0;
+        end else if (release_mshr[m]) begin
+          valid_q[m] <= 1'b0;
+          open_q[m]  <= 1'b0;
+        end else if (valid_q[m]) begin
+          if (claim_hit[m] && !claim.write) begin
+            loads_q[m] <= 1'b1;
+          end
+
+          // Address sent
+          if ((ar_valid_o && ar_ready_i && (ar_pick == MshrSelW'(m)))
+              || (aw_valid_o && !aw_wb && aw_ready_i && (aw_pick == MshrSelW'(m)))) begin
+            ar_wait_q[m] <= 1'b0;
+          end
+
+          // Refill or non-cacheable read data
+          if (r_valid_i && (r_mshr_i == MshrSelW'(m))) begin
+            beat_q[m] <= !beat_q[m];
+            if (r_error_i) begin
+              error_q[m] <= 1'b1;
+            end
+            if (r_last_i) begin
+              data_q[m] <= 1'b1;
+            end
+          end
+
+          // Non-cacheable store answered by memory
+          if (b_valid_i && b_store_i && (store_mshr == MshrSelW'(m)) && uncached_q[m] && write_q[m]) begin
+            store_b_q[m] <= 1'b1;
+            error_q[m]   <= b_error_i;
+          end
+
+          // Copy-out of the victim done
+          if (copy_q[m] && wb_copied && (wb_owner_q == MshrSelW'(m))) begin
+            copy_q[m] <= 1'b0;
+          end
+
+          // Closed once memory data is in and the victim is out; the fill reads the buffer after this.
+          if (open_q[m] && data_q[m] && !copy_q[m]) begin
+            open_q[m] <= 1'b0;
+          end
+
+          // Fill ops
+          if (op_take && !op_evict && (op_mshr == MshrSelW'(m))) begin
+            if (op_fill_row) begin
+              fill1_q[m] <= 1'b1;
+            end else begin
+              fill0_q[m] <= 1'b1;
+            end
+          end
+          if (op_rsp_valid_i && (rsp_kind == KindFill1) && (rsp_mshr == MshrSelW'(m))) begin
+            filled_q[m] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // LINE BUFFERS
+  // A store merges its bytes and marks them; memory data lands only under unmarked bytes.
+  logic r_row;
+
+  assign r_row = beat_q[r_mshr_i];
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < Mshrs; m++) begin
+      if (claim_hit[m] && claim.alloc) begin
+        tag_q[m]  <= claim.tag;
+        set_q[m]  <= claim.bank_set;
+        way_q[m]  <= claim.victim_way;
+        row_q[m]  <= claim.row;
+        rtag_q[m] <= claim.rtag;
+      end
+      for (int row = 0; row < RowsPerLine; row++) begin
+        for (int lane = 0; lane < RowBytes; lane++) begin
+          if (claim_hit[m] && claim.write && (claim.row == 1'(row)) && claim.strb[lane]) begin
+            buffer_q[m][row][lane*8+:8] <= claim.data[lane*8+:8];
+          end else if (r_valid_i && (r_mshr_i == MshrSelW'(m))
+                       && (uncached_q[m] ? (row_q[m] == 1'(row)) : (r_row == 1'(row)))
+                       && !mask_q[m][row][lane]) begin
+            buffer_q[m][row][lane*8+:8] <= r_data_i[lane*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < Mshrs; m++) begin
+        for (int row = 0; row < RowsPerLine; row++) begin
+          mask_q[m][row] <= '0;
+        end
+      end
+    end else begin
+      for (int m = 0; m < Mshrs; m++) begin
+        for (int row = 0; row < RowsPerLine; row++) begin
+          if (claim_hit[m] && claim.alloc) begin
+            mask_q[m][row] <= (claim.write && (claim.row == 1'(row))) ? claim.strb : '0;
+          end else if (claim_hit[m] && claim.write && (claim.row == 1'(row))) begin
+            mask_q[m][row] <= mask_q[m][row] | claim.strb;
+          end
+        end
+      end
+    end
+  end
+
+  // WRITE-BACK LINE UPDATE
+  logic wb_release;
+
+  assign wb_release = b_valid_i && !b_store_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wb_valid_q  <= 1'b0;
+      wb_issued_q <= '0;
+      wb_read_q   <= '0;
+      wb_aw_q     <= 1'b0;
+    end else begin
+      if (claim_dirty) begin
+        wb_valid_q  <= 1'b1;
+        wb_issued_q <= '0;
+        wb_read_q   <= '0;
+        wb_aw_q     <= 1'b0;
+      end else if (wb_release) begin
+        wb_valid_q <= 1'b0;
+      end else begin
+        if (op_take_evict) begin
+          wb_issued_q[op_evict_row] <= 1'b1;
+        end
+        if (op_rsp_valid_i && (rsp_kind inside {KindEvict0, KindEvict1})) begin
+          wb_read_q[rsp_kind[0]] <= 1'b1;
+        end
+        if (aw_valid_o && aw_wb && aw_ready_i) begin
+          wb_aw_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (claim_dirty) begin
+      wb_tag_q   <= claim.victim.tag;
+      wb_set_q   <= claim.bank_set;
+      wb_way_q   <= claim.victim_way;
+      wb_owner_q <= claim.mshr;
+    end
+    if (op_rsp_valid_i && (rsp_kind inside {KindEvict0, KindEvict1})) begin
+      wb_data_q[rsp_kind[0]] <= op_rsp_i.data;
+    end
+  end
+
+  // ERROR EVENTS
+  // A refill or non-cacheable read is reported at its last beat, a store or write-back at its response.
+  logic [MshrSelW-1:0] error_mshr;
+
+  assign error_mshr = (b_valid_i && b_store_i) ? store_mshr : r_mshr_i;
+  assign error_o = (r_valid_i && r_last_i && (r_error_i || error_q[r_mshr_i]))
+      || (b_valid_i && b_error_i);
+  assign error_addr_o = (b_valid_i && b_error_i && !b_store_i) ? line_addr(
+      wb_tag_q, wb_set_q
+  ) : line_addr(
+      tag_q[error_mshr], set_q[error_mshr]
+  );
+
+  logic unused_rsp;
+  assign unused_rsp = ^{op_rsp_i.requester, op_rsp_i.resp, op_rsp_i.rtag[ReqTagW-1:2+MshrSelW]};
+
+endmodule

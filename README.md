@@ -42,9 +42,14 @@ through `sw/include/scn_regs.h`.
 
 ## What works now
 
-- Both tops, `scn_cache_top` and `scn_spm_top`, contain every unit except the miss unit: core port, region
-  table, crossbar, eight tag pipes and data banks, event unit, registers, the link interface, NI-in and
-  NI-out, and in the cache build the reconfiguration walk that moves a way between cache and scratchpad.
+- Both tops, `scn_cache_top` and `scn_spm_top`, contain core port, region table, crossbar, eight tag pipes
+  and data banks, event unit, registers, the link interface, NI-in and NI-out, and in the cache build the
+  miss unit and the reconfiguration walk that moves a way between cache and scratchpad.
+- Miss unit (cache build): a write-back, non-blocking L2 with 16 MSHRs (two per bank) that merge missing
+  stores into a 64-byte line buffer under a byte mask, missing loads answered from the buffer after the
+  refill, tree pseudo-LRU that skips locked, EVICTING and reconfiguration-blocked ways, an eight-line
+  write-back buffer (one line per bank), non-cacheable DRAM loads and stores, and the 256-bit AXI4 master
+  shared in round robin with NI-out's DRAM bursts.
 - Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
   with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
   exclusive accesses answered OKAY with no write.
@@ -84,24 +89,28 @@ The test command used by CI is `bash .ci/run`.
 | bank throughput, three agents, 50,000 cycles | at least 85% completed | 87.1% | crossbar `bank_throughput`, `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
-| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured, no miss unit | |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured, NI-out's DRAM bursts not wired | |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
 
 ## Known issues
 
-- The miss unit is not built. The memory port stays idle, a cacheable access misses and answers SLVERR, a
-  non-cacheable DRAM access answers SLVERR, commands with a DRAM source or destination are refused, the
-  maintenance registers refuse every command, and the DRAM streaming target is not measured.
+- Maintenance by address and by set and way is not built: the maintenance registers refuse every command.
+- The reconfiguration walk does not write back dirty lines through the miss unit, and it has no abort, so
+  locking a way that holds a DIRTY line keeps RECONF_STATUS.BUSY set.
+- NI-out's DRAM bursts are not wired to the memory port (its side is tied idle in the tile), so commands
+  with a DRAM source or destination are refused and the DRAM streaming target is not measured.
+- A refill that gets an error response loses the bytes of stores that had merged into its MSHR and were
+  answered OKAY; only the error log shows it.
+- The memory-side isolator of a tile reset is specified but not built, and no test of the cached path at the
+  top level exists yet; the miss unit is tested with the crossbar and bank pipelines in `dv/unit/miss`.
 - The spm build reaches DRAM through a memory tile, which is not built: its DRAM accesses answer SLVERR. The
   spm build has no top-level test yet; it is linted and elaborated only.
 - Queue data rules (enqueue, dequeue, parked reads, follow-on FIFOs) are not built. Data ops on QUEUE lines
   answer SLVERR, and the protocol-model counterexamples that involve queues have no directed test yet.
 - The patrol scrubber is not built, so a correctable error found by a plain read is corrected in the answer
   but stays in the RAM until a write covers it.
-- The reconfiguration walk has no write-back of dirty lines (none exist without the miss unit) and no
-  abort, so a line refused forever keeps RECONF_STATUS.BUSY set.
 - A nack drops every core op of its bank in T1 and X, not only those of its line, so a core op that keeps
   being nacked (a counter leaving COUNTER while its notification waits) also holds the core's other ops to
   that bank until it passes.
@@ -112,7 +121,7 @@ may be up to two cycles late.
 - `make synth` did not finish on the full-size design within the time given to it, and `make pnr` has not
   routed a unit yet. The region table alone synthesizes to about 71,000 cells, past the layout limit for one
   unit, and the error log's per-class capture is larger than it needs to be.
-- The unit testbenches were not written independently of their units' RTL. The independent checks are the
+- The unit testbenches were not written independently of their units' RTL, the miss unit's included. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
 - Of the 30 planted faults in `dv/mutants.tsv`, 20 are in control logic and 10 in data paths, not half and
   half, because each unit's odd share was drawn as control.
