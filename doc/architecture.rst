@@ -318,22 +318,28 @@ data before the READ leaves, and completes an op that has no reply within the ti
 Cache side
 ==========
 
-A cached op compares the tags of the unlocked ways. A miss goes to ``scn_miss``, which either merges it into
-the MSHR already holding the line or allocates one of 16, choosing the victim by tree pseudo-LRU among ways
-that are unlocked, not reserved by another MSHR and not blocked by reconfiguration. Each MSHR has a 64-byte
-line buffer with a byte mask: a store that misses merges there and completes, and the refill writes memory
-data only under the bytes no store has written. A load that misses waits in the core port and replays after
-the refill. Until it has replayed, younger core stores to its line are held in their queue, including any
-in X or T1 (they are nacked), so the load cannot return their data.
+A cached op compares the tags of the unlocked ways. The miss decision is taken in T2 of the op's bank,
+against a registered view of the two MSHRs and the one write-back line that belong to that bank, so the
+eight pipes never claim the same entry and no allocator is shared. A miss either merges into the bank's
+MSHR already holding the line or takes a free one together with a victim, chosen by tree pseudo-LRU among
+the ways that are unlocked, not EVICTING and not blocked by reconfiguration; an empty way goes first. Each
+MSHR has a 64-byte line buffer with a byte mask: a store that misses merges there and completes, and the
+refill writes memory data only under the bytes no store has written. A load that misses is answered from
+the buffer once the refill is in, through the core port's remote return path and its reorder buffer. While
+a load waits in an MSHR, younger core stores to its line are nacked (with the younger ops of the bank in X
+and T1), so the load cannot return their data.
 
-A dirty victim is copied out in two row reads before its tag is replaced. The first read also sets the line
-to EVICTING, and core ops that find an EVICTING line are nacked until it is replaced, invalidated or marked
-clean. The clean and invalidate walks and the reconfiguration walk use the same state. A read of a line still
-in the write-back buffer is held until that write's BRESP.
+The victim becomes EVICTING in the same T2, before anything is copied, and core ops that find an EVICTING
+line are nacked until it is replaced. A dirty victim is then copied out in two row reads into the bank's
+write-back line. Clean maintenance and a lock op of the reconfiguration walk that finds a DIRTY line use
+the same state and the same write-back line, and end with a state-only op that makes the line CLEAN or
+INVALID. A refill or non-cacheable read of a line still in the write-back line waits for that write's
+BRESP.
 
-Refills, write-back reads, DMA landings and maintenance ops use the miss unit's requester. Read IDs come
-from one pool of 32 shared by MSHRs and DMA bursts. The DMA path keeps at least 16 bursts of 512 bytes in
-flight, which covers the 150-cycle memory latency of the streaming target.
+Refills, write-back reads, maintenance ops and the walk use the miss unit's requester, in round robin. Read
+IDs 0 to 15 belong to the MSHRs and 16 to 31 to DMA bursts, which share the address channels in round robin.
+The DMA path keeps at least 16 bursts of 512 bytes in flight, which covers the 150-cycle memory latency of
+the streaming target.
 
 The memory port is reset with the tile. An isolator on the memory side of the link, reset with the memory
 system and not with the tile, finishes any write burst that the tile's reset cut with zero-strobe beats,

@@ -158,10 +158,10 @@ contain.
        reconfiguration walk have the same gap.
      - data corruption
      - The victim becomes EVICTING in the T2 of the miss that chooses it, before its first row read, and core
-       ops that find an EVICTING line are nacked until it is replaced. Clean maintenance and the walk's
-       write-back are not built yet.
+       ops that find an EVICTING line are nacked until it is replaced. A clean marks its DIRTY line EVICTING
+       in its own op the same way, and so does a lock op of the reconfiguration walk that finds a DIRTY line.
      - miss unit ``RandomEvictions`` (random stores racing copy-outs of dirty victims, then every line read
-       back); MS-4 not yet written
+       back), ``Maintenance`` and ``WalkWritesBack``; MS-4 not yet written
    * - R20
      - Tile A pulls data from B into C, with the ack address on C. The READ carried A's own incarnation, B
        echoes it, and C drops every RDATA because its incarnation differs. If the two happen to match after

@@ -1331,8 +1331,12 @@ Cache to scratchpad (lock): software writes the shadow entry (kind scratchpad, i
 permissions) and starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets
 stops, and the walk waits until no MSHR targets it. It then issues one maintenance op by set and way for
 each line of the way in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds
-the line DIRTY or EVICTING, or a COUNTER line whose slot is busy, is refused and retried until the line is
-clean or the slot idle (a COUNTER line's slot is freed). Finally the walk commits the shadow entry as it
+the line EVICTING, or a COUNTER line whose slot is busy, is refused and retried until the line is replaced
+or the slot idle (a COUNTER line's slot is freed). An op that finds the line DIRTY starts its write back as
+a clean does (see below) when the bank's write-back line is free, and is refused. The retry finds the line
+EVICTING until the copy is made, and then CLEAN, which it locks. The allocation block keeps new misses out
+of the way, and a refill that had already chosen a line of the way as victim ends before the walk passes
+it, so no dirty data is lost. Finally the walk commits the shadow entry as it
 was checked at the start. A shadow write to that index while the walk runs does not reach the commit.
 Accesses to the region fault until the commit.
 
@@ -1346,9 +1350,41 @@ refused for way 0, while another reconfiguration runs, and for an entry that is 
 scratchpad, or breaks the size, alignment or window rules of a scratchpad entry (see Size and placement
 rules). A walk cannot be aborted: while one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high.
 
-Maintenance cleans, invalidates, or cleans and invalidates one line
-by address or by set and way. Locked lines are never touched by maintenance, and an invalidate without clean
-drops dirty data.
+Maintenance cleans, invalidates, or cleans and invalidates one line, named by address (the DRAM line of
+``MAINT_ADDR``) or by set and way (set from ``MAINT_ADDR`` bits 14:6, or 12:6 at the layout size, way from
+``MAINT_CONTROL.WAY``). The command sends one op to the line's bank, which acts on what it finds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Line found
+     - Clean
+     - Invalidate
+     - Both
+   * - not cached (address form), INVALID, locked, or with an uncorrectable tag
+     - nothing
+     - nothing
+     - nothing
+   * - CLEAN
+     - nothing
+     - INVALID
+     - INVALID
+   * - DIRTY
+     - written back, then CLEAN
+     - INVALID, data dropped
+     - written back, then INVALID
+   * - EVICTING
+     - retried
+     - retried
+     - retried
+
+A write back marks the line EVICTING in the op, copies its two rows into the bank's write-back line and
+writes them to memory as one burst. Core beats to the line are retried until the copy has been made and the
+line is CLEAN or INVALID. A write back also waits (the op is retried) while the bank's write-back line is
+busy. ``MAINT_STATUS.DONE`` is set when the write response of the written-back line has arrived, so memory
+holds the data, or when the op found nothing to write. A line whose refill is still in flight is not cached
+yet, so a command by address does nothing to it. Locked lines are never touched by maintenance.
 
 
 Errors
@@ -1716,10 +1752,8 @@ Parts not yet built
 Until the units below land, the built RTL gives these outcomes, and a reference model configured for the
 current release expects them:
 
-- maintenance: clean and invalidate commands are refused and ``STATUS.MAINT_PRESENT`` reads 0;
-- reconfiguration with the miss unit: the lock walk does not write back DIRTY lines, so a DIRTY line of the
-  way is refused and retried until the walk is started on a clean way, and ``RECONF_STATUS.BUSY`` stays high
-  meanwhile;
+- reconfiguration abort: a walk has no bound and no abort, so a line refused forever (a COUNTER line whose
+  notification never drains) keeps ``RECONF_STATUS.BUSY`` high;
 - DRAM bursts of NI-out: the memory port never carries IDs 16 to 31, and commands with a DRAM source or
   destination are refused;
 - queues: a control alias store naming QUEUE sets the line up, but every other op on a QUEUE line except

@@ -380,16 +380,16 @@ Miss unit and reconfiguration (cache build)
    * - MS-1
      - 64 back-to-back 8-byte stores to one missing line, then read back
      - directed
-     - planned
+     - unit level exists, ``dv/unit/miss/tb_miss.py`` ``StoreStream``; top level planned
    * - MS-2
      - a store miss, then a same-ID store to the same bytes during the refill: the younger data wins
      - directed
-     - planned
+     - unit level exists, ``dv/unit/miss/tb_miss.py`` ``SameBytesDuringRefill``; top level planned
    * - MS-3
      - a load miss, then a younger store to the same word: the load returns the memory value, a later load
        the stored one
      - directed
-     - planned
+     - unit level exists, ``dv/unit/miss/tb_miss.py`` ``LoadBeforeStore``; top level planned
    * - MS-4
      - a core store to a dirty victim between its two row reads, and during a clean and a reconfiguration
        walk: the store reaches memory
@@ -403,16 +403,18 @@ Miss unit and reconfiguration (cache build)
    * - MS-6
      - pseudo-LRU never picks a locked, reserved or blocked way; secondary misses merge
      - random
-     - planned
+     - unit level exists, ``dv/unit/miss/tb_miss.py`` ``RandomEvictions`` and ``WalkWritesBack`` with the
+       victim assertion of the miss unit checker, one way blocked in every set; top level planned
    * - MS-7
      - maintenance by address and by set and way: clean, invalidate, both; locked lines untouched
      - directed
-     - planned
+     - unit level exists without locked lines, ``dv/unit/miss/tb_miss.py`` ``Maintenance``; top level planned
    * - RC-1
      - converting a way to scratchpad while a refill targets it: the walk waits, no dirty data lost, the
        region faults until the commit
      - directed
-     - planned
+     - unit level exists for the write-back part, ``dv/unit/miss/tb_miss.py`` ``WalkWritesBack``; top level
+       planned
    * - RC-2
      - scratchpad to cache with counter lines holding pending fires: fires drain before the slots are freed
      - directed

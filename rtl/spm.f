@@ -66,6 +66,7 @@ miss/scn_miss_arbiter.sv
 miss/scn_miss_address.sv
 miss/scn_miss_axi.sv
 miss/scn_miss_slice.sv
+miss/scn_miss_maint.sv
 miss/scn_miss.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv

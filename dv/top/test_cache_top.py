@@ -10,7 +10,7 @@ BUILD_NAME = "cache_top"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.top.tb_cache_top"
 # Units built in this release; the others answer as the specification's Parts not yet built says
-RELEASE = "reconfig,network"
+RELEASE = "reconfig,network,miss"
 
 TESTS = [
     "BringUp",

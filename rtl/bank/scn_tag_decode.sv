@@ -212,6 +212,10 @@ module scn_tag_decode
   logic claim_alloc;
   logic divert;     // the answer comes from the miss unit later
   logic touch;
+  logic claim_maint;
+  maint_op_e maint_code;
+
+  assign maint_code = maint_op_e'(req_i.data[StateW-1:0]);
 
   assign core = (requester_i == ReqCore);
 
@@ -230,6 +234,7 @@ module scn_tag_decode
     claim_alloc = 1'b0;
     divert = 1'b0;
     touch = 1'b0;
+    claim_maint = 1'b0;
 
     if (req_i.uncached) begin
       // Non-cacheable DRAM beat: one MSHR, one per line, one store per bank
@@ -246,6 +251,36 @@ module scn_tag_decode
 
     end else if ((requester_i == ReqMiss) && (req_i.op == BopEvictRead)) begin
       op = DopRead;
+
+    end else if ((requester_i == ReqMiss) && (req_i.op == BopMaint)
+                 && (maint_code inside {MaintClean, MaintInvalidate, MaintCleanInvalidate})) begin
+      // Clean and invalidate: absent, locked and unreadable lines are left alone
+      if ((req_i.cached && !hit) || current_poison
+          || !(current.state inside {StClean, StDirty, StEvicting})) begin
+        op = DopNone;
+      end else if (current.state == StEvicting) begin
+        resp = BrspError;
+      end else if ((current.state == StDirty) && (maint_code != MaintInvalidate)) begin
+        if (wb_free_i) begin
+          claim = 1'b1;
+          claim_maint = 1'b1;
+          next.state = StEvicting;
+        end else begin
+          resp = BrspError;
+        end
+      end else if (maint_code != MaintClean) begin
+        next.state = StInvalid;
+        next.tag   = '0;
+      end
+
+    end else if ((requester_i == ReqMiss) && (req_i.op == BopFill) && req_i.owner[FillStateBit]) begin
+      // End of a clean
+      if (req_i.owner[FillDropBit]) begin
+        next.state = StInvalid;
+        next.tag   = '0;
+      end else begin
+        next.state = StClean;
+      end
 
     end else if ((requester_i == ReqMiss) && (req_i.op == BopFill)) begin
       if (req_i.owner[FillDropBit]) begin
@@ -268,6 +303,14 @@ module scn_tag_decode
             next.state = StScratchpad;
             next.tag = '0;
             op = DopZero;
+          end else if ((current.state == StDirty) && !Spm) begin
+            // Written back like a clean, and the walk's retry then finds the line CLEAN
+            resp = BrspError;
+            if (wb_free_i) begin
+              claim = 1'b1;
+              claim_maint = 1'b1;
+              next.state = StEvicting;
+            end
           end else if (current.state inside {StDirty, StEvicting}) begin
             resp = BrspError;
           end else if ((current.state == StCounter) && slot_busy) begin
@@ -499,11 +542,13 @@ module scn_tag_decode
 
   always_comb begin
     claim_info_o            = '0;
+    claim_info_o.maint      = claim_maint;
+    claim_info_o.drop       = (req_i.op == BopMaint) && (maint_code == MaintCleanInvalidate);
     claim_info_o.alloc      = claim_alloc;
     claim_info_o.uncached   = req_i.uncached;
     claim_info_o.write      = (req_i.op == BopWrite);
     claim_info_o.mshr       = claim_alloc ? free_sel : match_sel;
-    claim_info_o.victim_way = victim_way;
+    claim_info_o.victim_way = claim_maint ? way : victim_way;
     claim_info_o.victim     = current;
     claim_info_o.tag        = req_i.tag;
     claim_info_o.bank_set   = req_i.bank_set;
@@ -515,7 +560,8 @@ module scn_tag_decode
   assign slot_freed_o = counter_meta.slot;
   assign meta_o = next;
   assign way_o = way;
-  assign heal_o = valid_i && (req_i.op == BopMaint) && current_poison && (resp == BrspOkay);
+  assign heal_o = valid_i && (req_i.op == BopMaint) && (maint_code inside {MaintLock, MaintUnlock})
+      && current_poison && (resp == BrspOkay);
   assign change_o = valid_i && !nack && (next != current);
 
   assign data_op_o = '{

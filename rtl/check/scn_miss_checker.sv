@@ -34,13 +34,18 @@ module scn_miss_checker
     input logic                m_axi_rready,
 
     // CLAIMS
-    input logic       [    NumBanks-1:0] claim_valid,
-    input logic       [    NumBanks-1:0] claim_alloc,
-    input logic       [    NumBanks-1:0] claim_write,
-    input logic       [    MshrSelW-1:0] claim_mshr  [NumBanks],
-    input mshr_view_t [MshrsPerBank-1:0] claim_view  [NumBanks],
-    input logic       [    NumSlots-1:0] load_claim  [NumBanks],
-    input logic       [    NumSlots-1:0] load_valid_q,
+    input logic        [    NumBanks-1:0] claim_valid,
+    input logic        [    NumBanks-1:0] claim_alloc,
+    input logic        [    NumBanks-1:0] claim_write,
+    input logic        [    NumBanks-1:0] claim_maint,
+    input line_state_e                    claim_victim  [NumBanks],
+    input logic        [     NumWays-1:0] claim_blocked [NumBanks],
+    input logic        [        WayW-1:0] claim_way     [NumBanks],
+    input logic                           claim_uncached[NumBanks],
+    input logic        [    MshrSelW-1:0] claim_mshr    [NumBanks],
+    input mshr_view_t  [MshrsPerBank-1:0] claim_view    [NumBanks],
+    input logic        [    NumSlots-1:0] load_claim    [NumBanks],
+    input logic        [    NumSlots-1:0] load_valid_q,
 
     // ANSWERS AND BANK OPS
     input logic answer_valid,
@@ -169,15 +174,21 @@ module scn_miss_checker
     else $error("miss unit: bank %0d allocated a busy MSHR", bank);
 
     a_merge_open :
-    assert property (claim_valid[bank] && !claim_alloc[bank] |->
+    assert property (claim_valid[bank] && !claim_alloc[bank] && !claim_maint[bank] |->
                      claim_view[bank][claim_mshr[bank]].valid && claim_view[bank][claim_mshr[bank]].open
                      && !claim_view[bank][claim_mshr[bank]].uncached)
     else $error("miss unit: bank %0d merged into an MSHR that is not open", bank);
 
     a_store_behind_load :
-    assert property (claim_valid[bank] && !claim_alloc[bank] && claim_write[bank] |->
+    assert property (claim_valid[bank] && !claim_alloc[bank] && !claim_maint[bank] && claim_write[bank] |->
                      !claim_view[bank][claim_mshr[bank]].loads)
     else $error("miss unit: bank %0d merged a store behind a waiting load", bank);
+
+    a_victim_unlocked :
+    assert property (claim_valid[bank] && claim_alloc[bank] && !claim_uncached[bank] |->
+                     (claim_victim[bank] inside {StInvalid, StClean, StDirty})
+                     && !claim_blocked[bank][claim_way[bank]])
+    else $error("miss unit: bank %0d chose a locked, EVICTING or blocked victim", bank);
 
     a_load_slot_free :
     assert property ((load_claim[bank] & load_valid_q) == '0)

@@ -21,6 +21,17 @@ module scn_miss
     input logic [SetW-1:0] block_set_i,
     input logic [SetW-1:0] block_set_mask_i,
 
+    // MAINTENANCE COMMAND AND STATUS
+    input  logic              maint_start_i,
+    input  logic              maint_clean_i,
+    input  logic              maint_invalidate_i,
+    input  logic              maint_set_way_i,
+    input  logic [  WayW-1:0] maint_way_i,
+    input  logic [PaddrW-1:0] maint_addr_i,
+    output logic              maint_busy_o,
+    output logic              maint_done_o,
+    output logic              maint_refused_o,
+
     // CORE PORT ANSWERS
     scn_miss_rsp_if.miss core_rsp,
 
@@ -72,6 +83,8 @@ module scn_miss
   localparam int unsigned LoadSlots = 16;  // the core port's read slots
   localparam int unsigned LoadSlotW = $clog2(LoadSlots);
   localparam int unsigned WalkBit = ReqTagW - 1;
+  localparam int unsigned MaintBit = ReqTagW - 2;  // maintenance: engine op, or the end of a clean
+  localparam int unsigned Requesters = NumBanks + 2;  // slices, the walk, the maintenance engine
   localparam int unsigned WriteOrderDepth = NumMshrs;
   localparam int unsigned WriteOrderPtrW = $clog2(WriteOrderDepth);
   localparam int unsigned WriteOrderCountW = $clog2(WriteOrderDepth + 1);
@@ -105,6 +118,7 @@ module scn_miss
   logic      [ ReqTagW-1:0] store_rtag      [NumBanks];
   logic                     store_taken     [NumBanks];
   logic                     slice_error     [NumBanks];
+  logic                     slice_maint_done[NumBanks];
   logic      [  PaddrW-1:0] slice_error_addr[NumBanks];
 
   // AXI MASTER SIGNALS
@@ -140,7 +154,14 @@ module scn_miss
   logic                     walk_rsp_hit;
 
   assign bank_rsp.ready = 1'b1;
-  assign own_rsp = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss) && !bank_rsp.rsp.rtag[WalkBit];
+  logic engine_rsp;
+  logic maint_rsp;
+
+  assign maint_rsp = bank_rsp.rsp.rtag[MaintBit] && (bank_rsp.rsp.rtag[1:0] == 2'b00);
+  assign own_rsp = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss) && !bank_rsp.rsp.rtag[WalkBit]
+      && !maint_rsp;
+  assign engine_rsp = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss) && !bank_rsp.rsp.rtag[WalkBit]
+      && maint_rsp;
   assign walk_rsp_hit = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss)
       && bank_rsp.rsp.rtag[WalkBit];
 
@@ -203,26 +224,101 @@ module scn_miss
         .store_error_o   (store_error[bank]),
         .store_rtag_o    (store_rtag[bank]),
         .store_taken_i   (store_taken[bank]),
+        .maint_done_o    (slice_maint_done[bank]),
         .error_o         (slice_error[bank]),
         .error_addr_o    (slice_error_addr[bank])
     );
   end
 
-  // BANK OP ARBITER, slices and the walk
-  logic [NumBanks:0] op_request;
-  logic              op_grant_valid;
-  logic [   BankW:0] op_grant;
-  logic              op_take;
+  // CLAIMS
+  // Flat copies of the pipes' claims and views, also read by the bound checker
+  logic        [NumBanks-1:0] claim_valid;
+  logic        [NumBanks-1:0] claim_alloc;
+  logic        [NumBanks-1:0] claim_maint;
+  logic        [NumBanks-1:0] claim_write;
+  mshr_view_t  [   Mshrs-1:0] claim_view    [NumBanks];
+  logic        [MshrSelW-1:0] claim_mshr    [NumBanks];
+  logic                       claim_row     [NumBanks];
+  logic        [ ReqTagW-1:0] claim_rtag    [NumBanks];
+  line_state_e                claim_victim  [NumBanks];
+  logic        [ NumWays-1:0] claim_blocked [NumBanks];
+  logic        [    WayW-1:0] claim_way     [NumBanks];
+  logic                       claim_uncached[NumBanks];
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_claim
+    assign claim_valid[bank] = pipes[bank].claim;
+    assign claim_alloc[bank] = pipes[bank].claim_info.alloc;
+    assign claim_write[bank] = pipes[bank].claim_info.write;
+    assign claim_maint[bank] = pipes[bank].claim_info.maint;
+    assign claim_view[bank] = pipes[bank].view;
+    assign claim_mshr[bank] = pipes[bank].claim_info.mshr;
+    assign claim_row[bank] = pipes[bank].claim_info.row;
+    assign claim_rtag[bank] = pipes[bank].claim_info.rtag;
+    assign claim_victim[bank] = pipes[bank].claim_info.victim.state;
+    assign claim_blocked[bank] = pipes[bank].blocked_ways;
+    assign claim_way[bank] = pipes[bank].claim_info.victim_way;
+    assign claim_uncached[bank] = pipes[bank].claim_info.uncached;
+  end
+
+  // MAINTENANCE ENGINE
+  logic                  engine_valid;
+  logic                  engine_ready;
+  bank_req_t             engine_req;
+  logic      [BankW-1:0] engine_bank;
+  logic                  copy_started;
+  logic                  copy_done;
+
+  always_comb begin
+    copy_started = 1'b0;
+    copy_done = 1'b0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      copy_started |= claim_valid[bank] && claim_maint[bank] && !claim_rtag[bank][WalkBit];
+      copy_done |= slice_maint_done[bank];
+    end
+  end
+
+  scn_miss_maint u_maint (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (maint_start_i),
+      .clean_i       (maint_clean_i),
+      .invalidate_i  (maint_invalidate_i),
+      .set_way_i     (maint_set_way_i),
+      .way_i         (maint_way_i),
+      .addr_i        (maint_addr_i),
+      .busy_o        (maint_busy_o),
+      .done_o        (maint_done_o),
+      .refused_o     (maint_refused_o),
+      .op_valid_o    (engine_valid),
+      .op_ready_i    (engine_ready),
+      .op_req_o      (engine_req),
+      .op_bank_o     (engine_bank),
+      .op_rsp_valid_i(engine_rsp),
+      .op_rsp_i      (bank_rsp.rsp),
+      .copy_started_i(copy_started),
+      .copy_done_i   (copy_done)
+  );
+
+  // BANK OP ARBITER, slices, the walk and the maintenance engine
+  localparam int unsigned GrantW = $clog2(Requesters);
+  localparam logic [GrantW-1:0] GrantWalk = GrantW'(NumBanks);
+  localparam logic [GrantW-1:0] GrantEngine = GrantW'(NumBanks + 1);
+
+  logic [Requesters-1:0] op_request;
+  logic                  op_grant_valid;
+  logic [    GrantW-1:0] op_grant;
+  logic                  op_take;
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       op_request[bank] = op_valid[bank];
     end
-    op_request[NumBanks] = walk_req.valid;
+    op_request[NumBanks]   = walk_req.valid;
+    op_request[NumBanks+1] = engine_valid;
   end
 
   scn_miss_arbiter #(
-      .Width(NumBanks + 1)
+      .Width(Requesters)
   ) u_op_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -236,20 +332,26 @@ module scn_miss
   assign bank_req.valid = op_grant_valid;
 
   always_comb begin
-    if (op_grant == (BankW + 1)'(NumBanks)) begin
+    if (op_grant == GrantWalk) begin
       bank_req.bank = walk_req.bank;
       bank_req.req = walk_req.req;
       bank_req.req.rtag[WalkBit] = 1'b1;
+    end else if (op_grant == GrantEngine) begin
+      bank_req.bank = engine_bank;
+      bank_req.req = engine_req;
+      bank_req.req.rtag = '0;
+      bank_req.req.rtag[MaintBit] = 1'b1;
     end else begin
       bank_req.bank = op_grant[BankW-1:0];
       bank_req.req  = op_req[op_grant[BankW-1:0]];
     end
   end
 
-  assign walk_req.ready = op_take && (op_grant == (BankW + 1)'(NumBanks));
+  assign walk_req.ready = op_take && (op_grant == GrantWalk);
+  assign engine_ready   = op_take && (op_grant == GrantEngine);
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_op_ready
-    assign op_ready[bank] = op_take && (op_grant == (BankW + 1)'(bank));
+    assign op_ready[bank] = op_take && (op_grant == GrantW'(bank));
   end
 
   // READ ADDRESS ARBITER
@@ -363,35 +465,18 @@ module scn_miss
 
   // WAITING LOADS
   // One entry per core read slot, so a slot can wait at most once.
-  logic       [LoadSlots-1:0] load_valid_q;
-  logic       [    BankW-1:0] load_bank_q  [LoadSlots];
-  logic       [ MshrSelW-1:0] load_mshr_q  [LoadSlots];
-  logic                       load_row_q   [LoadSlots];
-  logic       [  ReqTagW-1:0] load_rtag_q  [LoadSlots];
-  logic       [LoadSlots-1:0] load_ready;
-  logic       [LoadSlots-1:0] load_claim   [ NumBanks];
-  logic       [ MshrSelW-1:0] claim_mshr   [ NumBanks];
-  logic                       claim_row    [ NumBanks];
-  logic       [  ReqTagW-1:0] claim_rtag   [ NumBanks];
-
-  // Claims and MSHR views as flat arrays, also read by the bound checker
-  logic       [ NumBanks-1:0] claim_valid;
-  logic       [ NumBanks-1:0] claim_alloc;
-  logic       [ NumBanks-1:0] claim_write;
-  mshr_view_t [    Mshrs-1:0] claim_view   [ NumBanks];
+  logic [LoadSlots-1:0] load_valid_q;
+  logic [    BankW-1:0] load_bank_q  [LoadSlots];
+  logic [ MshrSelW-1:0] load_mshr_q  [LoadSlots];
+  logic                 load_row_q   [LoadSlots];
+  logic [  ReqTagW-1:0] load_rtag_q  [LoadSlots];
+  logic [LoadSlots-1:0] load_ready;
+  logic [LoadSlots-1:0] load_claim   [ NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_load_claim
-    assign claim_valid[bank] = pipes[bank].claim;
-    assign claim_alloc[bank] = pipes[bank].claim_info.alloc;
-    assign claim_write[bank] = pipes[bank].claim_info.write;
-    assign claim_view[bank]  = pipes[bank].view;
-    assign claim_mshr[bank]  = pipes[bank].claim_info.mshr;
-    assign claim_row[bank]   = pipes[bank].claim_info.row;
-    assign claim_rtag[bank]  = pipes[bank].claim_info.rtag;
-
     always_comb begin
       load_claim[bank] = '0;
-      if (claim_valid[bank] && !claim_write[bank]) begin
+      if (claim_valid[bank] && !claim_write[bank] && !claim_maint[bank]) begin
         load_claim[bank][claim_rtag[bank][LoadSlotW-1:0]] = 1'b1;
       end
     end

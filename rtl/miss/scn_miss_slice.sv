@@ -63,6 +63,9 @@ module scn_miss_slice
     output logic [ReqTagW-1:0] store_rtag_o,
     input logic store_taken_i,
 
+    // MAINTENANCE
+    output logic maint_done_o,  // a clean's write-back line was released
+
     // ERROR EVENTS
     output logic              error_o,
     output logic [PaddrW-1:0] error_addr_o
@@ -153,15 +156,26 @@ module scn_miss_slice
 
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
-      claim_hit[m] = pipe.claim && (claim.mshr == MshrSelW'(m));
+      claim_hit[m] = pipe.claim && !claim.maint && (claim.mshr == MshrSelW'(m));
     end
   end
 
   assign claim_dirty = pipe.claim && claim.alloc && !claim.uncached
       && (claim.victim.state == StDirty);
 
+  logic claim_clean;
+  logic wb_take;
+
+  assign claim_clean = pipe.claim && claim.maint;
+  assign wb_take = claim_dirty || claim_clean;
+
   // BANK OP CHOICE
-  // Copy-out reads go first, then fills of the MSHRs in index order.
+  // Copy-out reads go first, then the end of a clean, then fills of the MSHRs in index order.
+  logic                wb_maint_q;
+  logic                wb_drop_q;
+  logic                wb_finish_q;
+  logic                wb_finished_q;
+  logic                op_finish;
   logic                op_evict;
   logic                op_evict_row;
   logic [   Mshrs-1:0] fill_ready;
@@ -177,6 +191,7 @@ module scn_miss_slice
 
   assign op_evict = wb_valid_q && !(&wb_issued_q);
   assign op_evict_row = wb_issued_q[0];
+  assign op_finish = wb_valid_q && wb_maint_q && wb_copied && !wb_finish_q;
 
   always_comb begin
     op_fill = 1'b0;
@@ -202,6 +217,15 @@ module scn_miss_slice
       op_req_o.bank_set = wb_set_q;
       op_req_o.row      = op_evict_row;
       op_req_o.rtag     = {2'b00, BankW'(Bank), wb_owner_q, op_evict_row ? KindEvict1 : KindEvict0};
+    end else if (op_finish) begin
+      op_req_o.op                  = BopFill;
+      op_req_o.way                 = wb_way_q;
+      op_req_o.tag                 = wb_tag_q;
+      op_req_o.bank_set            = wb_set_q;
+      op_req_o.row                 = 1'b1;
+      op_req_o.owner[FillStateBit] = 1'b1;
+      op_req_o.owner[FillDropBit]  = wb_drop_q;
+      op_req_o.rtag                = {2'b01, BankW'(Bank), 1'b0, KindFill1};
     end else begin
       op_req_o.op = BopFill;
       op_req_o.way = way_q[op_mshr];
@@ -216,20 +240,27 @@ module scn_miss_slice
     end
   end
 
-  assign op_valid_o = op_evict || op_fill;
+  assign op_valid_o = op_evict || op_finish || op_fill;
 
   logic op_take;
   logic op_take_evict;
+  logic op_take_fill;
 
   assign op_take = op_valid_o && op_ready_i;
   assign op_take_evict = op_take && op_evict;
+  assign op_take_fill = op_take && !op_evict && !op_finish;
 
   // OP RESPONSES
+  // rtag[6] marks the end of a clean; the other responses name an MSHR and a kind.
   logic [         1:0] rsp_kind;
   logic [MshrSelW-1:0] rsp_mshr;
+  logic                rsp_line;
+  logic                rsp_finish;
 
-  assign rsp_kind = op_rsp_i.rtag[1:0];
-  assign rsp_mshr = op_rsp_i.rtag[2+:MshrSelW];
+  assign rsp_kind   = op_rsp_i.rtag[1:0];
+  assign rsp_mshr   = op_rsp_i.rtag[2+:MshrSelW];
+  assign rsp_finish = op_rsp_valid_i && op_rsp_i.rtag[6];
+  assign rsp_line   = op_rsp_valid_i && !op_rsp_i.rtag[6];
 
   // READ ADDRESS
   logic [   Mshrs-1:0] ar_want;
@@ -407,14 +438,14 @@ module scn_miss_slice
           end
 
           // Fill ops
-          if (op_take && !op_evict && (op_mshr == MshrSelW'(m))) begin
+          if (op_take_fill && (op_mshr == MshrSelW'(m))) begin
             if (op_fill_row) begin
               fill1_q[m] <= 1'b1;
             end else begin
               fill0_q[m] <= 1'b1;
             end
           end
-          if (op_rsp_valid_i && (rsp_kind == KindFill1) && (rsp_mshr == MshrSelW'(m))) begin
+          if (rsp_line && (rsp_kind == KindFill1) && (rsp_mshr == MshrSelW'(m))) begin
             filled_q[m] <= 1'b1;
           end
         end
@@ -472,46 +503,76 @@ module scn_miss_slice
   end
 
   // WRITE-BACK LINE UPDATE
+  // A clean's line is released once its write response and its end op have both come back.
+  logic wb_b_q;
+  logic wb_b_seen;
   logic wb_release;
 
-  assign wb_release = b_valid_i && !b_store_i;
+  assign wb_b_seen  = wb_b_q || (b_valid_i && !b_store_i);
+  assign wb_release = wb_valid_q && wb_b_seen && (!wb_maint_q || wb_finished_q || rsp_finish);
+  // A write-back for the reconfiguration walk is not the maintenance engine's
+  logic wb_walk_q;
+
+  assign maint_done_o = wb_release && wb_maint_q && !wb_walk_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      wb_valid_q  <= 1'b0;
-      wb_issued_q <= '0;
-      wb_read_q   <= '0;
-      wb_aw_q     <= 1'b0;
+      wb_valid_q    <= 1'b0;
+      wb_issued_q   <= '0;
+      wb_read_q     <= '0;
+      wb_aw_q       <= 1'b0;
+      wb_b_q        <= 1'b0;
+      wb_maint_q    <= 1'b0;
+      wb_drop_q     <= 1'b0;
+      wb_finish_q   <= 1'b0;
+      wb_finished_q <= 1'b0;
+      wb_walk_q     <= 1'b0;
     end else begin
-      if (claim_dirty) begin
-        wb_valid_q  <= 1'b1;
-        wb_issued_q <= '0;
-        wb_read_q   <= '0;
-        wb_aw_q     <= 1'b0;
+      if (wb_take) begin
+        wb_valid_q    <= 1'b1;
+        wb_issued_q   <= '0;
+        wb_read_q     <= '0;
+        wb_aw_q       <= 1'b0;
+        wb_b_q        <= 1'b0;
+        wb_maint_q    <= claim_clean;
+        wb_walk_q     <= claim.rtag[ReqTagW-1];
+        wb_drop_q     <= claim.drop;
+        wb_finish_q   <= 1'b0;
+        wb_finished_q <= 1'b0;
       end else if (wb_release) begin
         wb_valid_q <= 1'b0;
+        wb_maint_q <= 1'b0;
       end else begin
         if (op_take_evict) begin
           wb_issued_q[op_evict_row] <= 1'b1;
         end
-        if (op_rsp_valid_i && (rsp_kind inside {KindEvict0, KindEvict1})) begin
+        if (rsp_line && (rsp_kind inside {KindEvict0, KindEvict1})) begin
           wb_read_q[rsp_kind[0]] <= 1'b1;
         end
         if (aw_valid_o && aw_wb && aw_ready_i) begin
           wb_aw_q <= 1'b1;
+        end
+        if (b_valid_i && !b_store_i) begin
+          wb_b_q <= 1'b1;
+        end
+        if (op_take && op_finish && !op_evict) begin
+          wb_finish_q <= 1'b1;
+        end
+        if (rsp_finish) begin
+          wb_finished_q <= 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (claim_dirty) begin
+    if (wb_take) begin
       wb_tag_q   <= claim.victim.tag;
       wb_set_q   <= claim.bank_set;
       wb_way_q   <= claim.victim_way;
       wb_owner_q <= claim.mshr;
     end
-    if (op_rsp_valid_i && (rsp_kind inside {KindEvict0, KindEvict1})) begin
+    if (rsp_line && (rsp_kind inside {KindEvict0, KindEvict1})) begin
       wb_data_q[rsp_kind[0]] <= op_rsp_i.data;
     end
   end
@@ -530,6 +591,7 @@ module scn_miss_slice
   );
 
   logic unused_rsp;
-  assign unused_rsp = ^{op_rsp_i.requester, op_rsp_i.resp, op_rsp_i.rtag[ReqTagW-1:2+MshrSelW]};
+  assign unused_rsp = ^{op_rsp_i.requester, op_rsp_i.resp, op_rsp_i.rtag[ReqTagW-1:7],
+                        op_rsp_i.rtag[5:2+MshrSelW]};
 
 endmodule

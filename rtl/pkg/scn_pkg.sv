@@ -270,6 +270,8 @@ package scn_pkg;
 
   // Claim of a core op at T2: a new MSHR, a merge into one, or a load waiting on one
   typedef struct packed {
+    logic                maint;       // a clean took the write-back line, no MSHR
+    logic                drop;        // that clean ends INVALID
     logic                alloc;
     logic                uncached;
     logic                write;
@@ -287,6 +289,7 @@ package scn_pkg;
   // Fill flags ride in the owner field of a BopFill
   localparam int unsigned FillDirtyBit = 0;
   localparam int unsigned FillDropBit = 1;  // failed refill: the way becomes INVALID
+  localparam int unsigned FillStateBit = 2;  // end of a clean: state only, no data
 
   // DATA PIPE (tag pipe to data bank)
   typedef enum logic [2:0] {

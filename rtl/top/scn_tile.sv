@@ -154,6 +154,9 @@ module scn_tile
   logic reconf_unlock;
   logic [RegionIdxW-1:0] reconf_index;
   logic maint_start;
+  logic maint_busy;
+  logic maint_done;
+  logic maint_refused;
   logic maint_clean;
   logic maint_invalidate;
   logic maint_set_way;
@@ -167,7 +170,7 @@ module scn_tile
   scn_csr #(
       .Spm          (Spm),
       .ReconfPresent(!Spm),
-      .MaintPresent (1'b0)
+      .MaintPresent (!Spm)
   ) u_csr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -196,9 +199,9 @@ module scn_tile
       .maint_set_way_o   (maint_set_way),
       .maint_way_o       (maint_way),
       .maint_addr_o      (maint_addr),
-      .maint_busy_i      (1'b0),
-      .maint_done_i      (1'b0),
-      .maint_refused_i   (maint_start),
+      .maint_busy_i      (maint_busy),
+      .maint_done_i      (maint_done),
+      .maint_refused_i   (maint_refused),
       .err_reports       (err_reports),
       .irq_o             (irq_o),
       .inc_read_i        (inc_read),
@@ -450,6 +453,9 @@ module scn_tile
           miss_bank[bank].blocked_set, miss_bank[bank].claim, miss_bank[bank].claim_info
       };
     end
+    assign maint_busy = 1'b0;
+    assign maint_done = 1'b0;
+    assign maint_refused = maint_start;
     assign miss_rsp.valid = 1'b0;
     assign miss_rsp.rsp = '0;
     assign err_reports[ErrMiss].valid = 1'b0;
@@ -511,6 +517,11 @@ module scn_tile
         m_axi_rresp,
         m_axi_rlast,
         m_axi_rvalid,
+        maint_clean,
+        maint_invalidate,
+        maint_set_way,
+        maint_way,
+        maint_addr,
         block_valid,
         block_way,
         block_set,
@@ -531,56 +542,65 @@ module scn_tile
     };
   end else begin : g_miss
     scn_miss u_miss (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .tile_id_i       (tile_id_i),
-        .pipes           (miss_bank),
-        .bank_req        (bank_req[ReqMiss]),
-        .bank_rsp        (bank_rsp[ReqMiss]),
-        .walk_req        (walk_req),
-        .walk_rsp        (walk_rsp),
-        .block_valid_i   (block_valid),
-        .block_way_i     (block_way),
-        .block_set_i     (block_set),
-        .block_set_mask_i(block_set_mask),
-        .core_rsp        (miss_rsp),
-        .dma             (dma),
-        .err             (err_reports[ErrMiss]),
-        .m_axi_awid      (m_axi_awid),
-        .m_axi_awaddr    (m_axi_awaddr),
-        .m_axi_awlen     (m_axi_awlen),
-        .m_axi_awsize    (m_axi_awsize),
-        .m_axi_awburst   (m_axi_awburst),
-        .m_axi_awlock    (m_axi_awlock),
-        .m_axi_awcache   (m_axi_awcache),
-        .m_axi_awprot    (m_axi_awprot),
-        .m_axi_awvalid   (m_axi_awvalid),
-        .m_axi_awready   (m_axi_awready),
-        .m_axi_wdata     (m_axi_wdata),
-        .m_axi_wstrb     (m_axi_wstrb),
-        .m_axi_wlast     (m_axi_wlast),
-        .m_axi_wvalid    (m_axi_wvalid),
-        .m_axi_wready    (m_axi_wready),
-        .m_axi_bid       (m_axi_bid),
-        .m_axi_bresp     (m_axi_bresp),
-        .m_axi_bvalid    (m_axi_bvalid),
-        .m_axi_bready    (m_axi_bready),
-        .m_axi_arid      (m_axi_arid),
-        .m_axi_araddr    (m_axi_araddr),
-        .m_axi_arlen     (m_axi_arlen),
-        .m_axi_arsize    (m_axi_arsize),
-        .m_axi_arburst   (m_axi_arburst),
-        .m_axi_arlock    (m_axi_arlock),
-        .m_axi_arcache   (m_axi_arcache),
-        .m_axi_arprot    (m_axi_arprot),
-        .m_axi_arvalid   (m_axi_arvalid),
-        .m_axi_arready   (m_axi_arready),
-        .m_axi_rid       (m_axi_rid),
-        .m_axi_rdata     (m_axi_rdata),
-        .m_axi_rresp     (m_axi_rresp),
-        .m_axi_rlast     (m_axi_rlast),
-        .m_axi_rvalid    (m_axi_rvalid),
-        .m_axi_rready    (m_axi_rready)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .tile_id_i         (tile_id_i),
+        .pipes             (miss_bank),
+        .bank_req          (bank_req[ReqMiss]),
+        .bank_rsp          (bank_rsp[ReqMiss]),
+        .walk_req          (walk_req),
+        .walk_rsp          (walk_rsp),
+        .block_valid_i     (block_valid),
+        .block_way_i       (block_way),
+        .block_set_i       (block_set),
+        .block_set_mask_i  (block_set_mask),
+        .maint_start_i     (maint_start),
+        .maint_clean_i     (maint_clean),
+        .maint_invalidate_i(maint_invalidate),
+        .maint_set_way_i   (maint_set_way),
+        .maint_way_i       (maint_way),
+        .maint_addr_i      (maint_addr),
+        .maint_busy_o      (maint_busy),
+        .maint_done_o      (maint_done),
+        .maint_refused_o   (maint_refused),
+        .core_rsp          (miss_rsp),
+        .dma               (dma),
+        .err               (err_reports[ErrMiss]),
+        .m_axi_awid        (m_axi_awid),
+        .m_axi_awaddr      (m_axi_awaddr),
+        .m_axi_awlen       (m_axi_awlen),
+        .m_axi_awsize      (m_axi_awsize),
+        .m_axi_awburst     (m_axi_awburst),
+        .m_axi_awlock      (m_axi_awlock),
+        .m_axi_awcache     (m_axi_awcache),
+        .m_axi_awprot      (m_axi_awprot),
+        .m_axi_awvalid     (m_axi_awvalid),
+        .m_axi_awready     (m_axi_awready),
+        .m_axi_wdata       (m_axi_wdata),
+        .m_axi_wstrb       (m_axi_wstrb),
+        .m_axi_wlast       (m_axi_wlast),
+        .m_axi_wvalid      (m_axi_wvalid),
+        .m_axi_wready      (m_axi_wready),
+        .m_axi_bid         (m_axi_bid),
+        .m_axi_bresp       (m_axi_bresp),
+        .m_axi_bvalid      (m_axi_bvalid),
+        .m_axi_bready      (m_axi_bready),
+        .m_axi_arid        (m_axi_arid),
+        .m_axi_araddr      (m_axi_araddr),
+        .m_axi_arlen       (m_axi_arlen),
+        .m_axi_arsize      (m_axi_arsize),
+        .m_axi_arburst     (m_axi_arburst),
+        .m_axi_arlock      (m_axi_arlock),
+        .m_axi_arcache     (m_axi_arcache),
+        .m_axi_arprot      (m_axi_arprot),
+        .m_axi_arvalid     (m_axi_arvalid),
+        .m_axi_arready     (m_axi_arready),
+        .m_axi_rid         (m_axi_rid),
+        .m_axi_rdata       (m_axi_rdata),
+        .m_axi_rresp       (m_axi_rresp),
+        .m_axi_rlast       (m_axi_rlast),
+        .m_axi_rvalid      (m_axi_rvalid),
+        .m_axi_rready      (m_axi_rready)
     );
   end
 
@@ -613,12 +633,7 @@ module scn_tile
       dma.b_tag,
       dma.b_error,
       reconf_unlock,
-      reconf_index,
-      maint_clean,
-      maint_invalidate,
-      maint_set_way,
-      maint_way,
-      maint_addr
+      reconf_index
   };
 
 endmodule

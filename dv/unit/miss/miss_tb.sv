@@ -39,9 +39,46 @@ module miss_tb
     input  logic [BankSetW-1:0] walk_bank_set,
     input  logic [    WayW-1:0] walk_way,
     input  logic [ ReqTagW-1:0] walk_rtag,
+    input  logic                walk_lock,       // lock the line, else unlock it
     output logic                walk_rsp_valid,
     output logic [ ReqTagW-1:0] walk_rsp_rtag,
     output logic [         1:0] walk_rsp_resp,
+
+    // DRAM BURSTS, as NI-out would issue them
+    input  logic                dma_ar_valid,
+    output logic                dma_ar_ready,
+    input  logic [  PaddrW-1:0] dma_ar_addr,
+    input  logic [ AxiLenW-1:0] dma_ar_len,
+    input  logic [ DmaTagW-1:0] dma_ar_tag,
+    output logic                dma_r_valid,
+    output logic [AxiDataW-1:0] dma_r_data,
+    output logic [ DmaTagW-1:0] dma_r_tag,
+    output logic                dma_r_last,
+    output logic                dma_r_error,
+    input  logic                dma_aw_valid,
+    output logic                dma_aw_ready,
+    input  logic [  PaddrW-1:0] dma_aw_addr,
+    input  logic [ AxiLenW-1:0] dma_aw_len,
+    input  logic [ DmaTagW-1:0] dma_aw_tag,
+    input  logic                dma_w_valid,
+    output logic                dma_w_ready,
+    input  logic [AxiDataW-1:0] dma_w_data,
+    input  logic [AxiStrbW-1:0] dma_w_strb,
+    input  logic                dma_w_last,
+    output logic                dma_b_valid,
+    output logic [ DmaTagW-1:0] dma_b_tag,
+    output logic                dma_b_error,
+
+    // MAINTENANCE
+    input  logic              maint_start,
+    input  logic              maint_clean,
+    input  logic              maint_invalidate,
+    input  logic              maint_set_way,
+    input  logic [  WayW-1:0] maint_way,
+    input  logic [PaddrW-1:0] maint_addr,
+    output logic              maint_busy,
+    output logic              maint_done,
+    output logic              maint_refused,
 
     // RECONFIGURATION BLOCK
     input logic            block_valid,
@@ -203,7 +240,7 @@ module miss_tb
     walk_req.req.op       = BopMaint;
     walk_req.req.way      = walk_way;
     walk_req.req.bank_set = walk_bank_set;
-    walk_req.req.data     = RowW'(MaintUnlock);
+    walk_req.req.data     = RowW'(walk_lock ? MaintLock : MaintUnlock);
     walk_req.req.rtag     = walk_rtag;
   end
 
@@ -212,72 +249,92 @@ module miss_tb
   assign walk_rsp_rtag = walk_rsp.rsp.rtag;
   assign walk_rsp_resp = walk_rsp.rsp.resp;
 
-  // NO DMA
-  assign dma.ar_valid = 1'b0;
-  assign dma.ar_addr = '0;
-  assign dma.ar_len = '0;
-  assign dma.ar_tag = '0;
-  assign dma.aw_valid = 1'b0;
-  assign dma.aw_addr = '0;
-  assign dma.aw_len = '0;
-  assign dma.aw_tag = '0;
-  assign dma.w_valid = 1'b0;
-  assign dma.w_data = '0;
-  assign dma.w_strb = '0;
-  assign dma.w_last = 1'b0;
+  // DRAM BURSTS
+  assign dma.ar_valid = dma_ar_valid;
+  assign dma_ar_ready = dma.ar_ready;
+  assign dma.ar_addr = dma_ar_addr;
+  assign dma.ar_len = dma_ar_len;
+  assign dma.ar_tag = dma_ar_tag;
+  assign dma_r_valid = dma.r_valid;
+  assign dma_r_data = dma.r_data;
+  assign dma_r_tag = dma.r_tag;
+  assign dma_r_last = dma.r_last;
+  assign dma_r_error = dma.r_error;
+  assign dma.aw_valid = dma_aw_valid;
+  assign dma_aw_ready = dma.aw_ready;
+  assign dma.aw_addr = dma_aw_addr;
+  assign dma.aw_len = dma_aw_len;
+  assign dma.aw_tag = dma_aw_tag;
+  assign dma.w_valid = dma_w_valid;
+  assign dma_w_ready = dma.w_ready;
+  assign dma.w_data = dma_w_data;
+  assign dma.w_strb = dma_w_strb;
+  assign dma.w_last = dma_w_last;
+  assign dma_b_valid = dma.b_valid;
+  assign dma_b_tag = dma.b_tag;
+  assign dma_b_error = dma.b_error;
 
   // MISS UNIT
   scn_miss u_miss (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tile_id_i       (Tile),
-      .pipes           (miss_bank),
-      .bank_req        (bank_req[ReqMiss]),
-      .bank_rsp        (bank_rsp[ReqMiss]),
-      .walk_req        (walk_req),
-      .walk_rsp        (walk_rsp),
-      .block_valid_i   (block_valid),
-      .block_way_i     (block_way),
-      .block_set_i     (block_set),
-      .block_set_mask_i(block_set_mask),
-      .core_rsp        (miss_rsp),
-      .dma             (dma),
-      .err             (miss_err),
-      .m_axi_awid      (m_axi_awid),
-      .m_axi_awaddr    (m_axi_awaddr),
-      .m_axi_awlen     (m_axi_awlen),
-      .m_axi_awsize    (m_axi_awsize),
-      .m_axi_awburst   (m_axi_awburst),
-      .m_axi_awlock    (m_axi_awlock),
-      .m_axi_awcache   (m_axi_awcache),
-      .m_axi_awprot    (m_axi_awprot),
-      .m_axi_awvalid   (m_axi_awvalid),
-      .m_axi_awready   (m_axi_awready),
-      .m_axi_wdata     (m_axi_wdata),
-      .m_axi_wstrb     (m_axi_wstrb),
-      .m_axi_wlast     (m_axi_wlast),
-      .m_axi_wvalid    (m_axi_wvalid),
-      .m_axi_wready    (m_axi_wready),
-      .m_axi_bid       (m_axi_bid),
-      .m_axi_bresp     (m_axi_bresp),
-      .m_axi_bvalid    (m_axi_bvalid),
-      .m_axi_bready    (m_axi_bready),
-      .m_axi_arid      (m_axi_arid),
-      .m_axi_araddr    (m_axi_araddr),
-      .m_axi_arlen     (m_axi_arlen),
-      .m_axi_arsize    (m_axi_arsize),
-      .m_axi_arburst   (m_axi_arburst),
-      .m_axi_arlock    (m_axi_arlock),
-      .m_axi_arcache   (m_axi_arcache),
-      .m_axi_arprot    (m_axi_arprot),
-      .m_axi_arvalid   (m_axi_arvalid),
-      .m_axi_arready   (m_axi_arready),
-      .m_axi_rid       (m_axi_rid),
-      .m_axi_rdata     (m_axi_rdata),
-      .m_axi_rresp     (m_axi_rresp),
-      .m_axi_rlast     (m_axi_rlast),
-      .m_axi_rvalid    (m_axi_rvalid),
-      .m_axi_rready    (m_axi_rready)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (Tile),
+      .pipes             (miss_bank),
+      .bank_req          (bank_req[ReqMiss]),
+      .bank_rsp          (bank_rsp[ReqMiss]),
+      .walk_req          (walk_req),
+      .walk_rsp          (walk_rsp),
+      .block_valid_i     (block_valid),
+      .block_way_i       (block_way),
+      .block_set_i       (block_set),
+      .block_set_mask_i  (block_set_mask),
+      .maint_start_i     (maint_start),
+      .maint_clean_i     (maint_clean),
+      .maint_invalidate_i(maint_invalidate),
+      .maint_set_way_i   (maint_set_way),
+      .maint_way_i       (maint_way),
+      .maint_addr_i      (maint_addr),
+      .maint_busy_o      (maint_busy),
+      .maint_done_o      (maint_done),
+      .maint_refused_o   (maint_refused),
+      .core_rsp          (miss_rsp),
+      .dma               (dma),
+      .err               (miss_err),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready)
   );
 
   assign answer_valid = miss_rsp.valid;

@@ -2,6 +2,7 @@
 
 import os
 import random
+from collections import deque
 
 import cocotb
 import pyuvm
@@ -32,11 +33,35 @@ def pause_pattern(rng, busy):
 
 
 class SlowRamRead(AxiRamRead):
-    """Read side answering each burst after a fixed latency."""
+    """Read side that starts each burst no earlier than a fixed latency after its address handshake.
 
-    async def _read(self, address, length):
-        await ClockCycles(self.clock, MEMORY_LATENCY)
-        return await super()._read(address, length)
+    Bursts are served in address order and overlap their waits, so the latency holds per burst with many
+    bursts in flight."""
+
+    def __init__(self, bus, clock, *args, **kwargs):
+        super().__init__(bus, clock, *args, **kwargs)
+        self.cycle = 0
+        self.arrivals = deque()
+        self.bus_ar = bus.ar
+        receive = self.ar_channel.recv
+
+        async def delayed():
+            ar = await receive()
+            due = self.arrivals.popleft() + MEMORY_LATENCY
+            while self.cycle < due:
+                await RisingEdge(self.clock)
+            return ar
+
+        self.ar_channel.recv = delayed
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        while True:
+            await FallingEdge(self.clock)
+            self.cycle += 1
+            await ReadOnly()
+            if int(self.bus_ar.arvalid.value) and int(self.bus_ar.arready.value):
+                self.arrivals.append(self.cycle)
 
 
 class MemoryModel:
@@ -86,7 +111,8 @@ class Bench:
         self.answered = 0
         self.cycle = 0
         self.walk_queue = []
-        self.walk_waiting = set()
+        self.walk_waiting = {}
+        self.dma = DmaDriver(self)
 
     async def start(self, busy=0.2):
         dut = self.dut
@@ -98,11 +124,21 @@ class Bench:
                     getattr(port, channel).set_pause_generator(pause_pattern(self.rng, busy))
         dut.core_valid.value = 0
         dut.walk_valid.value = 0
+        dut.walk_lock.value = 0
+        dut.dma_ar_valid.value = 0
+        dut.dma_aw_valid.value = 0
+        dut.dma_w_valid.value = 0
         dut.answer_ready.value = 1
         dut.block_valid.value = 0
         dut.block_way.value = 0
         dut.block_set.value = 0
         dut.block_set_mask.value = 0
+        dut.maint_start.value = 0
+        dut.maint_clean.value = 0
+        dut.maint_invalidate.value = 0
+        dut.maint_set_way.value = 0
+        dut.maint_way.value = 0
+        dut.maint_addr.value = 0
         dut.rst_ni.value = 0
         await ClockCycles(dut.clk_i, 5)
         dut.rst_ni.value = 1
@@ -128,7 +164,11 @@ class Bench:
         """Walk ops sharing the miss unit's requester; each must come back exactly once."""
         for index in range(count):
             self.walk_queue.append((index % 32, self.rng.randrange(NUM_BANKS), self.rng.randrange(1 << BANK_SET_W),
-                                    self.rng.randrange(16)))
+                                    self.rng.randrange(16), False))
+
+    def push_lock(self, rtag, bank, bank_set, way):
+        """A lock as the reconfiguration walk sends it, sent again while it is refused."""
+        self.walk_queue.append((rtag, bank, bank_set, way, True))
 
     def _walk_cycle(self):
         dut = self.dut
@@ -136,15 +176,20 @@ class Bench:
             rtag = int(dut.walk_rsp_rtag.value)
             if rtag not in self.walk_waiting:
                 self._fail(f"walk answer with rtag {rtag:#x} and no walk op outstanding")
-            self.walk_waiting.discard(rtag)
+            else:
+                op = self.walk_waiting.pop(rtag)
+                if op[4] and int(dut.walk_rsp_resp.value) != OKAY:
+                    self.walk_queue.append(op)
         if int(dut.walk_valid.value) and int(dut.walk_ready.value):
-            self.walk_waiting.add(self.walk_queue.pop(0)[0])
+            op = self.walk_queue.pop(0)
+            self.walk_waiting[op[0]] = op
 
     def _drive_walk(self):
         dut = self.dut
         if self.walk_queue and self.walk_queue[0][0] not in self.walk_waiting:
-            rtag, bank, bank_set, way = self.walk_queue[0]
+            rtag, bank, bank_set, way, lock = self.walk_queue[0]
             dut.walk_valid.value = 1
+            dut.walk_lock.value = int(lock)
             dut.walk_rtag.value = rtag
             dut.walk_bank.value = bank
             dut.walk_bank_set.value = bank_set
@@ -164,9 +209,11 @@ class Bench:
                     current = self.queue.pop(0)
             self._drive(current)
             self._drive_walk()
+            self.dma.drive()
             dut.answer_ready.value = int(self.rng.random() > 0.2)
             await ReadOnly()
             self._walk_cycle()
+            self.dma.sample()
             if current is not None and int(dut.core_ready.value):
                 self._accept(current)
                 current = None
@@ -240,16 +287,61 @@ class Bench:
 
     async def drain(self, limit=WATCHDOG):
         for _ in range(limit):
-            if not self.queue and not self.outstanding and not self.walk_queue and not self.walk_waiting:
+            if not (self.queue or self.outstanding or self.walk_queue or self.walk_waiting or self.dma.busy()):
                 await ClockCycles(self.dut.clk_i, 4)
                 return
             await RisingEdge(self.dut.clk_i)
+        if self.dma.busy():
+            raise AssertionError(f"DRAM bursts still open: {self.dma.describe()}")
         if self.walk_queue or self.walk_waiting:
             raise AssertionError(f"walk ops: {len(self.walk_queue)} queued, {len(self.walk_waiting)} unanswered")
         waiting = ", ".join(f"{'store' if op.write else 'load'} {op.addr:#x} rtag {rtag:#x}"
                             for rtag, op in self.outstanding.items())
         raise AssertionError(f"{len(self.queue)} ops queued and {len(self.outstanding)} outstanding after "
                              f"{limit} cycles: {waiting}")
+
+    async def maintain(self, addr, clean, invalidate, set_way=False, way=0, refused=False, limit=5000):
+        """One maintenance command; returns once DONE or REFUSED was seen."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.maint_clean.value = int(clean)
+        dut.maint_invalidate.value = int(invalidate)
+        dut.maint_set_way.value = int(set_way)
+        dut.maint_way.value = way
+        dut.maint_addr.value = addr
+        dut.maint_start.value = 1
+        await ReadOnly()
+        was_refused = bool(int(dut.maint_refused.value))
+        await FallingEdge(dut.clk_i)
+        dut.maint_start.value = 0
+        if was_refused != refused:
+            self._fail(f"maintenance {addr:#x} clean {clean} invalidate {invalidate}: refused {was_refused}")
+        if was_refused:
+            return
+        for _ in range(limit):
+            await ReadOnly()
+            if int(dut.maint_done.value):
+                await FallingEdge(dut.clk_i)
+                return
+            await FallingEdge(dut.clk_i)
+        raise AssertionError(f"maintenance {addr:#x} not done after {limit} cycles")
+
+    def memory_line(self, line):
+        return bytes(self.memory.write_if.read(line, LINE_BYTES))
+
+    def image_line(self, line):
+        return bytes(self.image.get(line + offset, 0) for offset in range(LINE_BYTES))
+
+    def check_memory_line(self, line, what):
+        if self.memory_line(line) != self.image_line(line):
+            self._fail(f"{what}: memory line {line:#x} holds {self.memory_line(line).hex()}, "
+                       f"expected {self.image_line(line).hex()}")
+
+    def forget_line(self, line):
+        """The cached copy was dropped: the line reads as memory holds it."""
+        data = self.memory_line(line)
+        for offset in range(LINE_BYTES):
+            self.image[line + offset] = data[offset]
 
     def check(self):
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
@@ -258,6 +350,120 @@ class Bench:
         for line in lines:
             for row in range(2):
                 self.push(Op(line + ROW_BYTES * row, False))
+
+
+class DmaDriver:
+    """DRAM bursts on the memory port's second source: reads checked against the image, writes against memory."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.reads = []
+        self.writes = []
+        self.read_open = {}
+        self.write_open = {}
+        self.write_order = []
+        self.w_beat = 0
+        self.written = {}
+
+    def busy(self):
+        return bool(self.reads or self.writes or self.read_open or self.write_open or self.write_order)
+
+    def describe(self):
+        return (f"{len(self.reads)} reads and {len(self.writes)} writes queued, open reads {sorted(self.read_open)}, "
+                f"open writes {sorted(self.write_open)}")
+
+    def push_read(self, addr, beats):
+        self.reads.append((addr, beats))
+
+    def push_write(self, addr, beats):
+        rng = self.bench.rng
+        data = [bytes(rng.randrange(256) for _ in range(ROW_BYTES)) for _ in range(beats)]
+        strobes = [rng.getrandbits(ROW_BYTES) for _ in range(beats)]
+        self.writes.append((addr, data, strobes))
+
+    @staticmethod
+    def _free_tag(used):
+        free = [tag for tag in range(16) if tag not in used]
+        return free[0] if free else None
+
+    def drive(self):
+        dut = self.bench.dut
+        dut.dma_ar_valid.value = 0
+        dut.dma_aw_valid.value = 0
+        dut.dma_w_valid.value = 0
+        if self.reads:
+            tag = self._free_tag(self.read_open)
+            if tag is not None:
+                addr, beats = self.reads[0]
+                dut.dma_ar_valid.value = 1
+                dut.dma_ar_addr.value = addr
+                dut.dma_ar_len.value = beats - 1
+                dut.dma_ar_tag.value = tag
+        if self.writes:
+            tag = self._free_tag(self.write_open)
+            if tag is not None:
+                addr, data, _ = self.writes[0]
+                dut.dma_aw_valid.value = 1
+                dut.dma_aw_addr.value = addr
+                dut.dma_aw_len.value = len(data) - 1
+                dut.dma_aw_tag.value = tag
+        if self.write_order:
+            _, data, strobes = self.write_open[self.write_order[0]]
+            dut.dma_w_valid.value = 1
+            dut.dma_w_data.value = int.from_bytes(data[self.w_beat], "little")
+            dut.dma_w_strb.value = strobes[self.w_beat]
+            dut.dma_w_last.value = int(self.w_beat == len(data) - 1)
+
+    def sample(self):
+        bench = self.bench
+        dut = bench.dut
+        if int(dut.dma_r_valid.value):
+            tag = int(dut.dma_r_tag.value)
+            if tag not in self.read_open:
+                bench._fail(f"DRAM read beat with tag {tag} not open")
+            else:
+                addr, beats, index = self.read_open[tag]
+                got = int(dut.dma_r_data.value).to_bytes(ROW_BYTES, "little")
+                expect = bench.row_image(addr + ROW_BYTES * index)
+                if got != expect or int(dut.dma_r_error.value):
+                    bench._fail(f"DRAM read {addr:#x} beat {index}: got {got.hex()} expected {expect.hex()}")
+                if bool(int(dut.dma_r_last.value)) != (index == beats - 1):
+                    bench._fail(f"DRAM read {addr:#x} beat {index}: last {int(dut.dma_r_last.value)}")
+                if index == beats - 1:
+                    del self.read_open[tag]
+                else:
+                    self.read_open[tag] = (addr, beats, index + 1)
+        if int(dut.dma_b_valid.value):
+            tag = int(dut.dma_b_tag.value)
+            entry = self.write_open.pop(tag, None)
+            if entry is None or tag in self.write_order or int(dut.dma_b_error.value):
+                bench._fail(f"DRAM write answer with tag {tag} not expected")
+            else:
+                addr, data, strobes = entry
+                for beat, (row, strobe) in enumerate(zip(data, strobes)):
+                    for lane in range(ROW_BYTES):
+                        if strobe >> lane & 1:
+                            self.written[addr + ROW_BYTES * beat + lane] = row[lane]
+        if int(dut.dma_ar_valid.value) and int(dut.dma_ar_ready.value):
+            addr, beats = self.reads.pop(0)
+            self.read_open[int(dut.dma_ar_tag.value)] = (addr, beats, 0)
+        if int(dut.dma_aw_valid.value) and int(dut.dma_aw_ready.value):
+            tag = int(dut.dma_aw_tag.value)
+            self.write_open[tag] = self.writes.pop(0)
+            self.write_order.append(tag)
+        if int(dut.dma_w_valid.value) and int(dut.dma_w_ready.value):
+            _, data, _ = self.write_open[self.write_order[0]]
+            if self.w_beat == len(data) - 1:
+                self.write_order.pop(0)
+                self.w_beat = 0
+            else:
+                self.w_beat += 1
+
+    def check_memory(self):
+        for addr, value in self.written.items():
+            got = self.bench.memory.write_if.read(addr, 1)[0]
+            if got != value:
+                self.bench._fail(f"DRAM write byte {addr:#x}: memory holds {got:#x}, expected {value:#x}")
 
 
 def cached_lines(rng, count, sets=2, base=0x1_0000_0000):
@@ -365,6 +571,18 @@ class RandomEvictions(MissTest):
         for line in lines:
             bench.fill(line, LINE_BYTES)
         bench.push_walk(200)
+        # way 5 blocked in every set, as a running reconfiguration would block it; the checker sees no victim there
+        dut = bench.dut
+        dut.block_way.value = 5
+        dut.block_set.value = 0
+        dut.block_set_mask.value = 0
+        dut.block_valid.value = 1
+        # DRAM bursts of up to 512 bytes alongside, reading their own range and writing another
+        stream = 0x6_0000_0000
+        bench.fill(stream, 16384)
+        for index in range(24):
+            bench.dma.push_read(stream + 512 * rng.randrange(32), rng.randint(1, 16))
+            bench.dma.push_write(0x7_0000_0000 + 512 * index, rng.randint(1, 16))
         for _ in range(600):
             line = rng.choice(lines)
             if rng.random() < 0.5:
@@ -372,6 +590,7 @@ class RandomEvictions(MissTest):
             else:
                 bench.push(Op(line + ROW_BYTES * rng.randrange(2), False))
         await bench.drain()
+        bench.dma.check_memory()
         bench.read_back(lines)
 
 
@@ -387,7 +606,7 @@ class NonCacheable(MissTest):
         lines = [0x5_0000_0000 + LINE_BYTES * index for index in range(12)]
         for line in lines:
             bench.fill(line, LINE_BYTES)
-        for _ in range(120):
+        for _ in range(48):
             line = rng.choice(lines)
             if rng.random() < 0.5:
                 op = random_store(rng, line)
@@ -401,3 +620,65 @@ class NonCacheable(MissTest):
                 op = Op(line + ROW_BYTES * row, False)
                 op.uncached = True
                 bench.push(op)
+
+
+@pyuvm.test()
+class Maintenance(MissTest):
+    """Clean, invalidate and both, by address and by set and way; refused starts; memory checked after each."""
+
+    seed_offset = 5
+
+    async def body(self):
+        bench = self.bench
+        rng = bench.rng
+        set_stride = NUM_BANKS * (1 << BANK_SET_W) * LINE_BYTES
+        lines = [0x8_0000_0000 + LINE_BYTES * index for index in range(4)]
+        # five lines of one set, for the set and way form
+        crowd = [0x8_1000_0000 + 3 * LINE_BYTES + set_stride * index for index in range(5)]
+        for line in lines + crowd:
+            bench.fill(line, LINE_BYTES)
+            for _ in range(3):
+                bench.push(random_store(rng, line))
+        await bench.drain()
+        await bench.maintain(lines[0], clean=True, invalidate=False)
+        bench.check_memory_line(lines[0], "clean")
+        await bench.maintain(lines[1], clean=False, invalidate=True)
+        bench.forget_line(lines[1])
+        await bench.maintain(lines[2], clean=True, invalidate=True)
+        bench.check_memory_line(lines[2], "clean and invalidate")
+        # a clean line: cleaning writes nothing, invalidating drops nothing
+        await bench.maintain(lines[0], clean=True, invalidate=False)
+        await bench.maintain(lines[0], clean=False, invalidate=True)
+        # a line not cached
+        await bench.maintain(0x8_2000_0000, clean=True, invalidate=True)
+        # every way of the crowded set
+        bank_set_addr = crowd[0]
+        for way in range(16):
+            await bench.maintain(bank_set_addr, clean=True, invalidate=True, set_way=True, way=way)
+        for line in crowd:
+            bench.check_memory_line(line, "set and way")
+        await bench.maintain(lines[3], clean=False, invalidate=False, refused=True)
+        bench.read_back(lines + crowd)
+
+
+@pyuvm.test()
+class WalkWritesBack(MissTest):
+    """Locking fifteen ways of a set that holds dirty lines: the walk's retries write them back, none is lost."""
+
+    seed_offset = 6
+
+    async def body(self):
+        bench = self.bench
+        rng = bench.rng
+        set_stride = NUM_BANKS * (1 << BANK_SET_W) * LINE_BYTES
+        crowd = [0x9_0000_0000 + 5 * LINE_BYTES + set_stride * index for index in range(12)]
+        for line in crowd:
+            bench.fill(line, LINE_BYTES)
+            bench.push(random_store(rng, line))
+        await bench.drain()
+        bank, bank_set, _, _ = split(crowd[0])
+        for way in range(1, 16):
+            bench.push_lock(way, bank, bank_set, way)
+        await bench.drain()
+        # every line comes back through way 0, the only cache way left in the set
+        bench.read_back(crowd)

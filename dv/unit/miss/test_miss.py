@@ -9,7 +9,8 @@ from dv.common.sim import check, rtl_files
 HERE = Path(__file__).resolve().parent
 SETS = 128
 
-TESTS = ["StoreStream", "LoadBeforeStore", "SameBytesDuringRefill", "RandomEvictions", "NonCacheable"]
+TESTS = ["StoreStream", "LoadBeforeStore", "SameBytesDuringRefill", "RandomEvictions", "NonCacheable", "Maintenance",
+         "WalkWritesBack"]
 
 
 def sources():

@@ -181,7 +181,21 @@ class TagModel:
         full = op.strb == FULL_ROW
         heal = False
 
-        if op.op == B_MAINT:
+        if op.op == B_MAINT and requester == MISS and (op.data & 7) in (2, 3, 4):
+            # Clean (2), invalidate (3) or both (4) by set and way; this bench's write-back line is busy
+            code = op.data & 7
+            way = op.way
+            exp.way = way
+            state, _ = lines[way]
+            if poison[way] or state not in (CLEAN, DIRTY, EVICTING):
+                pass
+            elif state == EVICTING:
+                exp.resp = ERROR
+            elif state == DIRTY and code != 3:
+                exp.resp = ERROR
+            elif code != 2:
+                new = (INVALID, 0)
+        elif op.op == B_MAINT:
             # Region walk by set and way: lock (0) or unlock (1), never nacked
             way = op.way
             exp.way = way
@@ -212,6 +226,10 @@ class TagModel:
             # Copy-out row read of a victim, whatever its state
             exp.way = op.way
             exp.dop = D_READ
+        elif requester == MISS and op.op == B_FILL and op.owner & 4:
+            # End of a clean: state only
+            exp.way = op.way
+            new = (INVALID, 0) if op.owner & 2 else (CLEAN, lines[op.way][1])
         elif requester == MISS and op.op == B_FILL:
             exp.way = op.way
             if op.owner & 2:

@@ -49,7 +49,8 @@ through `sw/include/scn_regs.h`.
   stores into a 64-byte line buffer under a byte mask, missing loads answered from the buffer after the
   refill, tree pseudo-LRU that skips locked, EVICTING and reconfiguration-blocked ways, an eight-line
   write-back buffer (one line per bank), non-cacheable DRAM loads and stores, and the 256-bit AXI4 master
-  shared in round robin with NI-out's DRAM bursts.
+  shared in round robin with NI-out's DRAM bursts. Clean, invalidate and both, by address or by set and
+  way, from the maintenance registers.
 - Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
   with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
   exclusive accesses answered OKAY with no write.
@@ -96,9 +97,8 @@ may be up to two cycles late.
 
 ## Known issues
 
-- Maintenance by address and by set and way is not built: the maintenance registers refuse every command.
-- The reconfiguration walk does not write back dirty lines through the miss unit, and it has no abort, so
-  locking a way that holds a DIRTY line keeps RECONF_STATUS.BUSY set.
+- The reconfiguration walk has no bound and no abort, so a line refused forever (a COUNTER line whose
+  notification never drains) keeps RECONF_STATUS.BUSY set.
 - NI-out's DRAM bursts are not wired to the memory port (its side is tied idle in the tile), so commands
   with a DRAM source or destination are refused and the DRAM streaming target is not measured.
 - A refill that gets an error response loses the bytes of stores that had merged into its MSHR and were
