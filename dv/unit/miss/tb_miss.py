@@ -53,7 +53,14 @@ class SlowRamRead(AxiRamRead):
             return ar
 
         self.ar_channel.recv = delayed
+        self.bad = []
         cocotb.start_soon(self._watch())
+
+    async def _read(self, address, length):
+        # a beat inside a bad range answers SLVERR
+        if any(low <= address < high for low, high in self.bad):
+            raise ValueError("bad address")
+        return await super()._read(address, length)
 
     async def _watch(self):
         while True:
@@ -64,12 +71,27 @@ class SlowRamRead(AxiRamRead):
                 self.arrivals.append(self.cycle)
 
 
+class FaultyRamWrite(AxiRamWrite):
+    """Write side answering SLVERR inside its bad ranges."""
+
+    bad = ()
+
+    async def _write(self, address, data):
+        if any(low <= address < high for low, high in self.bad):
+            raise ValueError("bad address")
+        return await super()._write(address, data)
+
+
 class MemoryModel:
     """Write side and slow read side over one memory; a plain AxiRam would answer reads twice."""
 
     def __init__(self, bus, clock, size):
-        self.write_if = AxiRamWrite(bus.write, clock, None, size=size)
+        self.write_if = FaultyRamWrite(bus.write, clock, None, size=size)
         self.read_if = SlowRamRead(bus.read, clock, None, size=size, mem=self.write_if.mem)
+
+    def set_bad(self, ranges):
+        self.read_if.bad = list(ranges)
+        self.write_if.bad = list(ranges)
 
     def write(self, addr, data):
         self.write_if.write(addr, data)
@@ -94,6 +116,7 @@ class Op:
         self.uncached = uncached
         self.rtag = None
         self.expect = None
+        self.error = False  # SLVERR expected
 
 
 class Bench:
@@ -113,6 +136,7 @@ class Bench:
         self.walk_queue = []
         self.walk_waiting = {}
         self.dma = DmaDriver(self)
+        self.error_reports = 0
 
     async def start(self, busy=0.2):
         dut = self.dut
@@ -214,6 +238,7 @@ class Bench:
             await ReadOnly()
             self._walk_cycle()
             self.dma.sample()
+            self.error_reports += int(dut.err_valid.value)
             if current is not None and int(dut.core_ready.value):
                 self._accept(current)
                 current = None
@@ -270,9 +295,9 @@ class Bench:
         if op is None:
             self._fail(f"{source} answer with rtag {rtag:#x} and no op outstanding")
             return
-        if error:
-            self._fail(f"{source} answer error for {'store' if op.write else 'load'} {op.addr:#x}")
-        if not op.write:
+        if error != op.error:
+            self._fail(f"{source} answer error {error} for {'store' if op.write else 'load'} {op.addr:#x}")
+        if not op.write and not op.error:
             got = data.to_bytes(ROW_BYTES, "little")
             if got != op.expect:
                 self._fail(f"load {op.addr:#x} ({source}): got {got.hex()} expected {op.expect.hex()}")
@@ -682,3 +707,37 @@ class WalkWritesBack(MissTest):
         await bench.drain()
         # every line comes back through way 0, the only cache way left in the set
         bench.read_back(crowd)
+
+
+@pyuvm.test()
+class MemoryErrors(MissTest):
+    """SLVERR on refills and non-cacheable beats: the waiting loads answer SLVERR, nothing is installed, logged."""
+
+    seed_offset = 7
+
+    async def body(self):
+        bench = self.bench
+        bad = 0xA_0000_0000
+        good = 0xA_0001_0000
+        bench.memory.set_bad([(bad, bad + 4 * LINE_BYTES)])
+        bench.fill(good, LINE_BYTES)
+        for index in range(4):
+            for row in range(2):
+                op = Op(bad + LINE_BYTES * index + ROW_BYTES * row, False)
+                op.error = True
+                bench.push(op)
+        op = Op(bad, False, uncached=True)
+        op.error = True
+        bench.push(op)
+        op = Op(bad + LINE_BYTES, True, 0xFF, bytes(ROW_BYTES), uncached=True)
+        op.error = True
+        bench.push(op)
+        # a good line in between still refills
+        bench.push(Op(good, False))
+        await bench.drain()
+        assert bench.error_reports >= 6, f"{bench.error_reports} error reports for six failed transactions"
+        # nothing was installed: the same loads fail again
+        for index in range(4):
+            op = Op(bad + LINE_BYTES * index, False)
+            op.error = True
+            bench.push(op)
