@@ -695,7 +695,7 @@ Where requests meet).
 The victim is chosen among the ways of the set that are INVALID, CLEAN, or DIRTY while the bank's write-back
 line is free, and are not blocked by a running reconfiguration of that set. The lowest-numbered INVALID way
 is taken first, otherwise the choice of the set's tree pseudo-LRU among the eligible ways. Locked and
-EVICTING ways are never victims. Every hit and every fill makes its way the most recently used. The victim
+EVICTING ways are never victims. Every hit, victim choice and fill makes its way the most recently used. The victim
 becomes EVICTING when it is chosen and stays reserved until its fill. It keeps its old tag when it was CLEAN
 or DIRTY, so beats to the old line are retried until then, and it takes the new line's tag when it was
 INVALID.
@@ -726,8 +726,8 @@ and its data is lost.
 
 A non-cacheable DRAM beat also passes its line's bank, which gives it a free MSHR of that bank. It becomes one
 single-beat transaction of 32 bytes at the row address: a load reads the row and returns it, a store writes
-its own strobes. The beat is retried while any MSHR of the bank holds its line, and a store is retried while
-another non-cacheable store of the bank is outstanding. A load answers when its R beat arrives and a store
+its own strobes. The beat is retried while any MSHR of the bank holds its line or none is free, and a store
+is retried while another non-cacheable store of the bank is outstanding. A load answers when its R beat arrives and a store
 when its B arrives, with SLVERR when the response was not OKAY (logged). Loads that waited and non-cacheable
 beats are answered through the core port's reorder buffer, so the AXI order per ID holds.
 
