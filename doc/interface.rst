@@ -1348,7 +1348,12 @@ the slot. When every line is done, allocation into the way resumes.
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
 scratchpad, or breaks the size, alignment or window rules of a scratchpad entry (see Size and placement
-rules). A walk cannot be aborted: while one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high.
+rules). While one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high. Writing
+``RECONF_CONTROL.ABORT`` while a walk issues its line ops ends it: no new or retried op is sent, the ops in
+flight are answered, and then BUSY falls with ABORTED set and DONE clear. The entry is left as the abort
+found it: a lock commits nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay
+locked; an unlock leaves its entry removed and its remaining lines locked. Software recovers by committing
+the entry and unlocking it. An abort at any other time does nothing, and a start clears ABORTED.
 
 Maintenance cleans, invalidates, or cleans and invalidates one line, named by address (the DRAM line of
 ``MAINT_ADDR``) or by set and way (set from ``MAINT_ADDR`` bits 14:6, or 12:6 at the layout size, way from
@@ -1557,12 +1562,12 @@ ignored.
      - RECONF_CONTROL
      - RW
      - 0
-     - [0] START (write 1, reads 0), [1] UNLOCK, [13:8] INDEX
+     - [0] START (write 1, reads 0), [1] UNLOCK, [2] ABORT (write 1, reads 0), [13:8] INDEX
    * - 0x044
      - RECONF_STATUS
      - RO
      - 0
-     - [0] BUSY, [1] DONE, [2] REFUSED
+     - [0] BUSY, [1] DONE, [2] REFUSED, [3] ABORTED
    * - 0x050
      - MAINT_CONTROL
      - RW
@@ -1752,8 +1757,6 @@ Parts not yet built
 Until the units below land, the built RTL gives these outcomes, and a reference model configured for the
 current release expects them:
 
-- reconfiguration abort: a walk has no bound and no abort, so a line refused forever (a COUNTER line whose
-  notification never drains) keeps ``RECONF_STATUS.BUSY`` high;
 - DRAM bursts of NI-out: the memory port never carries IDs 16 to 31, and commands with a DRAM source or
   destination are refused;
 - queues: a control alias store naming QUEUE sets the line up, but every other op on a QUEUE line except

@@ -441,6 +441,11 @@ Miss unit and reconfiguration (cache build)
      - one walk op per cycle while the bank keeps up
      - target
      - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``walk_throughput``
+   * - RC-8
+     - a lock walk with a line refused for good is aborted: ops in flight answered, ABORTED without DONE, the
+       entry not committed, and a new walk accepted afterwards
+     - directed
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``abort_stuck_walk``
 
 
 Top-level tests

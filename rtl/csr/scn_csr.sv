@@ -33,6 +33,8 @@ module scn_csr
 
     // RECONFIGURATION
     output logic                  reconf_start_o,
+    output logic                  reconf_abort_o,
+    input  logic                  reconf_aborted_i,
     output logic                  reconf_unlock_o,
     output logic [RegionIdxW-1:0] reconf_index_o,
     input  logic                  reconf_busy_i,
@@ -78,6 +80,7 @@ module scn_csr
   localparam int unsigned CtlRemoteRead = 19;
   localparam int unsigned CtlRemoteWrite = 20;
   localparam int unsigned ReconfUnlockBit = 1;
+  localparam int unsigned ReconfAbortBit = 2;
   localparam int unsigned ReconfIndexLsb = 8;
   localparam int unsigned MaintCleanBit = 1;
   localparam int unsigned MaintInvalidateBit = 2;
@@ -124,6 +127,8 @@ module scn_csr
   logic reconf_start_q;
   logic reconf_done_q;
   logic reconf_refused_q;
+  logic reconf_abort_q;
+  logic reconf_aborted_q;
   logic maint_clean_q;
   logic maint_invalidate_q;
   logic maint_set_way_q;
@@ -269,6 +274,7 @@ module scn_csr
           read_value[0] = reconf_busy_i;
           read_value[1] = reconf_done_q;
           read_value[2] = reconf_refused_q;
+          read_value[3] = reconf_aborted_q;
           read_only     = 1'b1;
         end
         RegMaintControl: begin
@@ -422,9 +428,11 @@ module scn_csr
   // START PULSES AND STATUS
   // A start clears done and refused, and a status pulse in the same cycle sets them again.
   logic reconf_start;
+  logic reconf_abort;
   logic maint_start;
 
   assign reconf_start = write_to(RegReconfControl) && merged[0];
+  assign reconf_abort = write_to(RegReconfControl) && merged[ReconfAbortBit];
   assign maint_start  = write_to(RegMaintControl) && merged[0];
 
   always_ff @(posedge clk_i) begin
@@ -432,6 +440,8 @@ module scn_csr
       reconf_start_q   <= 1'b0;
       reconf_done_q    <= 1'b0;
       reconf_refused_q <= 1'b0;
+      reconf_abort_q   <= 1'b0;
+      reconf_aborted_q <= 1'b0;
       maint_start_q    <= 1'b0;
       maint_done_q     <= 1'b0;
       maint_refused_q  <= 1'b0;
@@ -439,6 +449,8 @@ module scn_csr
       reconf_start_q   <= reconf_start;
       reconf_done_q    <= reconf_done_i || (reconf_done_q && !reconf_start);
       reconf_refused_q <= reconf_refused_i || (reconf_refused_q && !reconf_start);
+      reconf_abort_q   <= reconf_abort;
+      reconf_aborted_q <= reconf_aborted_i || (reconf_aborted_q && !reconf_start);
       maint_start_q    <= maint_start;
       maint_done_q     <= maint_done_i || (maint_done_q && !maint_start);
       maint_refused_q  <= maint_refused_i || (maint_refused_q && !maint_start);
@@ -446,6 +458,7 @@ module scn_csr
   end
 
   assign reconf_start_o     = reconf_start_q;
+  assign reconf_abort_o     = reconf_abort_q;
   assign reconf_unlock_o    = reconf_unlock_q;
   assign reconf_index_o     = reconf_index_q;
   assign maint_start_o      = maint_start_q;

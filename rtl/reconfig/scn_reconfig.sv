@@ -8,11 +8,13 @@ module scn_reconfig
 
     // COMMAND AND STATUS
     input  logic                  start_i,
+    input  logic                  abort_i,    // stop a running walk
+    output logic                  aborted_o,  // one cycle at the end of an aborted walk
     input  logic                  unlock_i,
     input  logic [RegionIdxW-1:0] index_i,
     output logic                  busy_o,
-    output logic                  done_o,    // one cycle at the end of a walk
-    output logic                  refused_o, // one cycle, in the start cycle
+    output logic                  done_o,     // one cycle at the end of a walk
+    output logic                  refused_o,  // one cycle, in the start cycle
 
     // REGION TABLE
     scn_art_config_if.table_port csr_config,  // from the registers
@@ -40,6 +42,8 @@ module scn_reconfig
   } step_e;
 
   step_e                    step_q;
+  logic                     aborting_q;
+  logic                     walk_drained;
   logic                     unlock_q;
   logic    [RegionIdxW-1:0] index_q;
   region_t                  entry_q;
@@ -114,6 +118,8 @@ module scn_reconfig
       StepWalk: begin
         if (walk_finished) begin
           step_d = unlock_q ? StepFinish : StepInstall;
+        end else if (aborting_q && walk_drained) begin
+          step_d = StepFinish;
         end
       end
       StepInstall: begin
@@ -150,8 +156,20 @@ module scn_reconfig
   end
 
   // STATUS
-  assign busy_o           = step_q != StepIdle;
-  assign done_o           = step_q == StepFinish;
+  assign busy_o    = step_q != StepIdle;
+  assign done_o    = (step_q == StepFinish) && !aborting_q;
+  assign aborted_o = (step_q == StepFinish) && aborting_q;
+
+  // An abort stops new line ops and waits for those in flight; the entry is left as it is.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aborting_q <= 1'b0;
+    end else if (step_q == StepFinish) begin
+      aborting_q <= 1'b0;
+    end else if (abort_i && (step_q == StepWalk) && !walk_finished) begin
+      aborting_q <= 1'b1;
+    end
+  end
   assign refused_o        = start_i && !accept;
 
   assign block_valid_o    = busy_o;
@@ -205,6 +223,8 @@ module scn_reconfig
       .rst_ni      (rst_ni),
       .clear_i     (accept),
       .run_i       (step_q == StepWalk),
+      .stop_i      (aborting_q),
+      .drained_o   (walk_drained),
       .code_i      (walk_code),
       .way_i       (entry_q.way),
       .owner_i     (entry_q.owner),

@@ -8,12 +8,14 @@ module scn_reconfig_walk
     // WALK
     input  logic                    clear_i,       // a new walk starts
     input  logic                    run_i,
+    input  logic                    stop_i,        // abort: no new op, no retry
     input  maint_op_e               code_i,
     input  logic      [   WayW-1:0] way_i,
     input  logic      [DomainW-1:0] owner_i,
     input  logic      [   SetW-1:0] set_base_i,
     input  logic      [     SetW:0] line_count_i,
     output logic                    finished_o,    // every line answered OK
+    output logic                    drained_o,     // no op waiting to issue or in flight
 
     // MAINTENANCE OPS
     scn_bank_req_if.requester bank_req,
@@ -93,11 +95,12 @@ module scn_reconfig_walk
   logic             take_new;
   logic [ SetW-1:0] new_set;
 
-  assign load       = !request_valid_q || bank_req.ready;
-  assign take_retry = run_i && load && retry_due;
-  assign take_new   = run_i && load && !retry_due && free_any && (issue_count_q != line_count_i);
-  assign retry_pop  = take_retry;
-  assign new_set    = set_base_i | issue_count_q[SetW-1:0];
+  assign load = !request_valid_q || bank_req.ready;
+  assign take_retry = run_i && !stop_i && load && retry_due;
+  assign take_new   = run_i && !stop_i && load && !retry_due && free_any
+      && (issue_count_q != line_count_i);
+  assign retry_pop = take_retry;
+  assign new_set = set_base_i | issue_count_q[SetW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -152,6 +155,20 @@ module scn_reconfig_walk
       slot_set_q[free_slot] <= new_set;
     end
   end
+
+  // OPS IN FLIGHT
+  logic [SlotW:0] inflight_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + (SlotW + 1)'(bank_req.valid && bank_req.ready)
+          - (SlotW + 1)'(bank_rsp.valid);
+    end
+  end
+
+  assign drained_o = (inflight_q == '0) && !request_valid_q;
 
   // COUNTER STATE
   always_ff @(posedge clk_i) begin

@@ -148,6 +148,8 @@ module scn_tile
 
   // REGISTERS
   logic reconf_start;
+  logic reconf_abort;
+  logic reconf_aborted;
   logic reconf_busy;
   logic reconf_done;
   logic reconf_refused;
@@ -188,6 +190,8 @@ module scn_tile
       .init_done_i       (init_done),
       .art_config        (csr_art_config),
       .reconf_start_o    (reconf_start),
+      .reconf_abort_o    (reconf_abort),
+      .reconf_aborted_i  (reconf_aborted),
       .reconf_unlock_o   (reconf_unlock),
       .reconf_index_o    (reconf_index),
       .reconf_busy_i     (reconf_busy),
@@ -230,6 +234,10 @@ module scn_tile
     assign reconf_busy = 1'b0;
     assign reconf_done = 1'b0;
     assign reconf_refused = reconf_start;
+    assign reconf_aborted = 1'b0;
+
+    logic unused_abort;
+    assign unused_abort = reconf_abort;
     assign block_valid = 1'b0;
     assign block_way = '0;
     assign block_set = '0;
@@ -240,6 +248,8 @@ module scn_tile
         .rst_ni          (rst_ni),
         .tile_id_i       (tile_id_i),
         .start_i         (reconf_start),
+        .abort_i         (reconf_abort),
+        .aborted_o       (reconf_aborted),
         .unlock_i        (reconf_unlock),
         .index_i         (reconf_index),
         .busy_o          (reconf_busy),

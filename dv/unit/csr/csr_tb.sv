@@ -74,6 +74,8 @@ module csr_tb
       .init_done_i       (init_done_i),
       .art_config        (art_config.csr),
       .reconf_start_o    (reconf_start_o),
+      .reconf_abort_o    (),
+      .reconf_aborted_i  (1'b0),
       .reconf_unlock_o   (reconf_unlock_o),
       .reconf_index_o    (reconf_index_o),
       .reconf_busy_i     (reconf_busy_i),

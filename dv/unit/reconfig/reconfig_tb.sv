@@ -9,6 +9,8 @@ module reconfig_tb
 
     // COMMAND AND STATUS
     input  logic                  start_i,
+    input  logic                  abort_i,
+    output logic                  aborted_o,
     input  logic                  unlock_i,
     input  logic [RegionIdxW-1:0] index_i,
     output logic                  busy_o,
@@ -130,6 +132,8 @@ module reconfig_tb
       .rst_ni          (rst_ni),
       .tile_id_i       (tile_id_i),
       .start_i         (start_i),
+      .abort_i         (abort_i),
+      .aborted_o       (aborted_o),
       .unlock_i        (unlock_i),
       .index_i         (index_i),
       .busy_o          (busy_o),

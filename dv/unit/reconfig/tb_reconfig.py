@@ -181,6 +181,8 @@ class Bench:
         self.own_commit_seen = 0
         self.refused = 0
         self.read_index = 0
+        self.abort_request = False
+        self.aborted = []
         dut.rst_ni.value = 0
         self.idle()
 
@@ -189,6 +191,7 @@ class Bench:
         dut.tile_id_i.value = TILE
         dut.table_keep.value = 0
         dut.start_i.value = 0
+        dut.abort_i.value = 0
         dut.unlock_i.value = 0
         dut.index_i.value = 0
         dut.soft_shadow_write.value = 0
@@ -291,6 +294,8 @@ class Bench:
         else:
             dut.table_keep.value = 0
             start, soft_write, soft_commit = self._drive_bus()
+            dut.abort_i.value = int(self.abort_request)
+            self.abort_request = False
             ready = int(self.rng.random() < self.p_ready)
             presented = self.bank.present(self.now)
         dut.req_ready.value = ready
@@ -429,6 +434,14 @@ class Bench:
                     walk.phase = "finish" if walk.unlock else "install"
             else:
                 walk.errors += 1
+
+        # Aborted: every op answered, no commit of a lock, busy drops next cycle
+        if int(dut.aborted_o.value):
+            assert walk is not None and busy and not done, "aborted outside a walk"
+            assert walk.phase == "walk", f"aborted in phase {walk.phase}"
+            assert not self.bank.pending and self.bank.presented is None, "aborted with ops in flight"
+            self.aborted.append(walk)
+            self.walk = None
 
         # Done
         if done:
@@ -714,3 +727,30 @@ async def walk_throughput(dut):
     cycles = walk.done - walk.start
     dut._log.info("unlock of %d lines in %d cycles", len(walk.sets), cycles)
     assert cycles <= len(walk.sets) + 24, f"{cycles} cycles for {len(walk.sets)} lines"
+
+
+@cocotb.test()
+async def abort_stuck_walk(dut):
+    """A line refused for good: an abort ends the walk after its ops in flight, the entry stays uncommitted."""
+    bench = Bench(dut, 15)
+    await bench.begin(20000)
+    rng = bench.rng
+    bench.bank.delay = (1, 8)
+    region = scratchpad_region(rng, bench.sets, size_log2=12, way=7)
+    stuck = region_sets(region, bench.sets)[5]
+    bench.bank.line(stuck, region.way).busy = 1 << 30
+    await make_region(bench, 3, region)
+    before = bench.table.active[3]
+    bench.request_start(0, 3)
+    await bench.idle_cycles(400)
+    assert bench.walk is not None, "walk ended while a line is refused"
+    bench.abort_request = True
+    while bench.walk is not None:
+        await bench.cycle()
+    await bench.idle_cycles(2)
+    assert len(bench.aborted) == 1 and not bench.finished
+    assert bench.table.active[3] == before, "aborted lock committed its entry"
+    # the unit takes a new walk afterwards
+    bench.bank.line(stuck, region.way).busy = 0
+    walk = await lock(bench, 3, region)
+    assert walk.done is not None

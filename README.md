@@ -97,8 +97,6 @@ may be up to two cycles late.
 
 ## Known issues
 
-- The reconfiguration walk has no bound and no abort, so a line refused forever (a COUNTER line whose
-  notification never drains) keeps RECONF_STATUS.BUSY set.
 - NI-out's DRAM bursts are not wired to the memory port (its side is tied idle in the tile), so commands
   with a DRAM source or destination are refused and the DRAM streaming target is not measured.
 - A refill that gets an error response loses the bytes of stores that had merged into its MSHR and were
