@@ -702,11 +702,17 @@ class WalkWritesBack(MissTest):
             bench.push(random_store(rng, line))
         await bench.drain()
         bank, bank_set, _, _ = split(crowd[0])
+        # refills of further lines of the set are in flight when the locks start, so some target ways being
+        # locked; those ops are refused until the fill, then lock the filled line
+        late = [0x9_0000_0000 + 5 * LINE_BYTES + set_stride * index for index in range(12, 18)]
+        for line in late:
+            bench.fill(line, LINE_BYTES)
+            bench.push(Op(line, False))
         for way in range(1, 16):
             bench.push_lock(way, bank, bank_set, way)
         await bench.drain()
         # every line comes back through way 0, the only cache way left in the set
-        bench.read_back(crowd)
+        bench.read_back(crowd + late)
 
 
 @pyuvm.test()
