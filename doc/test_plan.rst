@@ -413,8 +413,8 @@ Miss unit and reconfiguration (cache build)
      - converting a way to scratchpad while a refill targets it: the walk waits, no dirty data lost, the
        region faults until the commit
      - directed
-     - unit level exists for the write-back part, ``dv/unit/miss/tb_miss.py`` ``WalkWritesBack``; top level
-       planned
+     - unit level exists (lock ops with dirty lines and refills of the set in flight, no region table),
+       ``dv/unit/miss/tb_miss.py`` ``WalkWritesBack``; top level planned
    * - RC-2
      - scratchpad to cache with counter lines holding pending fires: fires drain before the slots are freed
      - directed
