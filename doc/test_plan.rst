@@ -455,16 +455,17 @@ Miss unit and reconfiguration (cache build)
    * - MS-1
      - 64 back-to-back 8-byte stores to one missing line, then read back; one refill of the line
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``StoresToMissingLine``
+     - exists, ``dv/unit/miss/tb_miss.py`` ``StoreStream``; ``dv/top/tb_cache_memory.py`` ``StoresToMissingLine``
    * - MS-2
      - a store miss, then a same-ID store to the same bytes during the refill: the younger data wins
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``YoungerStoreWins``
+     - exists, ``dv/unit/miss/tb_miss.py`` ``SameBytesDuringRefill``; ``dv/top/tb_cache_memory.py``
+       ``YoungerStoreWins``
    * - MS-3
      - a load miss, then a younger store to the same word: the load returns the memory value, a later load
        the stored one
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``LoadThenStore``
+     - exists, ``dv/unit/miss/tb_miss.py`` ``LoadBeforeStore``; ``dv/top/tb_cache_memory.py`` ``LoadThenStore``
    * - MS-4
      - a core store to a dirty victim between its two row reads, and during a clean and a reconfiguration
        walk: the store reaches memory
@@ -480,12 +481,14 @@ Miss unit and reconfiguration (cache build)
    * - MS-6
      - pseudo-LRU never picks a locked, reserved or blocked way; secondary misses merge
      - random
-     - exists, ``dv/top/tb_cache_memory.py`` ``SecondaryMisses``, ``CachedRandomShort`` (scratchpad
+     - exists, ``dv/unit/miss/tb_miss.py`` ``RandomEvictions``, ``WalkWritesBack``;
+       ``dv/top/tb_cache_memory.py`` ``SecondaryMisses``, ``CachedRandomShort`` (scratchpad
        contents kept under cached traffic), ``LockUnderRefill`` (blocked way)
    * - MS-7
      - maintenance by address and by set and way: clean, invalidate, both; locked lines untouched
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``Maintenance``
+     - exists, ``dv/unit/miss/tb_miss.py`` ``Maintenance`` (without locked lines);
+       ``dv/top/tb_cache_memory.py`` ``Maintenance``
    * - MS-8
      - memory responses SLVERR and DECERR on refills and non-cacheable beats: SLVERR to every waiting beat, a
        local access error logged, nothing installed, the next access refills again
@@ -500,7 +503,7 @@ Miss unit and reconfiguration (cache build)
      - converting a way to scratchpad while a refill targets it: the walk waits, no dirty data lost, the
        region faults until the commit
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``LockUnderRefill``
+     - exists, ``dv/unit/miss/tb_miss.py`` ``WalkWritesBack``; ``dv/top/tb_cache_memory.py`` ``LockUnderRefill``
    * - RC-2
      - scratchpad to cache with counter lines holding pending fires: fires drain before the slots are freed
      - directed
@@ -527,6 +530,11 @@ Miss unit and reconfiguration (cache build)
      - one walk op per cycle while the bank keeps up
      - target
      - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``walk_throughput``
+   * - RC-8
+     - a lock walk with a line refused for good is aborted: ops in flight answered, ABORTED without DONE, the
+       entry not committed, and a new walk accepted afterwards
+     - directed
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``abort_stuck_walk``
 
 
 Top-level tests

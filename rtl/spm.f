@@ -16,6 +16,8 @@ if/scn_err_if.sv
 if/scn_flit_if.sv
 if/scn_dma_if.sv
 if/scn_scrub_if.sv
+if/scn_miss_bank_if.sv
+if/scn_miss_rsp_if.sv
 ecc/scn_secded_encode.sv
 ecc/scn_secded_decode.sv
 ram/scn_ram_1p.sv
@@ -37,6 +39,7 @@ bank/scn_row_encode.sv
 bank/scn_row_decode.sv
 bank/scn_bank_fifo.sv
 event/scn_queue_rule.sv
+miss/scn_miss_replace.sv
 bank/scn_tag_decode.sv
 bank/scn_scrubber.sv
 bank/scn_tag_pipe.sv
@@ -68,7 +71,12 @@ ni/scn_ni_out_core.sv
 ni/scn_ni_out_dma_read.sv
 ni/scn_ni_out_dma_write.sv
 ni/scn_ni_out.sv
-ni/scn_dma_idle.sv
+miss/scn_miss_arbiter.sv
+miss/scn_miss_address.sv
+miss/scn_miss_axi.sv
+miss/scn_miss_slice.sv
+miss/scn_miss_maint.sv
+miss/scn_miss.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv
 top/scn_tile.sv

@@ -2,7 +2,8 @@
 module scn_core_decode
   import scn_pkg::*;
 #(
-    parameter bit Spm = 1'b0
+    parameter bit Spm = 1'b0,
+    parameter bit MissPresent = 1'b0
 ) (
     input logic [TileW-1:0] tile_id_i,
 
@@ -91,7 +92,8 @@ module scn_core_decode
   // The spm build sends every DRAM beat to the memory tile as a remote op.
   assign dram_remote = Spm && !addr_i[TileBit];
 
-  // Non-cacheable DRAM space has no path until the miss unit lands, so it answers SLVERR unlogged.
+  // Non-cacheable DRAM space of the cache build goes to the miss unit through its bank; without one it
+  // answers SLVERR unlogged.
   assign dram_uncached = !Spm && !addr_i[TileBit] && permitted && (region.kind == KindNoncacheable);
 
   // CONTROL ALIAS
@@ -119,6 +121,9 @@ module scn_core_decode
       local_o  = !remote_window && !dram_remote;
       remote_o = remote_window || dram_remote;
     end
+    if (!bad_i && dram_uncached && MissPresent) begin
+      local_o = 1'b1;
+    end
     fault_o = !local_o && !remote_o;
     log_o   = fault_o && !dram_uncached;
   end
@@ -134,7 +139,8 @@ module scn_core_decode
     end else begin
       req_o.op = write_i ? BopWrite : BopRead;
     end
-    req_o.cached   = !addr_i[TileBit];
+    req_o.uncached = dram_uncached;
+    req_o.cached   = !addr_i[TileBit] && !dram_uncached;
     req_o.way      = region.way;
     req_o.tag      = addr_i[TileBit-1:TagLsb];
     req_o.bank_set = addr_i[SetLsb+BankW+:BankSetW];

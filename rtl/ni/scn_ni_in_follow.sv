@@ -69,6 +69,7 @@ module scn_ni_in_follow
   assign op_bank_o = record_q.addr[BankLsb+:BankW];
   assign op_req_o = '{
           op: record_q.deliver ? BopRead : BopWrite,
+          uncached: 1'b0,
           cached: 1'b0,
           way: record_q.way,
           tag: record_q.addr[TagLsb+:TagW],

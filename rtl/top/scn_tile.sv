@@ -137,6 +137,10 @@ module scn_tile
   scn_dma_if dma ();
   scn_err_if err_reports[NumErrReporters] ();
   scn_scrub_if scrub[NumBanks] ();
+  scn_miss_bank_if miss_bank[NumBanks] ();
+  scn_miss_rsp_if miss_rsp ();
+  scn_bank_req_if walk_req ();
+  scn_bank_rsp_if walk_rsp ();
 
   logic [NumBanks-1:0] bank_ready;
   logic [NumBanks-1:0] data_ready;
@@ -146,12 +150,17 @@ module scn_tile
 
   // REGISTERS
   logic reconf_start;
+  logic reconf_abort;
+  logic reconf_aborted;
   logic reconf_busy;
   logic reconf_done;
   logic reconf_refused;
   logic reconf_unlock;
   logic [RegionIdxW-1:0] reconf_index;
   logic maint_start;
+  logic maint_busy;
+  logic maint_done;
+  logic maint_refused;
   logic maint_clean;
   logic maint_invalidate;
   logic maint_set_way;
@@ -165,7 +174,7 @@ module scn_tile
   scn_csr #(
       .Spm          (Spm),
       .ReconfPresent(!Spm),
-      .MaintPresent (1'b0)
+      .MaintPresent (!Spm)
   ) u_csr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -183,6 +192,8 @@ module scn_tile
       .init_done_i       (init_done),
       .art_config        (csr_art_config),
       .reconf_start_o    (reconf_start),
+      .reconf_abort_o    (reconf_abort),
+      .reconf_aborted_i  (reconf_aborted),
       .reconf_unlock_o   (reconf_unlock),
       .reconf_index_o    (reconf_index),
       .reconf_busy_i     (reconf_busy),
@@ -194,9 +205,9 @@ module scn_tile
       .maint_set_way_o   (maint_set_way),
       .maint_way_o       (maint_way),
       .maint_addr_o      (maint_addr),
-      .maint_busy_i      (1'b0),
-      .maint_done_i      (1'b0),
-      .maint_refused_i   (maint_start),
+      .maint_busy_i      (maint_busy),
+      .maint_done_i      (maint_done),
+      .maint_refused_i   (maint_refused),
       .scrub             (scrub),
       .err_reports       (err_reports),
       .irq_o             (irq_o),
@@ -226,6 +237,10 @@ module scn_tile
     assign reconf_busy = 1'b0;
     assign reconf_done = 1'b0;
     assign reconf_refused = reconf_start;
+    assign reconf_aborted = 1'b0;
+
+    logic unused_abort;
+    assign unused_abort = reconf_abort;
     assign block_valid = 1'b0;
     assign block_way = '0;
     assign block_set = '0;
@@ -236,6 +251,8 @@ module scn_tile
         .rst_ni          (rst_ni),
         .tile_id_i       (tile_id_i),
         .start_i         (reconf_start),
+        .abort_i         (reconf_abort),
+        .aborted_o       (reconf_aborted),
         .unlock_i        (reconf_unlock),
         .index_i         (reconf_index),
         .busy_o          (reconf_busy),
@@ -243,8 +260,8 @@ module scn_tile
         .refused_o       (reconf_refused),
         .csr_config      (csr_art_config),
         .art_config      (art_config),
-        .bank_req        (bank_req[ReqMiss]),
-        .bank_rsp        (bank_rsp[ReqMiss]),
+        .bank_req        (walk_req),
+        .bank_rsp        (walk_rsp),
         .block_valid_o   (block_valid),
         .block_way_o     (block_way),
         .block_set_o     (block_set),
@@ -264,7 +281,8 @@ module scn_tile
 
   // CORE PORT
   scn_core_port #(
-      .Spm(Spm)
+      .Spm        (Spm),
+      .MissPresent(!Spm)
   ) u_core_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -311,6 +329,7 @@ module scn_tile
       .bank_req     (bank_req[ReqCore]),
       .bank_rsp     (bank_rsp[ReqCore]),
       .remote       (remote),
+      .miss_rsp     (miss_rsp),
       .err          (err_reports[ErrCore])
   );
 
@@ -340,6 +359,7 @@ module scn_tile
         .port        (bank_port[bank]),
         .data_pipe   (data_pipe[bank]),
         .event_port  (event_port[bank]),
+        .miss        (miss_bank[bank]),
         .err         (err_reports[ErrTagBase+bank]),
         .scrub       (scrub[bank])
     );
@@ -442,66 +462,174 @@ module scn_tile
       .err            (err_reports[ErrNiOut])
   );
 
-  // DRAM BURSTS
-  // No memory port serves them yet in the cache build, and the spm build has none.
-  scn_dma_idle u_dma_idle (.mem(dma));
+  // MISS UNIT AND MEMORY PORT
+  if (Spm) begin : g_no_miss
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_idle_bank
+      assign miss_bank[bank].view = '0;
+      assign miss_bank[bank].wb_free = 1'b0;
+      assign miss_bank[bank].blocked_ways = '0;
 
-  for (genvar reporter = ErrMiss; reporter < NumErrReporters; reporter++) begin : g_idle_reporter
-    assign err_reports[reporter].valid  = 1'b0;
-    assign err_reports[reporter].report = '0;
+      logic unused_claim;
+      assign unused_claim = ^{
+          miss_bank[bank].blocked_set, miss_bank[bank].claim, miss_bank[bank].claim_info
+      };
+    end
+    assign maint_busy = 1'b0;
+    assign maint_done = 1'b0;
+    assign maint_refused = maint_start;
+    assign miss_rsp.valid = 1'b0;
+    assign miss_rsp.rsp = '0;
+    assign err_reports[ErrMiss].valid = 1'b0;
+    assign err_reports[ErrMiss].report = '0;
+    assign walk_req.valid = 1'b0;
+    assign walk_req.bank = '0;
+    assign walk_req.req = '0;
+    assign walk_rsp.ready = 1'b1;
+    assign walk_rsp.valid = 1'b0;
+    assign walk_rsp.rsp = '0;
+    assign dma.ar_ready = 1'b0;
+    assign dma.r_valid = 1'b0;
+    assign dma.r_data = '0;
+    assign dma.r_tag = '0;
+    assign dma.r_last = 1'b0;
+    assign dma.r_error = 1'b0;
+    assign dma.aw_ready = 1'b0;
+    assign dma.w_ready = 1'b0;
+    assign dma.b_valid = 1'b0;
+    assign dma.b_tag = '0;
+    assign dma.b_error = 1'b0;
+
+    assign m_axi_awid = '0;
+    assign m_axi_awaddr = '0;
+    assign m_axi_awlen = '0;
+    assign m_axi_awsize = '0;
+    assign m_axi_awburst = '0;
+    assign m_axi_awlock = 1'b0;
+    assign m_axi_awcache = '0;
+    assign m_axi_awprot = '0;
+    assign m_axi_awvalid = 1'b0;
+    assign m_axi_wdata = '0;
+    assign m_axi_wstrb = '0;
+    assign m_axi_wlast = 1'b0;
+    assign m_axi_wvalid = 1'b0;
+    assign m_axi_bready = 1'b0;
+    assign m_axi_arid = '0;
+    assign m_axi_araddr = '0;
+    assign m_axi_arlen = '0;
+    assign m_axi_arsize = '0;
+    assign m_axi_arburst = '0;
+    assign m_axi_arlock = 1'b0;
+    assign m_axi_arcache = '0;
+    assign m_axi_arprot = '0;
+    assign m_axi_arvalid = 1'b0;
+    assign m_axi_rready = 1'b0;
+
+    // The spm build has no memory port
+    logic unused_memory;
+    assign unused_memory = ^{
+        m_axi_awready,
+        m_axi_wready,
+        m_axi_bid,
+        m_axi_bresp,
+        m_axi_bvalid,
+        m_axi_arready,
+        m_axi_rid,
+        m_axi_rdata,
+        m_axi_rresp,
+        m_axi_rlast,
+        m_axi_rvalid,
+        maint_clean,
+        maint_invalidate,
+        maint_set_way,
+        maint_way,
+        maint_addr,
+        block_valid,
+        block_way,
+        block_set,
+        block_set_mask,
+        miss_rsp.ready,
+        dma.ar_valid,
+        dma.ar_addr,
+        dma.ar_len,
+        dma.ar_tag,
+        dma.aw_valid,
+        dma.aw_addr,
+        dma.aw_len,
+        dma.aw_tag,
+        dma.w_valid,
+        dma.w_data,
+        dma.w_strb,
+        dma.w_last
+    };
+  end else begin : g_miss
+    scn_miss u_miss (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .tile_id_i         (tile_id_i),
+        .pipes             (miss_bank),
+        .bank_req          (bank_req[ReqMiss]),
+        .bank_rsp          (bank_rsp[ReqMiss]),
+        .walk_req          (walk_req),
+        .walk_rsp          (walk_rsp),
+        .block_valid_i     (block_valid),
+        .block_way_i       (block_way),
+        .block_set_i       (block_set),
+        .block_set_mask_i  (block_set_mask),
+        .maint_start_i     (maint_start),
+        .maint_clean_i     (maint_clean),
+        .maint_invalidate_i(maint_invalidate),
+        .maint_set_way_i   (maint_set_way),
+        .maint_way_i       (maint_way),
+        .maint_addr_i      (maint_addr),
+        .maint_busy_o      (maint_busy),
+        .maint_done_o      (maint_done),
+        .maint_refused_o   (maint_refused),
+        .core_rsp          (miss_rsp),
+        .dma               (dma),
+        .err               (err_reports[ErrMiss]),
+        .m_axi_awid        (m_axi_awid),
+        .m_axi_awaddr      (m_axi_awaddr),
+        .m_axi_awlen       (m_axi_awlen),
+        .m_axi_awsize      (m_axi_awsize),
+        .m_axi_awburst     (m_axi_awburst),
+        .m_axi_awlock      (m_axi_awlock),
+        .m_axi_awcache     (m_axi_awcache),
+        .m_axi_awprot      (m_axi_awprot),
+        .m_axi_awvalid     (m_axi_awvalid),
+        .m_axi_awready     (m_axi_awready),
+        .m_axi_wdata       (m_axi_wdata),
+        .m_axi_wstrb       (m_axi_wstrb),
+        .m_axi_wlast       (m_axi_wlast),
+        .m_axi_wvalid      (m_axi_wvalid),
+        .m_axi_wready      (m_axi_wready),
+        .m_axi_bid         (m_axi_bid),
+        .m_axi_bresp       (m_axi_bresp),
+        .m_axi_bvalid      (m_axi_bvalid),
+        .m_axi_bready      (m_axi_bready),
+        .m_axi_arid        (m_axi_arid),
+        .m_axi_araddr      (m_axi_araddr),
+        .m_axi_arlen       (m_axi_arlen),
+        .m_axi_arsize      (m_axi_arsize),
+        .m_axi_arburst     (m_axi_arburst),
+        .m_axi_arlock      (m_axi_arlock),
+        .m_axi_arcache     (m_axi_arcache),
+        .m_axi_arprot      (m_axi_arprot),
+        .m_axi_arvalid     (m_axi_arvalid),
+        .m_axi_arready     (m_axi_arready),
+        .m_axi_rid         (m_axi_rid),
+        .m_axi_rdata       (m_axi_rdata),
+        .m_axi_rresp       (m_axi_rresp),
+        .m_axi_rlast       (m_axi_rlast),
+        .m_axi_rvalid      (m_axi_rvalid),
+        .m_axi_rready      (m_axi_rready)
+    );
   end
 
-  // MEMORY PORT, NOT BUILT YET
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
-
-  // Inputs of the parts not built yet
+  // Reconfiguration outputs that only the cache build uses
   logic unused_inputs;
   assign unused_inputs = ^{
-      m_axi_awready,
-      m_axi_wready,
-      m_axi_bid,
-      m_axi_bresp,
-      m_axi_bvalid,
-      m_axi_arready,
-      m_axi_rid,
-      m_axi_rdata,
-      m_axi_rresp,
-      m_axi_rlast,
-      m_axi_rvalid,
-      block_valid,
-      block_way,
-      block_set,
-      block_set_mask,
       reconf_unlock,
-      reconf_index,
-      maint_clean,
-      maint_invalidate,
-      maint_set_way,
-      maint_way,
-      maint_addr
+      reconf_index
   };
 
 endmodule

@@ -10,6 +10,7 @@ SOURCES = rtl_files(
     "ram/*.sv",
     "ram/model/*.sv",
     "event/scn_queue_rule.sv",
+    "miss/scn_miss_replace.sv",
     "bank/scn_tag_decode.sv",
     "bank/scn_scrubber.sv",
     "bank/scn_tag_pipe.sv",

@@ -42,9 +42,15 @@ through `sw/include/scn_regs.h`.
 
 ## What works now
 
-- Both tops, `scn_cache_top` and `scn_spm_top`, contain every unit except the miss unit: core port, region
-  table, crossbar, eight tag pipes and data banks, event unit, registers, the link interface, NI-in and
-  NI-out, and in the cache build the reconfiguration walk that moves a way between cache and scratchpad.
+- Both tops, `scn_cache_top` and `scn_spm_top`, contain core port, region table, crossbar, eight tag pipes
+  and data banks, event unit, registers, the link interface, NI-in and NI-out, and in the cache build the
+  miss unit and the reconfiguration walk that moves a way between cache and scratchpad.
+- Miss unit (cache build): a write-back, non-blocking L2 with 16 MSHRs (two per bank) that merge missing
+  stores into a 64-byte line buffer under a byte mask, missing loads answered from the buffer after the
+  refill, tree pseudo-LRU that skips locked, EVICTING and reconfiguration-blocked ways, an eight-line
+  write-back buffer (one line per bank), non-cacheable DRAM loads and stores, and the 256-bit AXI4 master
+  shared in round robin with NI-out's DRAM bursts. Clean, invalidate and both, by address or by set and
+  way, from the maintenance registers.
 - Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
   with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
   exclusive accesses answered OKAY with no write.
