@@ -54,7 +54,7 @@ module scn_queue_rule
 
   assign item = req_i.data[QueueEnqueueWord*WordW+:WordW];
   assign response = req_i.data[QueueDequeueWord*WordW+:PaddrW];
-  assign side = req_i.data[QueueSideWord*WordW+:WordW];
+  assign side = req_i.data[QueueSideSlot*WordW+:WordW];
   assign ack_used = (requester_i == ReqNiIn) && side[IncarnationW];
 
   // The local core delivers only into its own window, where the own incarnation stamps the entry.

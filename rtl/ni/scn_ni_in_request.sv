@@ -421,7 +421,7 @@ module scn_ni_in_request
   always_comb begin
     write_data = c_flit_q.data;
     if (ctx_queue_q) begin
-      write_data[QueueSideWord*WordW+:WordW] = WordW'({
+      write_data[QueueSideSlot*WordW+:WordW] = WordW'({
         (ctx_header.ack_addr != '0) || ctx_header.flags.core, ctx_header.incarnation
       });
     end

@@ -168,7 +168,7 @@ package scn_pkg;
   localparam int unsigned QueueDequeueWord = 1;
   localparam int unsigned QueueFailureWord = 2;
   localparam int unsigned QueueStatusWord = 3;
-  localparam int unsigned QueueSideWord = 3;  // NI-in passes {ack used, incarnation} of a queue write here
+  localparam int unsigned QueueSideSlot = 3;  // NI-in passes {ack used, incarnation} of a queue write here
 
   // NI-in return tags: bit 7 marks the reply class, which bit 5 splits into replies and queue
   // follow-on ops; in the request class bit 3 marks a write that holds a follow-on entry
