@@ -451,7 +451,7 @@ which keeps the capture multiplexers to one or a few inputs per class:
    * - core port
      - LOCAL_ACCESS
    * - tag pipe (eight)
-     - ECC_CORRECTED, ECC_UNCORRECTED, SLOTS_EXHAUSTED
+     - ECC_CORRECTED, ECC_UNCORRECTED, LOCAL_ACCESS (core ops its lines refuse), SLOTS_EXHAUSTED
    * - data bank (eight)
      - ECC_CORRECTED, ECC_UNCORRECTED
    * - event unit
@@ -459,7 +459,7 @@ which keeps the capture multiplexers to one or a few inputs per class:
    * - network input
      - REMOTE_ACCESS, REPLY_DROPPED, STALE_REPLY, POISON, MALFORMED
    * - network output
-     - STALE_REPLY, TIMEOUT, COMMAND_REFUSED
+     - LOCAL_ACCESS (failed DRAM bursts), STALE_REPLY, TIMEOUT, COMMAND_REFUSED
    * - miss unit
      - LOCAL_ACCESS
 

@@ -12,7 +12,7 @@ NUM_BANKS = 8
 # Classes each reporter raises, as the architecture note lists them: the core port, eight tag pipes,
 # eight data banks, the event unit, NI-in, NI-out and the miss unit.
 _ECC = (0, 1)
-REPORTER_CLASSES = [(2,)] + [_ECC + (9,)] * 8 + [_ECC] * 8 + [(10,), (3, 4, 5, 6, 7), (5, 8, 11), (2,)]
+REPORTER_CLASSES = [(2,)] + [_ECC + (2, 9)] * 8 + [_ECC] * 8 + [(10,), (3, 4, 5, 6, 7), (2, 5, 8, 11), (2,)]
 COUNT_MAX = 0xFFFF
 ADDR_W = 40
 SOURCE_W = 13
