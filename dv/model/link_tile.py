@@ -74,12 +74,11 @@ class Sent:
         return (self.header.pack(), self.payload)
 
 
-class LinkTileModel(TileModel):
-    """One tile with its link: queue lines, packets received, replies and local transfers.
+class QueueTileModel(TileModel):
+    """The tile model with the queue rules, in releases that build queues.
 
-    Packets for the own tile are received at once, and packets for other tiles are kept in sent. A test that
-    lets several agents meet on one queue names it in free_order; its ops are then logged in queue_log
-    instead of executed, because the order of agents is free.
+    A test that lets several agents meet on one queue names it in free_order; its ops are then logged in
+    queue_log instead of executed, because the order of agents is free.
     """
 
     # Parts not yet built: a local core dequeue answers SLVERR unless its response address is in the own window
@@ -87,14 +86,11 @@ class LinkTileModel(TileModel):
 
     def __init__(self, tile_id=0, sets=512, release=None, spm=False):
         self.registers = None
-        self.memory = None
         kwargs = {} if release is None else {"release": release}
         super().__init__(tile_id, sets, spm=spm, **kwargs)
 
     def reset(self):
         super().reset()
-        self.sent = []
-        self.landed = []  # (address, bytes) written by replies and loopback packets
         self.free_order = set()
         self.queue_log = []
 
@@ -109,9 +105,6 @@ class LinkTileModel(TileModel):
         if tile == self.tile_id or self.registers is None:
             return self.incarnation
         return self.registers.inc_table[tile]
-
-    def _report(self, cls, addr, requester, tile, domain):
-        self.errors.report(ErrorReport(cls, addr, requester, tile, domain))
 
     # CORE STORES TO QUEUE LINES
 
@@ -227,6 +220,41 @@ class LinkTileModel(TileModel):
         else:
             failure = int.from_bytes(line.data[8 * FAILURE_WORD : 8 * FAILURE_WORD + 8], "little")
             self.deliver(response, failure, domain, incarnation, failure_flag=True)
+
+    def deliver(self, response, value, domain, incarnation, failure_flag=False):
+        raise NotImplementedError("queue deliveries leave through the link, which this model does not carry")
+
+    # LEAVING QUEUE
+
+    def _control_store(self, addr, line, region, row, data, strobes, domain):
+        """A QUEUE line leaves QUEUE only while no read is parked; setting it up again is always allowed."""
+        lane = addr % ROW_BYTES
+        new_state = data[lane] & 0x7
+        parked = line.state == ST_QUEUE and queue_fields(line.meta)[1] < 0
+        full_word = (strobes >> lane) & 0xFF == 0xFF
+        if self.release.queues and parked and full_word and ST_SCRATCHPAD <= new_state < ST_QUEUE:
+            self._fault(addr, domain)
+            return SLVERR
+        return super()._control_store(addr, line, region, row, data, strobes, domain)
+
+
+class LinkTileModel(QueueTileModel):
+    """One tile with its link: queue lines, packets received, replies and local transfers.
+
+    Packets for the own tile are received at once, and packets for other tiles are kept in sent.
+    """
+
+    def __init__(self, tile_id=0, sets=512, release=None, spm=False):
+        self.memory = None
+        super().__init__(tile_id, sets, release, spm)
+
+    def reset(self):
+        super().reset()
+        self.sent = []
+        self.landed = []  # (address, bytes) written by replies and loopback packets
+
+    def _report(self, cls, addr, requester, tile, domain):
+        self.errors.report(ErrorReport(cls, addr, requester, tile, domain))
 
     def deliver(self, response, value, domain, incarnation, failure_flag=False):
         """A queue delivery: an 8-byte RDATA with no acknowledgment."""
@@ -406,19 +434,6 @@ class LinkTileModel(TileModel):
             counter.meta |= COUNTER_STICKY
         else:
             self._add(header.target, counter, header.nbytes)
-
-    # LEAVING QUEUE
-
-    def _control_store(self, addr, line, region, row, data, strobes, domain):
-        """A QUEUE line leaves QUEUE only while no read is parked; setting it up again is always allowed."""
-        lane = addr % ROW_BYTES
-        new_state = data[lane] & 0x7
-        parked = line.state == ST_QUEUE and queue_fields(line.meta)[1] < 0
-        full_word = (strobes >> lane) & 0xFF == 0xFF
-        if self.release.queues and parked and full_word and ST_SCRATCHPAD <= new_state < ST_QUEUE:
-            self._fault(addr, domain)
-            return SLVERR
-        return super()._control_store(addr, line, region, row, data, strobes, domain)
 
     # COUNTER FIRES AND NOTIFICATIONS
 

@@ -13,9 +13,10 @@ from cocotbext.axi.axi_ram import AxiRamRead
 from cocotbext.axi.constants import AxiProt
 
 from dv.model import registers as reg
+from dv.model.link_tile import QueueTileModel
 from dv.model.params import ST_SCRATCHPAD
 from dv.model.registers import Registers
-from dv.model.tile import Release, TileModel
+from dv.model.tile import Release
 
 from .scoreboard import AddressBeat, CoreScoreboard
 
@@ -225,7 +226,7 @@ class RegisterAgent(pyuvm.uvm_component):
 
 
 class TopEnv(pyuvm.uvm_env):
-    model_class = TileModel
+    model_class = QueueTileModel
     scoreboard_class = CoreScoreboard
     memory_port = True  # the spm build has none
 
@@ -235,6 +236,7 @@ class TopEnv(pyuvm.uvm_env):
         self.rng = random.Random(self.seed)
         self.model = self.model_class(TILE_ID, SETS, release_from_env())
         self.registers = Registers(self.model)
+        self.model.registers = self.registers
         self.monitor = CoreMonitor("monitor", self)
         self.regs = RegisterAgent("regs", self)
         self.axi = None

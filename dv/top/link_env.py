@@ -89,7 +89,6 @@ class LinkTopEnv(TopEnv):
 
     def build_phase(self):
         super().build_phase()
-        self.model.registers = self.registers
         self.network = None
         self.driver = None
         self.peers = {}

@@ -437,7 +437,7 @@ class SameLineOrder(CoreTest):
 
 @pyuvm.test()
 class ControlAlias(CoreTest):
-    """State changes through the alias, zeroing on entering SCRATCHPAD, refused stores, slot exhaustion."""
+    """State changes through the alias, zeroing on entering SCRATCHPAD, refused stores, queue words, slot exhaustion."""
 
     async def body(self):
         env = self.env
@@ -457,6 +457,7 @@ class ControlAlias(CoreTest):
         for value in (0, 2, 3, ST_QUEUE | (7 << 3)):
             answer = await self.store_word(line | ALIAS, value)
             assert answer.resp == SLVERR
+        await self.check_error_log(ERR_LOCAL_ACCESS, addr=line | ALIAS, count=4)
         await self.write(line | ALIAS, bytes(16), size=4)
         await self.write(line | ALIAS | 4, bytes(4), size=2)
         await self.write(line | ALIAS | 8, bytes(4), size=3)
@@ -465,16 +466,32 @@ class ControlAlias(CoreTest):
         end = base + WAY_BYTES - 64 * 8
         answer = await self.store_word(end | ALIAS, ST_QUEUE | (6 << 3))
         assert answer.resp == SLVERR
-        # a queue line: set up through the alias, every other op refused in this release
+        # a queue of 16 entries: filled, refused when full, then set up again and left
         answer = await self.store_word(line | ALIAS, ST_QUEUE | (1 << 3))
         assert answer.resp == OKAY
         await self.read(line | ALIAS, 8, size=3)
-        await self.read(line, 8, size=3)
-        await self.store_word(line, 0x1234)
+        await self.read(line, 64)
+        for item in range(16):
+            answer = await self.store_word(line, 0x1234 + item)
+            assert answer.resp == OKAY
+        answer = await self.store_word(line, 0x5678)
+        assert answer.resp == SLVERR
+        await self.read(line | ALIAS, 8, size=3)
+        # refused: enqueue and dequeue words together, part of the enqueue word
+        answer = await self.write(line, bytes(16), size=4)
+        assert answer.resp == SLVERR
+        answer = await self.write(line, bytes(4), size=2)
+        assert answer.resp == SLVERR
+        answer = await self.store_word(line + 16, 0xFA11)
+        assert answer.resp == OKAY
+        await self.read(line, 64)
         await self.store_word(line | ALIAS, ST_QUEUE | (2 << 3))
         await self.read(line | ALIAS | 56, 8, size=3)
         await self.store_word(line | ALIAS, ST_SCRATCHPAD)
         await self.read(line, 64)
+        # forgotten items stay in the body as plain data
+        await self.read(line + 64, 64)
+        await self.read(line + 128, 64)
         # no permission for the alias, and an alias of a line with no region
         await self.read(line | ALIAS, 8, size=3, domain=DOMAIN + 1)
         await self.read((base + WAY_BYTES * 2) | ALIAS, 8, size=3)

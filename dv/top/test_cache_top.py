@@ -10,7 +10,7 @@ BUILD_NAME = "cache_top"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.top.tb_cache_top"
 # Units built in this release; the others answer as the specification's Parts not yet built says
-RELEASE = "reconfig,network"
+RELEASE = "reconfig,network,queues"
 
 TESTS = [
     "BringUp",
@@ -41,7 +41,8 @@ SEED_TESTS = ["BringUp", "ResetInTraffic", "ManyIdsInFlight", "RandomShort"]
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
     "CommitUnderTraffic": "a write answered OKAY while the entry's write permission flips is missing from the later read",
-    "ControlAlias": "its queue steps expect the SLVERR of the release without queues; the tile model has no queue rules yet",
+    "ControlAlias": "a core beat its line refuses (alias store of a state below 4 or of part of a word, bad queue word "
+                    "write) is logged with no source, and the refused alias store at address 0",
 }
 
 
