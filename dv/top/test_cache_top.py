@@ -10,7 +10,7 @@ BUILD_NAME = "cache_top"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.top.tb_cache_top"
 # Units built in this release; the others answer as the specification's Parts not yet built says
-RELEASE = "reconfig,network,miss"
+RELEASE = "reconfig,network,miss,queues"
 
 TESTS = [
     "BringUp",
@@ -39,9 +39,7 @@ TESTS = [
 SEED_TESTS = ["BringUp", "ResetInTraffic", "ManyIdsInFlight", "RandomShort"]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "ControlAlias": "its queue steps expect the SLVERR of the release without queues; the tile model has no queue rules yet",
-}
+KNOWN_ISSUES = {}
 
 
 def cases(names):
