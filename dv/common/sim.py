@@ -101,6 +101,7 @@ def run(
                 timescale=("1ns", "1ps"),
             )
             stamp.write_text(digest.hexdigest())
+    run_name = "-".join([testcase] if isinstance(testcase, str) else (testcase or ["all"]))
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(
@@ -113,7 +114,8 @@ def run(
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         extra_env=env,
-        results_xml=str(build_dir / f"results_{module}_{seed}.xml"),
+        # One results file per run, so runs of one build in parallel workers keep their own
+        results_xml=str(build_dir / f"results_{module}_{seed}_{run_name}.xml"),
     )
     return get_results(results)
 

@@ -2,22 +2,23 @@
 module scn_queue_checker
   import scn_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       t2_valid_i,
-    input logic                       nack_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic t2_valid_i,
+    input logic t2_scrub_i,  // patrol check, decided outside the line rules
+    input logic nack_i,
     // Only the op kind, the cached flag and a few record fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input bank_req_t                  t2_req_i,
-    input tag_payload_t               current_i,
-    input logic                       current_poison_i,
-    input tag_payload_t               next_i,
-    input logic          [PaddrW-1:0] line_i,
-    input logic                       follow_claim_i,
-    input logic                       follow_grant_i,
-    input logic                       follow_push_i,
-    input queue_follow_t              follow_record_i,
-    input logic                       follow_release_i
+    input bank_req_t t2_req_i,
+    input tag_payload_t current_i,
+    input logic current_poison_i,
+    input tag_payload_t next_i,
+    input logic [PaddrW-1:0] line_i,
+    input logic follow_claim_i,
+    input logic follow_grant_i,
+    input logic follow_push_i,
+    input queue_follow_t follow_record_i,
+    input logic follow_release_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -52,7 +53,7 @@ module scn_queue_checker
 
   assign old_meta = queue_meta_t'(current_i.tag);
   assign new_meta = queue_meta_t'(next_i.tag);
-  assign pass = t2_valid_i && !nack_i;
+  assign pass = t2_valid_i && !t2_scrub_i && !nack_i;
   // A queue op is a data write to a QUEUE line; state changes have their own rules.
   assign queue_op = pass && (t2_req_i.op == BopWrite) && !t2_req_i.cached && !current_poison_i
       && (current_i.state == StQueue);
@@ -135,6 +136,7 @@ bind scn_tag_pipe scn_queue_checker u_queue_checker (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .t2_valid_i      (t2_valid),
+    .t2_scrub_i      (t2_scrub),
     .nack_i          (nack),
     .t2_req_i        (t2_req),
     .current_i       (t2_payload[t2_way]),

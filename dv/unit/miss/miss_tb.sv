@@ -197,6 +197,13 @@ module miss_tb
     assign event_port[bank].slot_none_free = 1'b1;
     assign event_port[bank].busy = 1'b0;
     assign event_port[bank].xfer_grant = 1'b0;
+    assign event_port[bank].follow_grant = 1'b0;
+
+    // Patrol scrubber off
+    scn_scrub_if scrub ();
+    assign scrub.enable   = 1'b0;
+    assign scrub.interval = '0;
+    assign scrub.resume   = 1'b0;
 
     scn_tag_pipe #(
         .Spm (1'b0),
@@ -210,7 +217,8 @@ module miss_tb
         .data_pipe   (data_pipe[bank]),
         .event_port  (event_port[bank]),
         .miss        (miss_bank[bank]),
-        .err         (tag_err[bank])
+        .err         (tag_err[bank]),
+        .scrub       (scrub)
     );
 
     scn_data_bank #(
@@ -223,6 +231,7 @@ module miss_tb
         .pipe     (data_pipe[bank]),
         .port     (bank_port[bank]),
         .events   (bank_events[bank]),
+        .scrub    (scrub),
         .err      (data_err[bank]),
         .ready_o  (data_ready[bank])
     );

@@ -19,6 +19,7 @@ def sources():
         "ram/*.sv",
         "ram/model/*.sv",
         "xbar/*.sv",
+        "event/scn_queue_rule.sv",
         "bank/*.sv",
         "miss/*.sv",
         "check/scn_miss_checker.sv",

@@ -1079,6 +1079,10 @@ class Bench:
             op.tag = rng.choice(tags)
         else:
             op.op = rng.choice([B_FILL, B_EVICT_READ, B_MAINT])
+            # The miss unit fills and copies out only ways it chose as victims, never a locked line
+            locked = self.model.lines[bank_set][op.way][0] in (SCRATCHPAD, COMMAND, COUNTER, QUEUE)
+            if requester == MISS and op.op != B_MAINT and locked:
+                op.op = B_MAINT
         return op
 
 
