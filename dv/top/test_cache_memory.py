@@ -32,29 +32,14 @@ TESTS = [
     "DramTransferMemoryError",
 ]
 
-MISS_UNIT = "miss unit not built: cacheable and non-cacheable DRAM beats answer SLVERR and the memory port is idle"
-MAINTENANCE = "miss unit not built: maintenance commands are refused"
-DRAM_TRANSFERS = "DRAM transfers of NI-out not built: a command with a DRAM source or destination is refused"
-
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "StoresToMissingLine": MISS_UNIT,
-    "YoungerStoreWins": MISS_UNIT,
-    "LoadThenStore": MISS_UNIT,
-    "SecondaryMisses": MISS_UNIT,
-    "MshrExhaustion": MISS_UNIT,
-    "StoreDuringCopyOut": MISS_UNIT,
-    "Maintenance": MAINTENANCE,
-    "LockUnderRefill": MISS_UNIT,
-    "CachedHitLatency": MISS_UNIT,
-    "MemoryErrors": MISS_UNIT,
-    "ResetMidMiss": MISS_UNIT,
-    "CachedRandomShort": MISS_UNIT,
-    "CachedRandomLong": MISS_UNIT,
-    "DramToScratchpad64KiB": DRAM_TRANSFERS,
-    "DramTransfersBackpressure": DRAM_TRANSFERS,
-    "DramTransferReset": DRAM_TRANSFERS,
-    "DramTransferMemoryError": DRAM_TRANSFERS,
+    "ResetMidMiss": "nothing is outstanding on the memory port when the test's reset comes, so the cut "
+    "burst and the discarded responses are not reached; the test stops there",
+    "DramToScratchpad64KiB": "the DRAM read bursts seen at the memory port do not cover the 64 KiB source: "
+    "they start 8 KiB past its first byte",
+    "DramTransferReset": "a DRAM transfer cut by a tile reset leaves destination bytes that differ from what "
+    "the model expects",
 }
 
 

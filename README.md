@@ -13,13 +13,14 @@ SystemVerilog for one 360 MHz clock in the ASAP7 flow, in two builds: `cache` fo
                +--------------+   lookups   +---------+  +---------+   +-------------+
                | scn_core_port|------------>| scn_art |<-| scn_csr |-->| scn_reconfig|
                +--------------+             +---------+  +---------+   +-------------+
-                 |        | remote ops          ^ ^          ^ error log        |
-                 |        v                     | |          |                  | maintenance ops
-                 |   +------------+  commands  +-----------+ |                  |
-                 |   | scn_ni_out |<-----------| scn_event | |                  |
-                 |   +------------+            +-----------+ |                  |
-                 |     |       ^                  ^          |                  |
-                 v     v       |                  |          |                  v
+                 |        | remote ops          ^ ^          ^ error log        | walk ops
+                 |        v                     | |          |                  v
+                 |   +------------+  commands  +-----------+ |           +-------------+
+                 |   | scn_ni_out |<-----------| scn_event | |           |  scn_miss   |====> AXI4 master
+                 |   |            |--------------------------DRAM bursts>| MSHRs, WB,  |   (cache build)
+                 |   +------------+            +-----------+ |           | PLRU, maint |
+                 |     |       ^                  ^          |           +-------------+
+                 v     v       |                  |          |             |  refills, write-backs
           +-------------------------------------------------------------------------+
           |  scn_bank_xbar: per-requester per-bank queues, oldest-first grant,       |
           |  return arbiters (core, NI-in, NI-out, refill and write-back)            |
@@ -27,8 +28,8 @@ SystemVerilog for one 360 MHz clock in the ASAP7 flow, in two builds: `cache` fo
                |  x8 banks
           +--------------------------------------+
           | scn_tag_pipe  X T1 T2 D1             |  tags with SECDED, line states,
-          | scn_data_bank       D1 D2 D3         |  event rules, data with SECDED
-          +--------------------------------------+
+          | scn_data_bank       D1 D2 D3         |  event rules, data with SECDED,
+          +--------------------------------------+  patrol scrubber
                  ^                 |
           +------------+     +-----------+
           | scn_ni_in  |<----| scn_noc_if|<==== network link, request and reply classes
@@ -42,32 +43,35 @@ through `sw/include/scn_regs.h`.
 
 ## What works now
 
-- Both tops, `scn_cache_top` and `scn_spm_top`, contain core port, region table, crossbar, eight tag pipes
-  and data banks, event unit, registers, the link interface, NI-in and NI-out, and in the cache build the
-  miss unit and the reconfiguration walk that moves a way between cache and scratchpad.
+- Both tops are thin wrappers around one tile body, `scn_tile`, whose parameter selects the build.
+  `scn_cache_top` contains every unit. `scn_spm_top` leaves out tag compare, the miss unit, the
+  reconfiguration walk and the memory port, and starts with all 512 KiB as scratchpad.
+- Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
+  with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
+  exclusive accesses answered OKAY with no write. In the spm build, DRAM-space beats go to the memory tile
+  named in `MEMORY_TILE` as remote ops.
 - Miss unit (cache build): a write-back, non-blocking L2 with 16 MSHRs (two per bank) that merge missing
   stores into a 64-byte line buffer under a byte mask, missing loads answered from the buffer after the
   refill, tree pseudo-LRU that skips locked, EVICTING and reconfiguration-blocked ways, an eight-line
   write-back buffer (one line per bank), non-cacheable DRAM loads and stores, and the 256-bit AXI4 master
   shared in round robin with NI-out's DRAM bursts. Clean, invalidate and both, by address or by set and
-  way, from the maintenance registers.
-- Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
-  with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
-  exclusive accesses answered OKAY with no write.
+  way, from the maintenance registers. The reconfiguration walk writes dirty lines back, waits out refills
+  of the way and can be aborted.
 - Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
   acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
-  reads in the body, used by the local core and by packets, with deliveries on the reply class.
+  reads in the body, used by the local core and by packets, with deliveries on the reply class. Core ops that
+  a line refuses are logged.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
-  words that stay uncorrectable under narrow stores.
-- A patrol scrubber in every bank, set up in `SCRUB_CONTROL`: it checks the data rows and tag entries of
-  valid lines in cycles in which no request waits for the bank, rewrites what it corrects through the bank
-  pipeline, reports what it finds to the error log and counts it in `SCRUB_CORRECTED` and
-  `SCRUB_UNCORRECTED`.
+  words that stay uncorrectable under narrow stores. A patrol scrubber in every bank, set up in
+  `SCRUB_CONTROL`, checks data rows and tag entries in cycles in which no request waits for the bank,
+  rewrites what it corrects through the bank pipeline and counts what it finds.
 - The network interface: credit link with own-tile loopback, NI-in executing WRITE, READ, ACK and RDATA with
-  reply-space reservation, NI-out with 64 transfers, remote pull, notifications and core remote ops with
-  timeouts. Four tiles joined by a reordering network model carry remote stores and loads and command-buffer
-  RDMA with acknowledgments landing in counters.
+  reply-space reservation, NI-out with 64 transfers, remote pull, DRAM sources and destinations (bursts
+  through the memory port in the cache build, packets to the memory tile in the spm build), notifications
+  and core remote ops with timeouts. Four tiles joined by a reordering network model carry remote stores and
+  loads, command-buffer RDMA with acknowledgments landing in counters, and a random mix of that traffic with
+  faults, timeouts and tile resets.
 
 ## Build and test
 
@@ -92,62 +96,64 @@ The test command used by CI is `bash .ci/run`.
 
 | Target | Requirement | Measured | Where, make target |
 |---|---|---|---|
-| core-port hit latency | 6 cycles | 6 cycles | cache top `HitLatency`, `make test` |
+| core-port hit latency, scratchpad line | 6 cycles | 6 cycles | cache top `HitLatency`, `make test` |
+| core-port hit latency, cached line | 6 cycles | 6 cycles | cache top `CachedHitLatency`, `make test` |
 | bank throughput, three agents, 50,000 cycles, scrubbers on at their reset interval | at least 85% completed | 87.2% | crossbar `bank_throughput`, `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
-| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured, no miss unit | |
-| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 803,952 in all; region table 34,818; four units past the limit (see known issues) | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -372 ps, core port (see known issues) | `make synth` |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured at the top level (see known issues); 28.3 B/cycle at the NI-out unit | NI-out `test_ni_out_dma`, `make test` |
+| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 803,952 in all; region table 34,818; four units past the limit | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -372 ps, core port | `make synth` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
-may be up to two cycles late.
+may be up to two cycles late. The two `make synth` figures were taken on the design before the miss unit,
+the queue rules, the scrubber and the DRAM bursts were added, and have not been taken again since.
 
 ## Known issues
 
-- The miss unit is not built. The memory port stays idle, a cacheable access misses and answers SLVERR, a
-  non-cacheable DRAM access answers SLVERR, and the maintenance registers refuse every command. NI-out's DRAM
-  bursts meet a memory side that accepts nothing, so a transfer with a DRAM source keeps its slot and sends
-  nothing, and a transfer with a DRAM destination stops every later transfer that does not read DRAM until
-  reset. The DRAM streaming target is measured only at the NI-out unit (28.3 B/cycle).
-- The spm build sends its DRAM loads, stores and transfers to the memory tile in `MEMORY_TILE`, but a
-  cache-build tile does not yet serve DRAM-space packets as a memory tile, so they fail there. The spm build
-  has no top-level test yet; it is linted, elaborated and tested at the core-port and NI-out units.
-- DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
-  transfers behind it, though not the others.
-- A local core dequeue whose response address lies outside the own window answers SLVERR, because its
-  stamp would need a second read port on the incarnation table. Remote core ops may enqueue but not dequeue.
-- The top-level test `CommitUnderTraffic` fails and is kept as an expected failure: a single-beat write
-  answered OKAY while a region-table commit flips the entry's write permission is missing from a later read
-  of its line. The cause is not found yet, so a commit under write traffic can lose a write.
-- The reconfiguration walk has no write-back of dirty lines (none exist without the miss unit) and no
-  abort, so a line refused forever keeps RECONF_STATUS.BUSY set.
-- A nack drops every core op of its bank in T1 and X, not only those of its line, so a core op that keeps
-  being nacked (a counter leaving COUNTER while its notification waits) also holds the core's other ops to
-  that bank until it passes.
-- Several tests of the network path named in the test plan are not written yet: remote faults and timeouts
-  across tiles, remote pull and local copies through the loopback at the system level, an acknowledgment and
-  a core store meeting on one counter in one cycle, a tile reset while others send to it, and the
-  third-tile incarnation case.
 - The full-size cache build misses 360 MHz before placement by 372 ps at the slow corner. Every failing
-  endpoint (about 5,900) lies on one path family: a core-port beat address through the region table lookup
-  and the core-port decode into the write tracker, or into NI-out's capture of a core remote op. The core
-  port selects, looks up and issues a beat in one cycle, and the fix is a pipeline stage there. Two attempts
-  did not close it. A false path from the tile-number strap took 257 ps off the worst path, and a
-  priority-tree select in the region table gained 124 ps in a unit run but added 5,600 cells, past the
-  layout limit, so it was not kept.
+  endpoint lies on one path family: a core-port beat address through the region table lookup and the
+  core-port decode into the write tracker, or into NI-out's capture of a core remote op. The core port
+  selects, looks up and issues a beat in one cycle, and the fix is a pipeline stage there. Two attempts did
+  not close it: a false path from the tile-number strap took 257 ps off the worst path, and a priority-tree
+  select in the region table gained 124 ps in a unit run but added 5,600 cells, so it was not kept.
 - Four units are past the 40,000-cell layout limit at full size: the crossbar (248,402 cells, most of them
   its 32 request queues with 256-bit rows in flops), NI-in (49,966), NI-out (48,833) and the core port
   (43,934). `make pnr` has not routed a unit yet.
+- The DRAM streaming target is not measured at the top level. `DramToScratchpad64KiB` fails and is kept as an
+  expected failure: the DRAM read bursts seen at the memory port start 8 KiB past the source's first byte.
+- `DramTransferReset` fails and is kept as an expected failure: a DRAM transfer cut by a tile reset leaves
+  destination bytes that differ from what the model expects. The cause is not found yet.
+- `ResetMidMiss` fails and is kept as an expected failure: nothing is outstanding on the memory port when the
+  test's reset comes, so the cut write burst and the discarded responses (MS-5) are not exercised at the top
+  level. The isolator that closes a cut burst belongs to the memory system, as the specification says, and
+  only its testbench model exists.
+- A refill that gets an error response loses the bytes of stores that had merged into its MSHR and were
+  answered OKAY. Only the error log shows it.
+- MSHRs and write-back lines are split per bank (two and one), so a bank with both MSHRs busy nacks a miss
+  while other banks have free ones. Miss answers share the core port's remote return path and wait while
+  NI-out returns data, with no starvation bound.
+- DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
+  transfers behind it, though not the others. The incarnation stamp of such a transfer is taken once.
+- A local core dequeue whose response address lies outside the own window answers SLVERR, because its
+  stamp would need a second read port on the incarnation table. Remote core ops may enqueue but not dequeue.
+- A core op that its line refuses is logged with the region owner's domain, not the access's domain, and at
+  its lowest enabled byte rather than the beat address. When the same op meets a tag ECC error, only the
+  ECC error is logged.
+- A nack drops every core op of its bank in T1 and X, not only those of its line, so a core op that keeps
+  being nacked also holds the core's other ops to that bank until it passes. While a bank's queues never
+  empty, its scrubber gets no slot, and the pass synchronisation then holds every bank's scrubber.
+- The scrubber makes one report per row and per tag set write, so the scrub counts can be low when two
+  faults meet in one row or set. Top-level ECC tests run on the cache build only, on scratchpad, command and
+  counter lines, and the RDMA source case only through the own-tile loopback. Cached and queue lines, two
+  tiles and the spm build have no ECC test yet.
+- The random four-tile test has no cached, DRAM or queue traffic and no spm tiles, queues are tested on one
+  tile with its link driven by a network model, and the spm build has single-tile tests only.
+  `CachedRandomLong` (`make test-slow`) has not been run against the miss unit.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 33 planted faults in `dv/mutants.tsv`, 21 are in control logic and 12 in data paths, not half and
-  half, because each unit's odd share was drawn as control. M44 survives because it is equivalent (a one-bit
-  pointer), shown with Yosys's equivalence passes rather than eqy, and is waived in `dv/mutants_waived.txt`.
-- The scrubber makes one report per row and per tag set write: a correctable word beside an uncorrectable
-  one in its row, and a second correctable entry of the set it writes back, are corrected without a
-  report of their own, as the specification says, so the scrub counts can be low when two faults meet.
-- The top-level ECC tests run on the cache build only, and the RDMA source case only as a local copy
-  through the own-tile loopback; the two-tile case and the spm build have no ECC test yet.
-- A CI run took 11 minutes on eight cores, past the ten-minute aim; on two cores it will take longer.
+- Of the 43 planted faults in `dv/mutants.tsv`, 22 are in control logic and 21 in data paths. M44 survives
+  because it is equivalent (a one-bit pointer), shown with Yosys's equivalence passes rather than eqy, and is
+  waived in `dv/mutants_waived.txt`.
+- A CI run on eight cores takes well past the ten-minute aim, most of it in the four-tile and top-level builds.
 - Formal proofs and coverage are not set up yet.
