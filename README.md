@@ -155,5 +155,7 @@ the queue rules, the scrubber and the DRAM bursts were added, and have not been 
 - Of the 43 planted faults in `dv/mutants.tsv`, 22 are in control logic and 21 in data paths. M44 survives
   because it is equivalent (a one-bit pointer), shown with Yosys's equivalence passes rather than eqy, and is
   waived in `dv/mutants_waived.txt`.
-- A CI run on eight cores takes well past the ten-minute aim, most of it in the four-tile and top-level builds.
+- A CI run took 28 minutes on eight cores while a synthesis run shared the machine: `make test` 18 minutes
+  (180 passed, 3 listed expected failures) and the planted faults about 8 (42 of 43 killed, one waived).
+  That is past the ten-minute aim of the per-landing checks, and a two-core machine will take longer.
 - Formal proofs and coverage are not set up yet.
