@@ -102,24 +102,25 @@ The test command used by CI is `bash .ci/run`.
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured at the top level (see known issues); 28.3 B/cycle at the NI-out unit | NI-out `test_ni_out_dma`, `make test` |
-| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 803,952 in all; region table 34,818; four units past the limit | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -372 ps, core port | `make synth` |
+| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,076,498 in all; region table 34,818; five units past the limit | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port | `make synth` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
-may be up to two cycles late. The two `make synth` figures were taken on the design before the miss unit,
-the queue rules, the scrubber and the DRAM bursts were added, and have not been taken again since.
+may be up to two cycles late.
 
 ## Known issues
 
-- The full-size cache build misses 360 MHz before placement by 372 ps at the slow corner. Every failing
-  endpoint lies on one path family: a core-port beat address through the region table lookup and the
-  core-port decode into the write tracker, or into NI-out's capture of a core remote op. The core port
-  selects, looks up and issues a beat in one cycle, and the fix is a pipeline stage there. Two attempts did
-  not close it: a false path from the tile-number strap took 257 ps off the worst path, and a priority-tree
-  select in the region table gained 124 ps in a unit run but added 5,600 cells, so it was not kept.
-- Four units are past the 40,000-cell layout limit at full size: the crossbar (248,402 cells, most of them
-  its 32 request queues with 256-bit rows in flops), NI-in (49,966), NI-out (48,833) and the core port
-  (43,934). `make pnr` has not routed a unit yet.
+- The full-size cache build misses 360 MHz before placement by 468 ps at the slow corner. The failing
+  endpoints lie in the core port (worst -468 ps) and NI-out (worst -334 ps): a core-port beat address through
+  the region table lookup and the core-port decode into the write tracker, the reorder buffer, or NI-out's
+  capture of a core remote op. The core port selects, looks up and issues a beat in one cycle, and the fix is
+  a pipeline stage there. Two attempts did not close it: a false path from the tile-number strap took 257 ps
+  off the worst path, and a priority-tree select in the region table gained 124 ps in a unit run but added
+  5,600 cells, so it was not kept. Before the miss unit, queues, scrubber and DRAM bursts were added the
+  worst slack was -372 ps.
+- Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
+  its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
+  (53,767) and the core port (42,977). `make pnr` has not routed a unit yet.
 - The DRAM streaming target is not measured at the top level. `DramToScratchpad64KiB` fails and is kept as an
   expected failure: the DRAM read bursts seen at the memory port start 8 KiB past the source's first byte.
 - `DramTransferReset` fails and is kept as an expected failure: a DRAM transfer cut by a tile reset leaves
