@@ -239,6 +239,8 @@ class CacheTest(CoreTest):
         await self.store_word(line | ALIAS, ST_COMMAND)
         fired = len(self.env.model.commands)
         words = b"".join(value.to_bytes(8, "little") for value in (size, source, dest, ack))
+        # the transfer's first bursts leave within cycles of this store, long before the check below ends
+        self.fire_cycle = self.env.port.cycle
         answer = await self.write(line, words)
         assert answer.resp == OKAY
         assert len(self.env.model.commands) == fired + 1
@@ -817,7 +819,7 @@ class TransferTest(CacheTest):
         counter_line = command_line + 64
         await self.counter(counter_line, -size)
         transfer = await self.command(command_line, size, source, dest, counter_line)
-        fired = self.env.port.cycle
+        fired = self.fire_cycle
         done = await self.wait_counter(counter_line, 0, limit=4000 + size // 4)
         self.env.model.finish_transfer(transfer)
         await self.read(counter_line, 64)
@@ -923,14 +925,15 @@ class DramTransferReset(TransferTest):
         for round_index in range(2):
             await env.reset()
             await self.open_dram(cached=False)
-            regions, control = await self.open_transfer_regions([1, 2])
-            await self.write(regions[1].base, bytes(rng.randrange(256) for _ in range(0x1000)))
-            written = env.model.local_bytes(regions[1].base, 0x1000)
+            # the 16 KiB destination spans the first two way spans, the write source is the third
+            regions, control = await self.open_transfer_regions([1, 2, 3])
+            await self.write(regions[2].base, bytes(rng.randrange(256) for _ in range(0x1000)))
+            written = env.model.local_bytes(regions[2].base, 0x1000)
             if round_index == 0:
                 await self.counter(control + 64, -0x4000)
                 await self.command(control, 0x4000, source, regions[0].base, control + 64)
                 await self.counter(control + 192, -0x1000)
-                await self.command(control + 128, 0x1000, regions[1].base, sink, control + 192)
+                await self.command(control + 128, 0x1000, regions[2].base, sink, control + 192)
                 await ClockCycles(dut.clk_i, 250)
                 outstanding = len(env.port.reads) + len(env.port.writes)
                 env.drive_reset(True)
@@ -947,11 +950,11 @@ class DramTransferReset(TransferTest):
                 env.model.load_dram(sink, now)
                 continue
             await self.run_transfer(control, 0, 0x4000, source, regions[0].base)
-            await self.run_transfer(control, 1, 0x1000, regions[1].base, sink)
+            await self.run_transfer(control, 1, 0x1000, regions[2].base, sink)
             await self.memory_quiet()
             assert env.memory.read(sink, 0x1000) == written
-            await self.read(regions[0].base, 0x1000)
-            await self.read(regions[0].base + 0x1000, 0x1000)
+            for offset in range(0, 0x4000, 0x1000):
+                await self.read(regions[0].base + offset, 0x1000)
         cocotb.log.info("isolator discarded %d responses and closed bursts with %d zero-strobe beats",
                         env.memory.discarded, env.memory.zero_beats)
         await env.settle()

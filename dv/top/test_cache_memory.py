@@ -36,10 +36,9 @@ TESTS = [
 KNOWN_ISSUES = {
     "ResetMidMiss": "nothing is outstanding on the memory port when the test's reset comes, so the cut "
     "burst and the discarded responses are not reached; the test stops there",
-    "DramToScratchpad64KiB": "the DRAM read bursts seen at the memory port do not cover the 64 KiB source: "
-    "they start 8 KiB past its first byte",
-    "DramTransferReset": "a DRAM transfer cut by a tile reset leaves destination bytes that differ from what "
-    "the model expects",
+    "DramToScratchpad64KiB": "streams 25.6 bytes per cycle against the target of 28: the loopback WRITEs "
+    "wait at NI-in, whose one bank-op slot a cycle goes to the ACK add of an earlier packet, and the first 16 "
+    "bursts return in any order while the reader takes them in order",
 }
 
 
