@@ -403,12 +403,18 @@ class LinkTileModel(QueueTileModel):
             raise NotImplementedError("core replies are checked at the core port")
         if self._stale(header):
             return
-        line, _ = self._reply_line(header, header.target)
+        line, region = self._reply_line(header, header.target)
         credits = line is not None and not header.failure and not poisoned and not header.error
         if line is None:
             self._report(ERR_REPLY_DROPPED, header.target, REQ_NI_IN, header.source_tile, header.domain)
         elif payload is not None and not poisoned:
-            self._land(line, header.target, payload)
+            # a packet of up to 256 bytes spans several lines of its region
+            offset = 0
+            while offset < len(payload):
+                addr = header.target + offset
+                chunk = min(len(payload) - offset, LINE_BYTES - addr % LINE_BYTES)
+                self._land(self.line(addr, region.way), addr, payload[offset : offset + chunk])
+                offset += chunk
         if not header.ack_addr:
             return
         counter, _ = self._reply_line(header, header.ack_addr)

@@ -22,10 +22,10 @@ from dv.model.params import (
 )
 from dv.model.spm import SpmTileModel
 from dv.model.tile import Region, region_for
-from dv.net.packet import OP_ACK, OP_READ, OP_WRITE, Header
+from dv.net.packet import OP_ACK, OP_RDATA, OP_READ, OP_WRITE, Header, tile_of
 from dv.net.packet import window as tile_window
 
-from .env import SETS, TILE_ID, window
+from .env import MEMORY_LATENCY, SETS, TILE_ID, window
 from .link_env import MEMORY_TILE, LinkTest, LinkTopEnv
 from .tb_cache_top import ALIAS, DOMAIN, CoreTest, RandomTraffic
 
@@ -34,6 +34,8 @@ WAY_LOG2 = WAY_BYTES.bit_length() - 1
 INCARNATION = 0x21
 DRAM_BASE = 0x1000_0000
 DRAM_CACHEABLE = 0x2000_0000
+STREAM_NETWORK_LATENCY = 20
+PACKET_BYTES = 256
 
 
 class SpmEnv(LinkTopEnv):
@@ -363,3 +365,122 @@ class SpmDramThroughMemoryTile(SpmTest):
         assert not problems, f"packets to the memory tile: {problems[:4]}"
         for base in (DRAM_BASE, DRAM_CACHEABLE):
             assert env.memory_tile.read(base + 0x1800, 256) == env.model.dram_bytes(base + 0x1800, 256)
+
+
+# DRAM THROUGH THE MEMORY TILE
+
+
+class SpmPullModel(SpmTileModel):
+    """The spm model with DRAM-source transfers: READs to the memory tile, whose RDATAs the test lands."""
+
+    def reset(self):
+        super().reset()
+        self.pulls = []
+
+    def transfer(self, command):
+        if not self.in_dram(command.source):
+            return super().transfer(command)
+        assert self._lookup(command.source, False, command.owner, False, False) is not None
+        assert self._sender_check(command.dest, command.owner, True)
+        offset = 0
+        while offset < command.size:
+            dest = command.dest + offset
+            source = command.source + offset
+            chunk = min(command.size - offset, PACKET_BYTES - dest % PACKET_BYTES,
+                        PACKET_BYTES - source % PACKET_BYTES)
+            self.pulls.append(Header(dest_tile=self.registers.memory_tile, source_tile=self.tile_id, opcode=OP_READ,
+                                     length=chunk - 1, domain=command.owner, target=source, return_addr=dest,
+                                     ack_addr=command.ack, incarnation=self.stamp_for(tile_of(command.ack))))
+            offset += chunk
+
+    def land_pulls(self, memory_tile):
+        """Each READ answered by the memory tile as an RDATA to its return address."""
+        for read in self.pulls:
+            reply = Header(dest_tile=self.tile_id, source_tile=memory_tile, opcode=OP_RDATA, length=read.length,
+                           domain=read.domain, target=read.return_addr, ack_addr=read.ack_addr,
+                           incarnation=read.incarnation)
+            self.receive(reply, self.dram_bytes(read.target, read.nbytes))
+
+
+class SpmStreamEnv(SpmEnv):
+    """A 20-cycle network, and a memory tile whose reads take as long as the cache build's memory."""
+
+    model_class = SpmPullModel
+
+    def start(self):
+        super().start()
+        self.network.latency = STREAM_NETWORK_LATENCY
+        self.memory_tile.latency = MEMORY_LATENCY
+
+
+@pyuvm.test()
+class SpmDramToScratchpad64KiB(SpmTest):
+    """TOP-DRAM, spm build: 64 KiB from DRAM through the memory tile into the scratchpad, bytes per cycle
+    measured."""
+
+    env_class = SpmStreamEnv
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        await env.reset()
+        await env.regs.write(reg.INCARNATION, INCARNATION)
+        await env.regs.write(reg.MEMORY_TILE, MEMORY_TILE)
+        size = 64 * 1024
+        source = DRAM_BASE
+        data = bytes(random.Random(env.seed + 11).randrange(256) for _ in range(size))
+        env.memory_tile.write(source, data)
+        env.model.preload(source, data)
+        await env.regs.program(0, Region(1, KIND_NONCACHEABLE, 20, DRAM_BASE, 0, DOMAIN, 1, 1, 0, 0))
+        await env.regs.commit(0)
+        regions = await self.open_ways([1, 2, 3])
+        dest = regions[0].base
+        command = regions[2].base
+        counter = regions[2].base + 0x40
+        await self.store_word(command | ALIAS, ST_COMMAND)
+        await self.store_word(counter | ALIAS, ST_COUNTER)
+        await self.store_word(counter + 8, -size)
+
+        # reply-class flits at the link input
+        flits = []
+
+        async def watch_replies():
+            while True:
+                await RisingEdge(dut.clk_i)
+                if int(dut.noc_in_valid.value) and int(dut.noc_in_class.value) == 1:
+                    flits.append(env.monitor.cycle)
+
+        watcher = cocotb.start_soon(watch_replies())
+        board = env.scoreboard
+        board.unsettle(dest, size)
+        board.unsettle(counter, 8)
+        fired = env.monitor.cycle
+        await self.write(command, b"".join(value.to_bytes(8, "little") for value in (size, source, dest, counter)))
+        env.model.land_pulls(MEMORY_TILE)
+        await env.poll_until_model(counter, 8, size=3, limit=4000, gap=2)
+        done = env.monitor.cycle
+        watcher.cancel()
+        board.settle()
+
+        # the READs the memory tile got, against the model's
+        arrivals = [cycle for cycle, packet in env.memory_tile.received if packet.header.opcode == OP_READ]
+        reads = [packet.header for _, packet in env.memory_tile.received if packet.header.opcode == OP_READ]
+        expected = sorted((header.pack() for header in env.model.pulls))
+        assert sorted(header.pack() for header in reads) == expected, (
+            f"{len(reads)} READs at the memory tile, {len(expected)} expected; first {reads[:1]}")
+        assert not env.memory_tile.errors, env.memory_tile.errors[:3]
+
+        assert env.model.counter_value(counter, regions[2].way) == 0
+        streaming = size / (flits[-1] - flits[0] + 1)
+        end_to_end = size / (done - fired)
+        cocotb.log.info("DRAM to spm scratchpad through the memory tile: %d reply flits, %.1f bytes per cycle at "
+                        "the link input, %.1f from the fire to the counter read at zero; the %d READs reached the "
+                        "memory tile over %d cycles", len(flits), streaming, end_to_end, len(arrivals),
+                        arrivals[-1] - arrivals[0] + 1)
+        print(f"spm DRAM to scratchpad 64 KiB over a {STREAM_NETWORK_LATENCY}-cycle network: {streaming:.1f} "
+              f"B/cycle streaming, {end_to_end:.1f} B/cycle end to end")
+        for offset in range(0, size, WAY_BYTES // 2):
+            await self.read(dest + offset, WAY_BYTES // 2)
+        await self.read(counter, 64)
+        await self.read(counter | ALIAS, 8, size=3)
+        await env.settle()

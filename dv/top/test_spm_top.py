@@ -13,6 +13,7 @@ TESTS = [
     "SpmEventLines",
     "SpmResetInTraffic",
     "SpmDramThroughMemoryTile",
+    "SpmDramToScratchpad64KiB",
 ]
 
 KNOWN_ISSUES = {}
