@@ -579,7 +579,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - DRAM to scratchpad against a 150-cycle AXI memory: 64 KiB, bytes per cycle from the first to the last
        R beat of the transfer at the memory port, and from the fire to the counter read at zero
      - target
-     - exists, ``dv/top/tb_cache_memory.py`` ``DramToScratchpad64KiB``
+     - exists, ``dv/top/tb_cache_memory.py`` ``DramToScratchpad64KiB``; measured 25.6 bytes per cycle at the
+       memory port and 22.6 from the fire, below the target (see the README's known issues)
    * - TOP-DRAM-2
      - DRAM to scratchpad, scratchpad to DRAM and DRAM to another tile at odd sizes and alignments under
        random backpressure on every memory channel; a tile reset in mid-transfer; a memory error in
@@ -747,6 +748,13 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        non-cacheable and cacheable entries, single beats, bursts and narrow beats
      - directed
      - exists, ``dv/top/tb_spm_top.py`` ``SpmDramThroughMemoryTile``
+   * - TOP-SPM-STREAM
+     - spm build: 64 KiB from DRAM through the memory tile into the scratchpad over a 20-cycle network, the
+       memory tile answering each READ after 150 cycles; the READs, the bytes and the ack counter checked,
+       bytes per cycle from the first to the last reply flit at the link input and from the fire to the
+       counter read at zero
+     - directed
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmDramToScratchpad64KiB``; measured 23.3 and 21.5 bytes per cycle
 
 
 Four-tile random test

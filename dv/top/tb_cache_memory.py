@@ -934,14 +934,16 @@ class DramTransferReset(TransferTest):
                 await self.command(control, 0x4000, source, regions[0].base, control + 64)
                 await self.counter(control + 192, -0x1000)
                 await self.command(control + 128, 0x1000, regions[2].base, sink, control + 192)
-                await ClockCycles(dut.clk_i, 250)
-                outstanding = len(env.port.reads) + len(env.port.writes)
+                # at this seed a write burst is still taking data when the reset comes
+                await ClockCycles(dut.clk_i, 90)
+                reads_open = len(env.port.reads)
+                writes_open = len(env.port.writes) + len(env.port.write_data)
                 env.drive_reset(True)
                 await ClockCycles(dut.clk_i, 4)
                 env.reset_models()
                 env.drive_reset(False)
                 await env.wait_open()
-                assert outstanding, "no DMA transaction was outstanding at the reset"
+                assert reads_open and writes_open, f"{reads_open} reads and {writes_open} writes open at the reset"
                 await self.memory_quiet()
                 # bytes of the cut transfer into DRAM are old or new, never anything else
                 now = env.memory.read(sink, 0x1000)
