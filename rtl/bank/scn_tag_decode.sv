@@ -29,6 +29,8 @@ module scn_tag_decode
     // Miss unit view and replacement state of the set
     input mshr_view_t [MshrsPerBank-1:0] mshr_i,
     input logic                          wb_free_i,
+    input logic       [        TagW-1:0] wb_tag_i,
+    input logic       [    BankSetW-1:0] wb_set_i,
     input logic       [     NumWays-1:0] blocked_i,
     input logic       [       PlruW-1:0] plru_i,
 
@@ -148,6 +150,12 @@ module scn_tag_decode
   end
 
   assign allocate = !hit && !(|mshr_match) && (|mshr_free) && victim_found;
+
+  // Line still in the bank's write-back line
+  logic wb_match;
+
+  assign wb_match = !wb_free_i && (wb_tag_i == req_i.tag) && (wb_set_i == req_i.bank_set);
+
   assign way = req_i.uncached ? '0 : req_i.cached ? (allocate ? victim_way : hit_way) : req_i.way;
   assign touch_way = way;
   assign current = payload_i[way];
@@ -295,8 +303,11 @@ module scn_tag_decode
 
     end else if ((requester_i == ReqMiss) && (req_i.op == BopMaint)
                  && (maint_code inside {MaintClean, MaintInvalidate, MaintCleanInvalidate})) begin
-      // Clean and invalidate: absent, locked and unreadable lines are left alone
-      if ((req_i.cached && !hit) || current_poison
+      // Clean and invalidate: absent, locked and unreadable lines are left alone. A line on its way
+      // between memory and the set, in an MSHR or in the write-back line, is retried until it lands.
+      if (req_i.cached && ((|mshr_match) || wb_match)) begin
+        resp = BrspError;
+      end else if ((req_i.cached && !hit) || current_poison
           || !(current.state inside {StClean, StDirty, StEvicting})) begin
         op = DopNone;
       end else if (current.state == StEvicting) begin
@@ -345,7 +356,8 @@ module scn_tag_decode
             next.tag = '0;
             op = DopZero;
           end else if ((current.state == StDirty) && !Spm) begin
-            // Written back like a clean, and the walk's retry then finds the line CLEAN
+            // Written back and dropped, so a core store cannot make the line DIRTY again before the
+            // walk's retry. Allocation into the way is blocked, so the retry finds it INVALID.
             resp = BrspError;
             if (wb_free_i) begin
               claim = 1'b1;
@@ -607,10 +619,15 @@ module scn_tag_decode
   assign claim_o = claim;
   assign touch_o = touch;
 
+  // A lock's write-back ends INVALID like a clean and invalidate
+  logic maint_drop;
+
+  assign maint_drop = (req_i.op == BopMaint) && (maint_code inside {MaintCleanInvalidate, MaintLock});
+
   always_comb begin
     claim_info_o            = '0;
     claim_info_o.maint      = claim_maint;
-    claim_info_o.drop       = (req_i.op == BopMaint) && (maint_code == MaintCleanInvalidate);
+    claim_info_o.drop       = maint_drop;
     claim_info_o.alloc      = claim_alloc;
     claim_info_o.uncached   = req_i.uncached;
     claim_info_o.write      = (req_i.op == BopWrite);

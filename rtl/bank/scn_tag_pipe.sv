@@ -284,6 +284,8 @@ module scn_tag_pipe
       .follow_grant_i     (event_port.follow_grant),
       .mshr_i             (miss.view),
       .wb_free_i          (miss.wb_free),
+      .wb_tag_i           (miss.wb_tag),
+      .wb_set_i           (miss.wb_set),
       .blocked_i          (miss.blocked_ways),
       .plru_i             (plru_q[SetIndexW'(t2_req.bank_set)]),
       .claim_o            (miss.claim),

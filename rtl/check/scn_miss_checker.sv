@@ -51,7 +51,9 @@ module scn_miss_checker
     input logic answer_valid,
     input logic answer_take,
     input logic op_grant_valid,
-    input logic op_take
+    input logic op_take,
+    input logic [$clog2(NumBanks + 2)-1:0] op_grant,
+    input bank_req_t op_req[NumBanks]
 );
 
   localparam int unsigned MissIds = 1 << MshrW;
@@ -189,6 +191,15 @@ module scn_miss_checker
                      (claim_victim[bank] inside {StInvalid, StClean, StDirty})
                      && !claim_blocked[bank][claim_way[bank]])
     else $error("miss unit: bank %0d chose a locked, EVICTING or blocked victim", bank);
+
+    // Every merge and waiting load joins while the MSHR is open, so the fill carries them all.
+    a_fill_closed :
+    assert property (op_take && (op_grant == $bits(
+        op_grant
+    )'(bank)) && (op_req[bank].op == BopFill) &&
+        !op_req[bank].rtag[6] |-> claim_view[bank][op_req[bank].rtag[2+:MshrSelW]].valid &&
+        !claim_view[bank][op_req[bank].rtag[2+:MshrSelW]].open)
+    else $error("miss unit: bank %0d filled from an MSHR still open", bank);
 
     a_load_slot_free :
     assert property ((load_claim[bank] & load_valid_q) == '0)

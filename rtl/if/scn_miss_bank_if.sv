@@ -5,6 +5,8 @@ interface scn_miss_bank_if;
   // Registered in the miss unit, so a claim is seen by the next op in T2
   mshr_view_t  [MshrsPerBank-1:0] view;
   logic                           wb_free;  // the bank's write-back line can take a dirty victim
+  logic        [        TagW-1:0] wb_tag;  // line in the write-back line while it is not free
+  logic        [    BankSetW-1:0] wb_set;
   logic        [     NumWays-1:0] blocked_ways;  // reconfiguration, for the set in T2
   logic        [    BankSetW-1:0] blocked_set;  // set in T2, for the block decode
   logic                           claim;
@@ -13,6 +15,8 @@ interface scn_miss_bank_if;
   modport pipe(
       input view,
       input wb_free,
+      input wb_tag,
+      input wb_set,
       input blocked_ways,
       output blocked_set,
       output claim,
@@ -21,6 +25,8 @@ interface scn_miss_bank_if;
   modport miss(
       output view,
       output wb_free,
+      output wb_tag,
+      output wb_set,
       output blocked_ways,
       input blocked_set,
       input claim,

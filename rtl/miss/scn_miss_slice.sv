@@ -45,6 +45,7 @@ module scn_miss_slice
 
     // WRITE DATA, read while the write is outstanding
     output logic [    RowW-1:0] wb_row_o    [RowsPerLine],
+    output logic                wb_poison_o [RowsPerLine],  // row holds an uncorrectable word
     output logic [    RowW-1:0] store_data_o,
     output logic [RowBytes-1:0] store_strb_o,
 
@@ -116,6 +117,7 @@ module scn_miss_slice
   logic [RowsPerLine-1:0] wb_read_q;
   logic wb_aw_q;
   logic [RowW-1:0] wb_data_q[RowsPerLine];
+  logic wb_poison_q[RowsPerLine];
 
   logic wb_copied;
 
@@ -330,6 +332,7 @@ module scn_miss_slice
   end
 
   assign wb_row_o = wb_data_q;
+  assign wb_poison_o = wb_poison_q;
   assign store_data_o = buffer_q[store_mshr][row_q[store_mshr]];
   assign store_strb_o = mask_q[store_mshr][row_q[store_mshr]];
 
@@ -573,7 +576,8 @@ module scn_miss_slice
       wb_owner_q <= claim.mshr;
     end
     if (rsp_line && (rsp_kind inside {KindEvict0, KindEvict1})) begin
-      wb_data_q[rsp_kind[0]] <= op_rsp_i.data;
+      wb_data_q[rsp_kind[0]]   <= op_rsp_i.data;
+      wb_poison_q[rsp_kind[0]] <= (op_rsp_i.resp == BrspEcc);
     end
   end
 
@@ -590,8 +594,12 @@ module scn_miss_slice
       tag_q[error_mshr], set_q[error_mshr]
   );
 
+  // WRITE-BACK LINE FOR MAINTENANCE
+  assign pipe.wb_tag = wb_tag_q;
+  assign pipe.wb_set = wb_set_q;
+
   logic unused_rsp;
-  assign unused_rsp = ^{op_rsp_i.requester, op_rsp_i.resp, op_rsp_i.rtag[ReqTagW-1:7],
+  assign unused_rsp = ^{op_rsp_i.requester, op_rsp_i.rtag[ReqTagW-1:7],
                         op_rsp_i.rtag[5:2+MshrSelW]};
 
 endmodule

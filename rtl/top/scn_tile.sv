@@ -467,6 +467,8 @@ module scn_tile
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_idle_bank
       assign miss_bank[bank].view = '0;
       assign miss_bank[bank].wb_free = 1'b0;
+      assign miss_bank[bank].wb_tag = '0;
+      assign miss_bank[bank].wb_set = '0;
       assign miss_bank[bank].blocked_ways = '0;
 
       logic unused_claim;

@@ -105,6 +105,8 @@ module tag_pipe_tb
     end
   end
   assign miss.wb_free = 1'b0;
+  assign miss.wb_tag = '0;
+  assign miss.wb_set = '0;
   assign miss.blocked_ways = '0;
 
   scn_tag_pipe #(
