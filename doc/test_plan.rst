@@ -499,6 +499,34 @@ Miss unit and reconfiguration (cache build)
        right
      - directed
      - exists, ``dv/top/tb_cache_memory.py`` ``MshrExhaustion``
+   * - MS-10
+     - stores and loads to a missing line reach T2 in every cycle around its last refill beat, stores alone,
+       loads alone and mixed; then every line is cleaned, invalidated and reloaded: memory holds every store
+       that answered OKAY, and every load returns the bytes stored before it
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``MergeAroundClose``
+   * - MS-11
+     - loads of row 1 of a missing line replayed in every cycle around its two fill ops, with a CLEAN victim
+       that keeps its old tag: every load returns the refilled row, never the victim's
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``LoadAroundFill``
+   * - MS-12
+     - maintenance by address against a line in flight, with writes answered 300 cycles after their data: a
+       clean of a line whose store merged into an MSHR, a clean of a line whose write-back awaits its
+       response, and an invalidate during a refill followed by a DRAM write; memory and DRAM reads checked
+       at DONE and a reload returns the DRAM write
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``MaintenanceMeetsMiss``
+   * - MS-13
+     - a DIRTY line with an uncorrectable word in row 0 is cleaned and invalidated: row 0 goes out with no
+       strobe and memory keeps its older copy, row 1 is written, and a reload returns exactly that
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``PoisonedWriteBack``
+   * - MS-14
+     - both MSHRs of bank 0 busy, a third miss of bank 0 retried, then a hit of bank 0 and hits of two other
+       banks: the hit of bank 0 answers only after the third miss takes its MSHR, the others at once
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``RetryHoldsBank``
    * - RC-1
      - converting a way to scratchpad while a refill targets it: the walk waits, no dirty data lost, the
        region faults until the commit
@@ -535,6 +563,17 @@ Miss unit and reconfiguration (cache build)
        entry not committed, and a new walk accepted afterwards
      - directed
      - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``abort_stuck_walk``
+   * - RC-9
+     - a lock of a way whose line is DIRTY while the core stores to that line every 8 cycles and the walk
+       retries 16 cycles after each refusal: the lock ends within 400 cycles, and every store is read back
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``LockWhileStoring``
+   * - RC-10
+     - a lock of one way aborted after half of its sets, all full of DIRTY lines, the block lifted, then an
+       unlock of the way in every set: every unlock op answers okay, every line reads back and reaches
+       memory after a clean
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``UnlockAfterAbort``
 
 
 Top-level tests

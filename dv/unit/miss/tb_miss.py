@@ -518,12 +518,13 @@ def random_store(rng, line):
 
 class MissTest(pyuvm.uvm_test):
     seed_offset = 0
+    bench_class = Bench
 
     async def run_phase(self):
         self.raise_objection()
         dut = cocotb.top
         seed = int(os.environ.get("SCN_SEED", "1")) + self.seed_offset
-        self.bench = Bench(dut, seed)
+        self.bench = self.bench_class(dut, seed)
         await self.bench.start()
         await self.body()
         await self.bench.drain()

@@ -26,16 +26,21 @@ def sources():
     ) + [HERE / "miss_tb.sv"]
 
 
-@pytest.mark.parametrize("name", TESTS)
-def test_miss(name):
+def run_case(module, test_dir, name):
+    """One cocotb test of the miss unit bench, which every miss unit test file shares."""
     check(
         "miss_tb",
         sources(),
-        "tb_miss",
-        HERE,
+        module,
+        test_dir,
         "miss",
         seed=1,
         testcase=[name],
         defines={"SCN_SETS": SETS},
         extra_env={"SCN_SET_W": str(SETS.bit_length() - 1), "SCN_SEED": "1"},
     )
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_miss(name):
+    run_case("tb_miss", HERE, name)
