@@ -180,7 +180,8 @@ command finds no free transfer slot, a line leaving COUNTER finds its slot busy,
 loses the counter slot allocator to another bank while slots are free, a line is EVICTING, or (with the
 miss unit) no MSHR, no follow-on entry or allocation blocked by reconfiguration. In the same cycle the pipe
 drops every core op of that bank in T1 and X. The protocol models need only the younger ops to the nacked
-line dropped, so this is a superset, and it keeps the core's order with no bookkeeping: the crossbar keeps
+line dropped. We drop the whole bank because it keeps the core's order with no bookkeeping, and the
+interface states this rule, so a retried core beat holds every younger core beat of its bank: the crossbar keeps
 each core op in its per-bank queue until it leaves T2 without nack, and on a nack it rewinds the bank's
 core issue pointer to the nacked op. While the pointer rewinds, the bank grants no core op, so each nack
 costs one core grant slot. Ops of the other requesters are popped at grant and never nacked. They touch
@@ -372,8 +373,10 @@ Cache side
 ==========
 
 A cached op compares the tags of the unlocked ways. The miss decision is taken in T2 of the op's bank,
-against a registered view of the two MSHRs and the one write-back line that belong to that bank, so the
-eight pipes never claim the same entry and no allocator is shared. A miss either merges into the bank's
+against a view of the two MSHRs and the one write-back line that belong to that bank, so the eight pipes
+never claim the same entry and no allocator is shared. The view comes straight from the miss unit's
+registers, and a claim made in T2 writes those registers at the end of the same cycle, so the op in T2 one
+cycle later sees it and no bypass is needed. A miss either merges into the bank's
 MSHR already holding the line or takes a free one together with a victim, chosen by tree pseudo-LRU among
 the ways that are unlocked, not EVICTING and not blocked by reconfiguration; an empty way goes first. Each
 MSHR has a 64-byte line buffer with a byte mask: a store that misses merges there and completes, and the
@@ -382,12 +385,27 @@ the buffer once the refill is in, through the core port's remote return path and
 a load waits in an MSHR, younger core stores to its line are nacked (with the younger ops of the bank in X
 and T1), so the load cannot return their data.
 
+The MSHR closes in two steps. The last refill beat marks the data complete, and the open flag falls one
+cycle later, once the victim is copied out. An op in T2 that still sees the MSHR open writes its merge or
+its load slot at the end of that cycle, and the fill op reads the buffer and the byte mask only in a cycle
+in which the MSHR is already closed, so it carries every merge. An op that sees it closed is nacked. The
+fill writes row 0 first and row 1 second, and only the row 1 op writes the tag entry, so the way stays
+EVICTING, with the victim's tag or the new one, until both rows are in. The miss checker asserts that a fill op
+leaves only a closed MSHR.
+
 The victim becomes EVICTING in the same T2, before anything is copied, and core ops that find an EVICTING
 line are nacked until it is replaced. A dirty victim is then copied out in two row reads into the bank's
 write-back line. Clean maintenance and a lock op of the reconfiguration walk that finds a DIRTY line use
 the same state and the same write-back line, and end with a state-only op that makes the line CLEAN or
-INVALID. A refill or non-cacheable read of a line still in the write-back line waits for that write's
-BRESP.
+INVALID. The lock op's write back ends INVALID, so core stores cannot keep the line DIRTY between the walk's
+retries. A refill or non-cacheable read of a line still in the write-back line waits for that write's
+BRESP. A row whose copy-out read answers uncorrectable is sent with no strobe, as NI-out does for a
+poisoned DRAM destination beat, because the bank response carries one error code per row and not per word.
+
+Maintenance by address also compares its tag and set with the bank's MSHRs and with the line held in the
+write-back line, which the miss unit presents to T2 beside the free flag. On a match T2 answers error, and
+the maintenance engine sends the op again. A clean therefore waits for a store merged into an MSHR to be
+filled and then writes it back, and an invalidate cannot be followed by a fill of older data.
 
 Refills, write-back reads, maintenance ops and the walk use the miss unit's requester, in round robin. Read
 IDs 0 to 15 belong to the MSHRs and 16 to 31 to DMA bursts, which share the address channels in round robin.
@@ -408,12 +426,15 @@ was checked. To unlock, it checks the active entry, removes it first, so later a
 the sets and unblocks allocation. Either start is refused when the entry breaks the kind, size, alignment
 or window rules of a scratchpad entry or names way 0, and only one reconfiguration runs at a time.
 
-The walk issues one maintenance op by set and way per line through the miss unit's requester, one per
-cycle when the bank keeps up. A lock op makes the line a zeroed SCRATCHPAD line. An unlock op makes a
-locked line INVALID. A COUNTER line's slot is freed by either op once the slot is idle. The tag pipe
-answers error for a lock op on a DIRTY or EVICTING line and for either op on a busy counter, and the walk
-keeps the line and retries it after a short delay. There is no abort, so a line refused forever keeps
-BUSY high. A register commit in the same cycle as the walk's own commit is held for one cycle.
+The walk issues one maintenance op by set and way per line through the miss unit's requester, one per cycle
+when the bank keeps up. A lock op makes the line a zeroed SCRATCHPAD line. An unlock op makes a locked line
+INVALID and leaves other lines alone. A COUNTER line's slot is freed by either op once the slot is idle. The
+tag pipe answers error for a lock op on a DIRTY or EVICTING line and for either op on a busy counter, and the
+walk keeps the line and retries it after 16 cycles. An abort stops new ops and retries, waits for the ops in
+flight, and then drops BUSY, which also lifts the allocation block. That is safe because the lines already
+locked are never victims, and the unlock that software runs next leaves the cache lines the lock had not
+reached, DIRTY or not, as they are. A register commit in the same cycle as the walk's own commit is held for
+one cycle.
 
 
 Region table and error log

@@ -658,6 +658,9 @@ Ordering
   before any beat of the next burst, so a write burst whose data has not arrived holds the bursts behind
   it. Two core beats to the same line execute in the order they are issued.
 - Beats to different lines, with different IDs or on different channels, execute in a free order.
+- A beat that its bank retries holds every younger core beat of that bank, whatever its line, until it
+  executes. Beats to other banks go on while the bank's core queue (four beats) has room, and then the
+  core port stops issuing until that queue has room again.
 - A store answers B only after it took effect in its bank, at the memory port (BRESP received) or, for a
   remote store, at its destination (ACK received). A later read therefore sees it.
 
@@ -698,8 +701,8 @@ by its own bank's share. A cacheable core beat is decided in its bank by what it
        non-cacheable beat
      - retried
 
-A retried beat keeps its place among the core's beats to its line, and beats to other lines go on (see
-Where requests meet).
+A retried beat keeps its place among the core's beats and holds the younger beats of its bank (see
+Ordering).
 
 The victim is chosen among the ways of the set that are INVALID, CLEAN, or DIRTY while the bank's write-back
 line is free, and are not blocked by a running reconfiguration of that set. The lowest-numbered INVALID way
@@ -710,14 +713,18 @@ or DIRTY, so beats to the old line are retried until then, and it takes the new 
 INVALID.
 
 A DIRTY victim is copied out right after it is chosen, in two row reads into the bank's write-back line,
-and written to memory as one two-beat burst with all strobes. The line stays in the write-back line until
-its write response arrives.
+and written to memory as one two-beat burst with all strobes. A row that holds an uncorrectable word is
+sent with no strobe instead, so memory keeps its older copy of that row, and the other row is written as
+usual. The line stays in the write-back line until its write response arrives.
 
 The MSHR reads its line as one two-beat burst. Memory data lands in the line buffer only under bytes that no
-store has written. When the burst is complete and a DIRTY victim has been copied out, the MSHR closes. Every
-load waiting in it is then answered from the buffer, in a free order among them, and two fill ops write the
-rows into the victim way and make the line CLEAN, or DIRTY when a store merged. The MSHR is free again when
-the fill is done and every waiting load has been answered.
+store has written. When the burst is complete and a DIRTY victim has been copied out, the MSHR closes. A
+beat decided in its bank before the close merges or waits as above, and the fill or the answer carries it.
+A beat decided after the close is retried until the fill, and then hits. Every load waiting in the MSHR is
+answered from the buffer, in a free order among them, and two fill ops write the rows into the victim way,
+row 0 first. Only the fill of row 1 changes the line's state, to CLEAN, or DIRTY when a store merged, so no
+beat hits the line before both rows are written. The MSHR is free again when the fill is done and every
+waiting load has been answered.
 
 On one line this gives:
 
@@ -1393,7 +1400,7 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - the store sets that argument's flag and starts the next command; the fired command keeps the value
        captured at its fire
    * - a store that would fire a command and no free transfer slot
-     - the store waits and is retried; later beats of the core to that line wait behind it
+     - the store waits and is retried; later core beats of its bank wait behind it (see Ordering)
    * - control alias store and ops on the same line
      - grant order; ops before it see the old state, ops after it the new state
    * - leaving COUNTER while the counter has pending fires, a drain, or an add in its zero test
@@ -1424,11 +1431,28 @@ it touches. A packet of several rows is not atomic against other ops: each of it
    * - core stores missing one line
      - they merge into the MSHR in the order the core port issued them; the younger bytes win
    * - misses of two lines of one bank
-     - each takes an MSHR of the bank; a third waits until one is free, and hits to other lines go on
+     - each takes an MSHR of the bank; a third is retried until one is free, and the younger core beats of
+       the bank wait behind it whatever their line (see Ordering)
+   * - a core beat and the close of an MSHR of its line
+     - a beat decided before the close merges its bytes or waits, and the fill or the answer includes it; a
+       beat decided after it is retried until the fill
+   * - a core beat and the fill of its line
+     - the line changes state only with the fill of row 1, so a beat retried around the fill reads or
+       writes the line after both rows are in
    * - a refill or non-cacheable beat and the write-back of the same line
      - the read waits for the write response, so it returns the written-back data
    * - a reconfiguration block and a victim choice in its sets
      - a blocked way is never chosen; a victim chosen before the block keeps its MSHR until its fill
+   * - maintenance by address and a miss or write-back of its line in flight
+     - the op is retried while an MSHR of the line's bank holds the line, and while the bank's write-back
+       line holds it without its write response. DONE then reflects the line after its fill, and memory
+       holds every store that answered before the command started once a clean is DONE
+   * - a lock op and core stores to a DIRTY line of its way
+     - the lock's write back leaves the line INVALID, later stores miss into other ways, and the retried op
+       locks the line, so the walk ends however often the core stores
+   * - an unlock op and a line of its way that is not locked
+     - the line is left as it is (INVALID, CLEAN, DIRTY or EVICTING) and the op answers okay, so no dirty
+       data is lost by an unlock after an aborted lock
 
 
 Reconfiguration and maintenance
@@ -1436,34 +1460,37 @@ Reconfiguration and maintenance
 
 These are cache-build commands started from registers. In the spm build they are refused.
 
-Cache to scratchpad (lock): software writes the shadow entry (kind scratchpad, its way, owner and
-permissions) and starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets
-stops, and the walk waits until no MSHR targets it. It then issues one maintenance op by set and way for
-each line of the way in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds
-the line EVICTING, a COUNTER line whose slot is busy, or a QUEUE line with parked reads, is refused and
-retried until the line is replaced, the slot idle or no read parked (a COUNTER line's slot is freed). An op that finds the line DIRTY starts its write back as
-a clean does (see below) when the bank's write-back line is free, and is refused. The retry finds the line
-EVICTING until the copy is made, and then CLEAN, which it locks. The allocation block keeps new misses out
-of the way, and a refill that had already chosen a line of the way as victim ends before the walk passes
-it, so no dirty data is lost. Finally the walk commits the shadow entry as it
-was checked at the start. A shadow write to that index while the walk runs does not reach the commit.
-Accesses to the region fault until the commit.
+Cache to scratchpad (lock): software writes the shadow entry (kind scratchpad, its way, owner and permissions)
+and starts ``RECONF_CONTROL`` with the index. Allocation into that way in the region's sets stops, and the
+walk waits until no MSHR targets it. It then issues one maintenance op by set and way for each line of the way
+in the region's sets, which makes the line a zeroed SCRATCHPAD line. An op that finds the line EVICTING, a
+COUNTER line whose slot is busy, or a QUEUE line with parked reads, is refused and retried until the line is
+replaced, the slot idle or no read parked (a COUNTER line's slot is freed). An op that finds the line DIRTY
+starts its write back as a clean does (see below) when the bank's write-back line is free, and is refused. The
+write back ends with the line INVALID, so a core store cannot make it DIRTY again. The retry finds the line
+EVICTING until the copy is made, and then INVALID, which it locks. The allocation block keeps new misses out
+of the way, and a refill that had already chosen a line of the way as victim ends before the walk passes it,
+so no dirty data is lost. Finally the walk commits the shadow entry as it was checked at the start. A shadow
+write to that index while the walk runs does not reach the commit. Accesses to the region fault until the
+commit.
 
 Scratchpad to cache (unlock): the active entry at the index is removed first (shadow and active become
 invalid), so later accesses fault. The walk then issues one op by set and way per line, which makes a locked
-line INVALID. An op on a COUNTER line is refused and retried until its slot is idle, and then frees the slot.
-An op on a QUEUE line is refused and retried while reads are parked. When every line is done, allocation into
-the way resumes.
+line INVALID and leaves any other line as it is. An op on a COUNTER line is refused and retried until its slot
+is idle, and then frees the slot. An op on a QUEUE line is refused and retried while reads are parked. When
+every line is done, allocation into the way resumes.
 
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
 scratchpad, or breaks the size, alignment or window rules of a scratchpad entry (see Size and placement
-rules). While one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high. Writing
-``RECONF_CONTROL.ABORT`` while a walk issues its line ops ends it: no new or retried op is sent, the ops in
-flight are answered, and then BUSY falls with ABORTED set and DONE clear. The entry is left as the abort
-found it: a lock commits nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay
-locked; an unlock leaves its entry removed and its remaining lines locked. Software recovers by committing
-the entry and unlocking it. An abort at any other time does nothing, and a start clears ABORTED.
+rules). While one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high. Writing ``RECONF_CONTROL.ABORT``
+while a walk issues its line ops ends it: no new or retried op is sent, the ops in flight are answered, and
+then BUSY falls with ABORTED set and DONE clear. The entry is left as the abort found it: a lock commits
+nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay locked; an unlock leaves its
+entry removed and its remaining lines locked. The allocation block ends with BUSY, which is safe because lines
+already locked are never victims. Software recovers by committing the entry and unlocking it: the unlock walk
+makes the locked lines INVALID and leaves the cache lines that the lock had not reached, DIRTY ones included,
+as they are. An abort at any other time does nothing, and a start clears ABORTED.
 
 Maintenance cleans, invalidates, or cleans and invalidates one line, named by address (the DRAM line of
 ``MAINT_ADDR``) or by set and way (set from ``MAINT_ADDR`` bits 14:6, or 12:6 at the layout size, way from
@@ -1498,8 +1525,12 @@ A write back marks the line EVICTING in the op, copies its two rows into the ban
 writes them to memory as one burst. Core beats to the line are retried until the copy has been made and the
 line is CLEAN or INVALID. A write back also waits (the op is retried) while the bank's write-back line is
 busy. ``MAINT_STATUS.DONE`` is set when the write response of the written-back line has arrived, so memory
-holds the data, or when the op found nothing to write. A line whose refill is still in flight is not cached
-yet, so a command by address does nothing to it. Locked lines are never touched by maintenance.
+holds the data, or when the op found nothing to write. A command by address is retried while an MSHR of
+the line's bank holds the line (a refill or non-cacheable beat in flight, with any stores merged into it),
+and while the bank's write-back line holds the line without its write response. It then acts on the line
+as the fill left it, so after a clean memory holds every store that answered before the command started,
+and after an invalidate no fill of older data is still to come. Locked lines are never touched by
+maintenance.
 
 
 Errors
@@ -1535,6 +1566,10 @@ Outcomes
        A counter add never rewrites the value word: on a bad value word it neither adds nor fires, and the
        plain words stored with it merge like a store. A firing command whose captured row still holds a bad
        word is dropped (flags cleared, nothing sent)
+     - ECC_UNCORRECTED
+   * - uncorrectable data word in a DIRTY line written back (eviction, clean, lock walk)
+     - the row that holds it is sent with no strobe, so memory keeps its older copy of that row; the other
+       row is written. The copy-out's row read reports the word at its RAM location
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the

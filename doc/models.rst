@@ -181,7 +181,8 @@ These rules came out of the models and belong in the interface specification:
   bytes of it. A counter add to a poisoned value leaves it poisoned and never fires. Leaving COUNTER
   zeroes the line and clears its poison.
 - A T2 nack returns the nacked op and the younger core ops to its line in T1 and X to the front of
-  the core queue in age order. Core ops to other lines in T1 and X go on.
+  the core queue in age order, which is what the order of a line needs. The RTL and the interface
+  return every younger core op of the bank, whatever its line, which keeps that order too.
 
 Counterexamples and directed tests
 ----------------------------------
