@@ -1022,7 +1022,8 @@ their data in the descriptor. Reads return the stored words. With N entries, hea
      - the read parks at entry (h - c) mod N, c becomes c - 1
    * - dequeue to address r
      - c = -N
-     - full of parked reads: the failure value is delivered to r; nothing changes
+     - full of parked reads: the failure value, word 2 as the dequeue finds it, is delivered to r; a core
+       dequeue answers OKAY; nothing changes
 
 A response address must lie in a tile window. Its bits [2:0] are ignored, so a delivery fills one aligned
 8-byte word. A dequeue whose response address lies outside the tile windows answers SLVERR (core) or fails
@@ -1253,9 +1254,12 @@ Each packet makes at most one error report. When several errors meet in one pack
 the first of malformed, poison, access error (remote access or dropped reply), and a bad ack address of an
 RDATA (logged as a dropped reply with the ack address). Uncorrectable words are reported by the bank.
 
-A memory tile (a cache-build tile that receives packets for DRAM space) serves them on its memory port
-without its cache, under its DRAM-space regions' remote permissions, and acknowledges a WRITE after BRESP.
-An spm tile answers a DRAM-space request as a denied access.
+A memory tile is a node of the memory system on the network, outside this block. It serves READ and WRITE
+packets whose targets lie in DRAM space from its DRAM with the packet formats above: a READ is answered with
+RDATA to its return address, and a WRITE with an ACK to its ack address once the data is written. The
+rate of a DRAM stream through a memory tile is the memory tile's, so the DRAM figure holds for the cache
+build's memory port only. A tile of either build that receives a request for DRAM space answers it as a
+denied access (an access error with a failure reply), and drops and logs a reply for DRAM space.
 
 
 Transfers
@@ -1972,8 +1976,6 @@ current release expects them:
 
 - queues: a local core dequeue whose response address lies outside the own window answers SLVERR and
   changes nothing, because its stamp would need the incarnation table;
-- memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access
-  error for a request (with a failure reply) and as a dropped reply for a reply.
 
 
 Figures
