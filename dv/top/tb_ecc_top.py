@@ -9,40 +9,47 @@ from cocotb.utils import get_sim_time
 
 from dv.common.ram_inject import RamInjector
 from dv.model import registers as reg
+from dv.model.cached import CachedRegisters, CachedTileModel, in_dram, line_of
+from dv.model.link_tile import LinkTileModel, queue_fields
 from dv.model.params import (
     ERR_ECC_CORRECTED,
     ERR_ECC_UNCORRECTED,
     ERR_POISON,
+    LINE_BYTES,
+    NUM_WAYS,
     OKAY,
+    REQ_CORE,
+    REQ_NI_IN,
     REQ_NI_OUT,
+    ROW_BYTES,
     SLVERR,
+    ST_CLEAN,
     ST_COMMAND,
     ST_COUNTER,
+    ST_DIRTY,
+    WORD_BYTES,
 )
-from dv.model.tile import region_for
+from dv.model.tile import BeatResult, region_for
 
-from .env import CLOCK_NS, SETS, window
+from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, Header, tile_of
+from dv.net.packet import window as tile_window
+
+from .env import CLOCK_NS, SETS, TILE_ID, release_from_env, window
+from .link_env import LinkTopEnv
+from .tb_cache_memory import CacheTest, MemoryEnv, cached_line
 from .tb_cache_top import ALIAS, DOMAIN, WAY_BYTES, WAY_LOG2, CoreTest
+from .tb_queue_top import PEER_OWN, QUEUE_BASE, SLOT_BASE, QueueTest
 
 SCRUB_SOURCE = 0x1FFF
 ROUNDS = 8  # of the counter test
 MASK64 = (1 << 64) - 1
 
 
-class EccTest(CoreTest):
-    """Scratchpad with remote permissions, RAM access and the scrub registers."""
-
-    async def setup(self, way=3):
-        env = self.env
-        await env.reset()
-        self.ram = RamInjector(env.dut, SETS)
-        self.way = way
-        self.region = region_for(window() + way * WAY_BYTES, WAY_LOG2, way, DOMAIN, remote_read=1, remote_write=1)
-        await env.make_scratchpad(0, self.region)
-        env.require_locked(self.region)
-        self.base = self.region.base
+class EccChecks:
+    """Scrub registers, the error log and the RAM models, read without the register model."""
 
     # SCRUBBER
+
     async def scrub(self, enable=True, interval=0):
         await self.env.regs.write(reg.SCRUB_CONTROL, int(enable) | interval << reg.SCRUB_INTERVAL_LSB)
 
@@ -81,6 +88,7 @@ class EccTest(CoreTest):
         return count, high << 32 | low, source
 
     # RAM
+
     async def planted(self):
         """Backdoor writes land at the end of the time step."""
         await ClockCycles(self.env.dut.clk_i, 1)
@@ -89,6 +97,20 @@ class EccTest(CoreTest):
         """64-bit word at addr, read from the RAM model."""
         code = self.ram.read_row(addr, self.way)
         return code >> (64 * ((addr % 32) // 8)) & MASK64
+
+
+class EccTest(EccChecks, CoreTest):
+    """Scratchpad with remote permissions, RAM access and the scrub registers."""
+
+    async def setup(self, way=3):
+        env = self.env
+        await env.reset()
+        self.ram = RamInjector(env.dut, SETS)
+        self.way = way
+        self.region = region_for(window() + way * WAY_BYTES, WAY_LOG2, way, DOMAIN, remote_read=1, remote_write=1)
+        await env.make_scratchpad(0, self.region)
+        env.require_locked(self.region)
+        self.base = self.region.base
 
     async def counter(self, line, value):
         """A COUNTER line with its value set through the set word."""
@@ -408,3 +430,680 @@ class EccCounterUnderScrub(RdmaTest):
         assert all(abs(gap) <= 8 for gap in gaps), f"acknowledgment and store did not meet: gaps {gaps}"
         assert scrubbed >= 1, "the scrubber never came first to the flipped entry"
         await env.settle()
+
+
+# CACHED LINES
+
+
+class EccCachedModel(CachedTileModel):
+    """The cached model with the outcomes of uncorrectable data words and tag entries of cached lines.
+
+    A bad word lives in one row of the way that holds its line until the line leaves the cache. What a write
+    back carries for it is not specified, so the model takes memory's bytes for that word afterwards.
+    """
+
+    def __init__(self, *args, **kwargs):
+        self.bad_words = {}  # row address -> (way, set of words)
+        self.bad_entries = set()  # line addresses
+        super().__init__(*args, **kwargs)
+
+    def poison_word(self, addr, way, word):
+        row = addr - addr % ROW_BYTES
+        self.bad_words.setdefault(row, (way, set()))[1].add(word)
+
+    def poison_entry(self, line):
+        self.bad_entries.add(line)
+
+    def written_back(self, line):
+        """The line's dirty copy reached memory: its bad words hold whatever the write back carried."""
+        for row in (line, line + ROW_BYTES):
+            if row in self.bad_words:
+                for word in self.bad_words[row][1]:
+                    addr = row + WORD_BYTES * word
+                    self._dram_store(addr, self.memory_view(addr, WORD_BYTES))
+
+    def evicted(self, line):
+        """The line left the cache: a refill brings memory's bytes with good check bits."""
+        self.written_back(line)
+        for row in (line, line + ROW_BYTES):
+            self.bad_words.pop(row, None)
+
+    def _row_fault(self, addr, domain, log):
+        way, words = self.bad_words[addr - addr % ROW_BYTES]
+        row = (addr % LINE_BYTES) // ROW_BYTES
+        self._ecc_fault(self.ram_location(addr, way, row, min(words)), domain, log)
+
+    def read_beat(self, addr, nbytes, domain=0, privileged=False, log=True, size=None):
+        if in_dram(addr) and self._lookup(addr, False, domain, privileged, False) is not None:
+            if line_of(addr) in self.bad_entries:
+                self._ecc_fault(line_of(addr), domain, log)
+                return BeatResult(SLVERR, None)
+            if addr - addr % ROW_BYTES in self.bad_words:
+                self._row_fault(addr, domain, log)
+                return BeatResult(SLVERR, None)
+        return super().read_beat(addr, nbytes, domain, privileged, log, size)
+
+    def write_beat(self, addr, data, strobes, domain=0, privileged=False, exclusive=False, size=None):
+        if not in_dram(addr) or strobes == 0 or self._lookup(addr, True, domain, privileged, False) is None:
+            return super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
+        if line_of(addr) in self.bad_entries:
+            self._ecc_fault(line_of(addr), domain)
+            return SLVERR
+        row = addr - addr % ROW_BYTES
+        if row not in self.bad_words:
+            return super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
+        way, words = self.bad_words[row]
+        words -= {word for word in range(4) if (strobes >> (WORD_BYTES * word)) & 0xFF == 0xFF}
+        super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
+        if not words:
+            del self.bad_words[row]
+            return OKAY
+        self._row_fault(addr, domain, True)
+        return SLVERR
+
+
+class EccMemoryEnv(MemoryEnv):
+    def build_phase(self):
+        super().build_phase()
+        self.model = EccCachedModel(TILE_ID, SETS, release_from_env(), memory_view=self.memory_view)
+        self.registers = CachedRegisters(self.model)
+        self.scoreboard.model = self.model
+
+
+class EccCacheTest(EccChecks, CacheTest):
+    """Cached lines behind the memory model, their ways found in the tag RAM."""
+
+    def build_phase(self):
+        self.env = EccMemoryEnv("env", self)
+
+    async def setup(self):
+        env = self.env
+        await env.reset()
+        self.ram = RamInjector(env.dut, SETS)
+        await self.open_dram(uncached=False)
+
+    def way_of(self, line):
+        """(way, state) of the valid way whose tag is the line's."""
+        bank, bank_set, _ = self.ram.line_place(line)
+        tag = (line >> (6 + self.ram.set_bits)) & ((1 << self.ram.tag_bits) - 1)
+        found = []
+        for way in range(NUM_WAYS):
+            entry = self.ram.read_entry(bank, bank_set, way)
+            state = entry >> self.ram.tag_bits & 0x7
+            if state in (ST_CLEAN, ST_DIRTY) and entry & ((1 << self.ram.tag_bits) - 1) == tag:
+                found.append((way, state))
+        assert len(found) == 1, f"line {line:#x} held in {len(found)} ways"
+        return found[0]
+
+    async def installed(self):
+        """Until every access is answered and every refill has filled its way, which a store does not wait for."""
+        await self.env.settle()
+        await self.memory_quiet()
+        await ClockCycles(self.env.dut.clk_i, 20)
+
+    async def write_back(self, line, bad=False):
+        """A clean by address writes the dirty line back once, and memory then holds the model's bytes."""
+        env = self.env
+        writes = len(env.port.writes_to(line))
+        await self.maintain(line, clean=True, invalidate=False)
+        await self.memory_quiet()
+        assert len(env.port.writes_to(line)) == writes + 1, f"the clean of {line:#x} did not write it back once"
+        if bad:
+            env.model.written_back(line)
+        wrong = env.model.settle()
+        assert not wrong, f"the write back carried {wrong[0][1].hex()}, not {wrong[0][2].hex()}"
+
+    async def copy_out_logged(self, cls, location):
+        """The copy-out read the row with the flip in it, so it logged the word once."""
+        count, first, _ = await self.log_of(cls)
+        assert count == 1 and first == location, f"copy-out logged class {cls} {count} times, first at {first:#x}"
+        await self.clear_counts()
+
+    def core_source(self):
+        return (REQ_CORE << 11) | (TILE_ID << 4) | DOMAIN
+
+    async def logged_since(self, cls, before):
+        count, first, source = await self.log_of(cls)
+        return count - before, first, source
+
+    async def expect_log(self, cls, count, addr, source=None):
+        """The class was logged count times since the last clear, first at addr (by source)."""
+        seen, first, first_source = await self.log_of(cls)
+        assert seen == count, f"class {cls} logged {seen} times, {count} expected"
+        assert first == addr, f"class {cls} first logged at {first:#x}, {addr:#x} expected"
+        if source is not None:
+            assert first_source == source, f"class {cls} first source {first_source:#x}, {source:#x} expected"
+        await self.clear_counts()
+
+
+@pyuvm.test()
+class EccCachedLines(EccCacheTest):
+    """Single and double flips in the data rows and tag entries of clean and dirty cached lines: corrected
+    hits, the corrected bytes written back, SLVERR for a bad word until the line is invalidated, evicted or
+    its row stored whole, and a bad tag entry failing its line's accesses without a refill."""
+
+    async def body(self):
+        env = self.env
+        model = env.model
+        await self.setup()
+        rng = random.Random(env.seed + 41)
+        names = ["clean", "dirty", "clean_bad", "dirty_bad", "evicted_bad", "tag", "dirty_tag", "bad_tag"]
+        lines = {name: cached_line(3 + 2 * index, 1) for index, name in enumerate(names)}
+        self.fill_lines(lines.values(), rng)
+        for name, line in lines.items():
+            if name.startswith("dirty") or name == "evicted_bad":
+                await self.write(line, bytes(rng.randrange(256) for _ in range(64)))
+            else:
+                await self.read(line, 64)
+        await self.installed()
+        ways = {name: self.way_of(line) for name, line in lines.items()}
+        for name, (way, state) in ways.items():
+            expected = ST_DIRTY if name.startswith("dirty") or name == "evicted_bad" else ST_CLEAN
+            assert state == expected, f"{name} line in state {state}"
+        await self.clear_counts()
+
+        # Correctable words: a clean hit and a dirty hit return the corrected bytes, the clean writes them back
+        line, (way, _) = lines["clean"], ways["clean"]
+        self.ram.flip_row(line, way, [64 * 2 + rng.randrange(64)])
+        await self.planted()
+        await self.read(line, 64)
+        await self.expect_log(ERR_ECC_CORRECTED, 1, self.ram.ram_location(line, way, 2), self.core_source())
+        line, (way, _) = lines["dirty"], ways["dirty"]
+        self.ram.flip_row(line + 32, way, [64 * 0 + rng.randrange(64)])
+        await self.planted()
+        refills = len(env.port.refills_of(line))
+        await self.read(line, 64)
+        await self.expect_log(ERR_ECC_CORRECTED, 1, self.ram.ram_location(line + 32, way, 0), self.core_source())
+        await self.write_back(line)
+        assert len(env.port.refills_of(line)) == refills, "a corrected hit refilled its line"
+        await self.copy_out_logged(ERR_ECC_CORRECTED, self.ram.ram_location(line + 32, way, 0))
+
+        # An uncorrectable word in a clean line: its row fails until the line is invalidated and refilled
+        line, (way, _) = lines["clean_bad"], ways["clean_bad"]
+        self.ram.flip_word(line, way, 1, 2)
+        model.poison_word(line, way, 1)
+        await self.planted()
+        answer = await self.read(line, 64)
+        assert answer.resp == SLVERR
+        await self.expect_log(ERR_ECC_UNCORRECTED, 1, self.ram.ram_location(line, way, 1), self.core_source())
+        writes = len(env.port.writes_to(line))
+        await self.maintain(line, clean=False, invalidate=True)
+        await self.memory_quiet()
+        model.evicted(line)
+        assert len(env.port.writes_to(line)) == writes, "an invalidated clean line was written back"
+        await self.read(line, 64)
+        await self.clear_counts()
+
+        # An uncorrectable word in a dirty line: loads and a partial store fail, the clean writes the line back
+        # and leaves it CLEAN with the bad word, and a store of the whole row makes it good
+        line, (way, _) = lines["dirty_bad"], ways["dirty_bad"]
+        self.ram.flip_word(line + 32, way, 3, 2)
+        model.poison_word(line + 32, way, 3)
+        await self.planted()
+        answer = await self.read(line + 32, 32)
+        assert answer.resp == SLVERR
+        answer = await self.write(line + 32, bytes(range(4)), size=2)
+        assert answer.resp == SLVERR
+        await self.expect_log(ERR_ECC_UNCORRECTED, 2, self.ram.ram_location(line + 32, way, 3), self.core_source())
+        await self.write_back(line, bad=True)
+        await self.copy_out_logged(ERR_ECC_UNCORRECTED, self.ram.ram_location(line + 32, way, 3))
+        assert self.way_of(line) == (way, ST_CLEAN)
+        answer = await self.read(line + 32, 32)
+        assert answer.resp == SLVERR
+        await self.write(line + 32, bytes(rng.randrange(256) for _ in range(32)))
+        await self.read(line, 64)
+        await self.clear_counts()
+
+        # An uncorrectable word in a dirty line that conflicting misses evict
+        line, (way, _) = lines["evicted_bad"], ways["evicted_bad"]
+        self.ram.flip_word(line, way, 0, 2)
+        model.poison_word(line, way, 0)
+        await self.planted()
+        set_index = (line >> 6) % SETS
+        others = [cached_line(set_index, tag) for tag in range(2, 22)]
+        self.fill_lines(others, rng)
+        writes = len(env.port.writes_to(line))
+        for index, other in enumerate(others):
+            self.issue_read(other, 64, ident=index % 8)
+        await env.settle()
+        await self.memory_quiet()
+        assert len(env.port.writes_to(line)) == writes + 1, "the dirty victim was not written back once"
+        model.evicted(line)
+        await self.copy_out_logged(ERR_ECC_UNCORRECTED, self.ram.ram_location(line, way, 0))
+        await self.read(line, 64)
+        await self.clear_counts()
+
+        # Correctable tag entries: a clean line still hits, a dirty one is written back to its own address
+        for name in ("tag", "dirty_tag"):
+            line, (way, _) = lines[name], ways[name]
+            bank, bank_set, _ = self.ram.line_place(line)
+            self.ram.flip_entry(bank, bank_set, way, [rng.randrange(self.ram.tag_bits)])
+            await self.planted()
+            refills = len(env.port.refills_of(line))
+            await self.read(line, 64)
+            assert len(env.port.refills_of(line)) == refills, f"{name} line refilled after a correctable tag error"
+            count, first, source = await self.log_of(ERR_ECC_CORRECTED)
+            assert count >= 1 and first == line and source == self.core_source(), (
+                f"{name} entry: ECC_CORRECTED count {count}, first at {first:#x} by {source:#x}")
+            await self.clear_counts()
+        line = lines["dirty_tag"]
+        await self.write(line + 8, bytes(range(8)), size=3)
+        await self.maintain(line, clean=True, invalidate=True)
+        await self.memory_quiet()
+        wrong = model.settle()
+        assert not wrong, f"the write back carried {wrong[0][1].hex()}, not {wrong[0][2].hex()}"
+        await self.read(line, 64)
+        await self.clear_counts()
+
+        # An uncorrectable tag entry: the line's load and store fail, nothing is refilled or written
+        line, (way, _) = lines["bad_tag"], ways["bad_tag"]
+        bank, bank_set, _ = self.ram.line_place(line)
+        self.ram.flip_entry(bank, bank_set, way, [3, 11])
+        model.poison_entry(line)
+        await self.planted()
+        refills = len(env.port.refills_of(line))
+        answer = await self.read(line, 64)
+        assert answer.resp == SLVERR
+        answer = await self.write(line + 16, bytes(8), size=3)
+        assert answer.resp == SLVERR
+        await env.settle()
+        await self.memory_quiet()
+        assert len(env.port.refills_of(line)) == refills, "a line with a bad tag entry was refilled"
+        count, first, source = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert count == 3 and first == line and source == self.core_source(), (
+            f"bad entry: ECC_UNCORRECTED count {count}, first at {first:#x} by {source:#x}")
+        assert self.ram.judge_entry(bank, bank_set, way) == "uncorrectable"
+        await env.settle()
+
+
+@pyuvm.test()
+class EccCachedScrub(EccCacheTest):
+    """While cached and scratchpad traffic runs, one scrub pass rewrites single flips in the data rows and
+    tag entries of clean and dirty cached lines and of scratchpad, command and counter lines, counting and
+    logging each once, keeps their states and data, and reports an uncorrectable word of a cached line,
+    which stays."""
+
+    async def body(self):
+        env = self.env
+        model = env.model
+        await self.setup()
+        rng = random.Random(env.seed + 43)
+        await self.open_scratchpad(index=1, way=9)
+        locked = window()
+
+        # Planted lines in sets of their own; traffic in other sets, so no planted line is evicted
+        cached = [cached_line(set_index, 1) for set_index in range(2, 26, 3)]
+        self.fill_lines(cached, rng)
+        for index, line in enumerate(cached):
+            if index % 2:
+                await self.write(line, bytes(rng.randrange(256) for _ in range(64)))
+            else:
+                await self.read(line, 64)
+        plain, command, counter = (locked + 64 * set_index for set_index in (30, 33, 36))
+        plain_entry, command_entry, counter_entry = (locked + 64 * set_index for set_index in (40, 43, 46))
+        for line in (plain, plain_entry):
+            await self.write(line, bytes(rng.randrange(256) for _ in range(64)))
+        for line in (command, command_entry):
+            await self.store_word(line | ALIAS, ST_COMMAND)
+            await self.store_word(line + 16, rng.getrandbits(40))
+        for line in (counter, counter_entry):
+            await self.store_word(line | ALIAS, ST_COUNTER)
+            await self.store_word(line + 8, rng.randrange(1, 1000))
+        bad_line = cached_line(50, 1)
+        self.fill_lines([bad_line], rng)
+        await self.read(bad_line, 64)
+        traffic = [cached_line(set_index, tag) for set_index in range(64, 96) for tag in (1, 2)]
+        self.fill_lines(traffic, rng)
+        traffic += [locked + 64 * set_index for set_index in range(100, 128)]
+        await self.installed()
+        ways = {line: self.way_of(line) for line in cached + [bad_line]}
+
+        # One flip in a row of each of the first four cached lines and the three event lines, one in the
+        # entries of the other four cached lines and three more event lines, two in a word of bad_line
+        rows = [(line + 32 * (index % 2), ways[line][0]) for index, line in enumerate(cached[:4])]
+        rows += [(plain + 32, 9), (command, 9), (counter, 9)]
+        entries = [(line, ways[line][0]) for line in cached[4:]]
+        entries += [(plain_entry, 9), (command_entry, 9), (counter_entry, 9)]
+        clean_rows = [self.ram.read_row(addr, way) for addr, way in rows]
+        clean_entries = [self.ram.read_entry(*self.ram.line_place(line)[:2], way) for line, way in entries]
+        for addr, way in rows:
+            self.ram.flip_row(addr, way, [rng.randrange(288)])
+        for line, way in entries:
+            self.ram.flip_line_entry(line, way, [rng.randrange(self.ram.tag_bits + 3 + 7)])
+        bad_way = ways[bad_line][0]
+        self.ram.flip_word(bad_line + 32, bad_way, 2, 2)
+        model.poison_word(bad_line + 32, bad_way, 2)
+        await self.planted()
+        await self.clear_counts()
+
+        start = await self.passes()
+        await self.scrub(interval=0)
+        env.backpressure()
+        events = []
+        while await self.passes() == start:
+            for _ in range(8):
+                line = rng.choice(traffic)
+                offset = 8 * rng.randrange(8)
+                if rng.random() < 0.5:
+                    events.append(self.issue_write(line + offset, rng.getrandbits(64).to_bytes(8, "little"),
+                                                   ident=rng.randrange(8), size=3))
+                else:
+                    events.append(self.issue_read(line, 64, ident=rng.randrange(8)))
+                await ClockCycles(env.dut.clk_i, rng.randrange(1, 12))
+            for event in events:
+                await env.wait_for(event, "traffic beside the scrubber")
+            events = []
+        await self.scrub(enable=False)
+        await env.settle()
+        env.no_backpressure()
+
+        assert [self.ram.read_row(addr, way) for addr, way in rows] == clean_rows, "rows not rewritten"
+        found = [self.ram.read_entry(*self.ram.line_place(line)[:2], way) for line, way in entries]
+        assert found == clean_entries, "tag entries not rewritten"
+        assert self.ram.judge_row(self.ram.read_row(bad_line + 32, bad_way))[2] == "uncorrectable"
+        singles = len(rows) + len(entries)
+        corrected, uncorrected = await self.scrub_counts()
+        logged, _, source = await self.log_of(ERR_ECC_CORRECTED)
+        for index, line in enumerate(cached):
+            assert self.way_of(line) == ways[line], f"cached line {index} changed way or state"
+        for line in (plain, command, counter, plain_entry, command_entry, counter_entry):
+            await self.read(line | ALIAS, 8, size=3)
+            await self.read(line, 64)
+        for line in cached:
+            await self.read(line, 64)
+        answer = await self.read(bad_line + 32, 32)
+        assert answer.resp == SLVERR
+        for line in cached[1::2]:
+            await self.maintain(line, clean=True, invalidate=False)
+        await self.memory_quiet()
+        wrong = model.settle()
+        assert not wrong, f"memory holds {wrong[0][1].hex()} for {wrong[0][0]:#x}, not {wrong[0][2].hex()}"
+        await env.settle()
+        # counted and logged once each, the uncorrectable word once a pass
+        assert source == SCRUB_SOURCE, f"first corrected error reported by {source:#x}"
+        assert (corrected, logged) == (singles, singles) and 1 <= uncorrected <= 2, (
+            f"{singles} correctable flips counted {corrected} and logged {logged} times, the uncorrectable word "
+            f"counted {uncorrected} times in one pass and a part")
+
+
+# QUEUE LINES
+
+
+class EccQueueModel(LinkTileModel):
+    """The tile model with the outcomes of uncorrectable body rows: an item read from such a row is
+    delivered with its data flit poisoned, and a parked read whose entry cannot be read is lost."""
+
+    def reset(self):
+        super().reset()
+        self.poisoned = []  # deliveries expected with a poisoned data flit
+        self.lost = []  # parked entries whose delivery is lost
+        self._bad_read = False
+        self._item = False  # the entry read holds an item, not a parked read
+
+    def _read_entry(self, line_addr, way, entry):
+        body, offset = self._entry(line_addr, way, entry)
+        self._bad_read = bool(self._row_poison(body, offset // ROW_BYTES))
+        return super()._read_entry(line_addr, way, entry)
+
+    def _write_entry(self, line_addr, way, entry, value):
+        body, offset = self._entry(line_addr, way, entry)
+        body.poison.discard((offset // ROW_BYTES, (offset % ROW_BYTES) // WORD_BYTES))
+        super()._write_entry(line_addr, way, entry, value)
+
+    def enqueue_item(self, line_addr, way, item):
+        self._bad_read = False
+        self._item = False
+        return super().enqueue_item(line_addr, way, item)
+
+    def dequeue_read(self, line_addr, way, response, domain, incarnation):
+        self._bad_read = False
+        self._item = queue_fields(self.line(line_addr, way).meta)[1] > 0
+        super().dequeue_read(line_addr, way, response, domain, incarnation)
+
+    def deliver(self, response, value, domain, incarnation, failure_flag=False):
+        bad, self._bad_read = self._bad_read, False
+        if not bad:
+            super().deliver(response, value, domain, incarnation, failure_flag)
+            return
+        if not self._item:
+            self.lost.append(response)
+            return
+        self.poisoned.append(Header(dest_tile=tile_of(response), source_tile=self.tile_id, opcode=OP_RDATA,
+                                    length=7, domain=domain, target=response & ~(WORD_BYTES - 1),
+                                    incarnation=incarnation))
+
+    def _queue_fault(self, addr, line, row, domain, log):
+        if self._tag_fault(addr, line, domain, log):
+            return True
+        bad = self._row_poison(line, row)
+        if bad:
+            region = self._lookup(addr, False, domain, False, False)
+            self._ecc_fault(self.ram_location(addr, region.way, row, bad[0]), domain, log)
+            return True
+        return False
+
+    def read_beat(self, addr, nbytes, domain=0, privileged=False, log=True, size=None):
+        line = self._queue_line(addr, False, domain, privileged)
+        if line is not None and self._queue_fault(addr, line, (addr % LINE_BYTES) // ROW_BYTES, domain, log):
+            return BeatResult(SLVERR, None)
+        return super().read_beat(addr, nbytes, domain, privileged, log, size)
+
+    def write_beat(self, addr, data, strobes, domain=0, privileged=False, exclusive=False, size=None):
+        line = self._queue_line(addr, True, domain, privileged)
+        if line is not None and strobes and not exclusive and self._tag_fault(addr, line, domain):
+            return SLVERR
+        return super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
+
+
+class EccQueueEnv(LinkTopEnv):
+    model_class = EccQueueModel
+
+
+class EccLinkTest(EccChecks, QueueTest):
+    """The queue regions with the link driven, RAM access and the packets the peers receive."""
+
+    env_class = EccQueueEnv
+
+    async def setup(self):
+        await self.env.reset()
+        await self.open_queue_regions()
+        self.ram = RamInjector(self.env.dut, SETS)
+
+    async def next_packet(self, peer, count, limit=4000):
+        for _ in range(limit):
+            if len(self.env.peers[peer].received) > count:
+                return self.env.peers[peer].received[count]
+            await RisingEdge(self.env.dut.clk_i)
+        raise AssertionError(f"peer {peer} got no packet in {limit} cycles")
+
+
+@pyuvm.test()
+class EccQueueLines(EccLinkTest):
+    """Flips in a queue's descriptor and body: a correctable descriptor entry and rows change no outcome
+    and are logged; an item read from a body row with an uncorrectable word leaves poisoned and is used up,
+    a parked read whose entry is uncorrectable is lost and its item used up, an uncorrectable descriptor
+    entry fails core and packet ops; one scrub pass rewrites the correctable flips and reports the
+    uncorrectable ones."""
+
+    async def poisoned_delivery(self, peer, count):
+        """The next packet at peer after count: the model's poisoned delivery, its data flit poisoned."""
+        env = self.env
+        packet = await self.next_packet(peer, count)
+        expected = env.model.poisoned.pop(0)
+        header = packet.header
+        assert header.pack() == expected.pack(), f"poisoned delivery {header}, expected {expected}"
+        assert [flit.poison for flit in packet.flits] == [0, 1], f"delivery flits {[str(f) for f in packet.flits]}"
+        env.peers[peer].received.remove(packet)
+
+    async def body(self):
+        env = self.env
+        model = env.model
+        await self.setup()
+        way = self.way = 5
+        rng = random.Random(env.seed + 71)
+        queue = QUEUE_BASE + 0x800
+        body = queue + LINE_BYTES
+        bank, bank_set, _ = self.ram.line_place(queue)
+        await self.make_queue(queue, 1)
+        await self.store_word(queue + 16, 0xFA11)
+        await self.write(queue + 32, bytes(rng.randrange(256) for _ in range(32)))
+        await env.settle()
+        await self.clear_counts()
+
+        # A correctable descriptor entry: eight enqueues and the alias read see the right head and count
+        self.ram.flip_entry(bank, bank_set, way, [rng.randrange(self.ram.tag_bits)])
+        await self.planted()
+        for index in range(8):
+            await self.store_word(queue, 0x1000 + index)
+        await self.read(queue | ALIAS, 8, size=3)
+        count, first, _ = await self.log_of(ERR_ECC_CORRECTED)
+        assert count >= 1 and first == queue, f"descriptor entry: ECC_CORRECTED {count} times, first at {first:#x}"
+        assert self.ram.judge_entry(bank, bank_set, way) == "clean", "the op's tag write left the flip"
+        await self.clear_counts()
+
+        # A correctable word in the descriptor's row 1 and in the body row of entries 0 to 3
+        self.ram.flip_row(queue + 32, way, [64 * 2 + rng.randrange(64)])
+        self.ram.flip_row(body, way, [rng.randrange(64)])
+        await self.planted()
+        await self.read(queue + 32, 32)
+        count, first, _ = await self.log_of(ERR_ECC_CORRECTED)
+        assert (count, first) == (1, self.ram.ram_location(queue + 32, way, 2)), (
+            f"descriptor row: ECC_CORRECTED {count} times, first at {first:#x}")
+        await self.clear_counts()
+        for index in range(4):
+            env.send(*self.network_op(10, queue, 1, tile_window(10) + 0x100 + 8 * index))
+            await env.poll_until_model(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        count, first, _ = await self.log_of(ERR_ECC_CORRECTED)
+        assert count >= 1 and first == self.ram.ram_location(body, way, 0), (
+            f"body row: ECC_CORRECTED {count} times, first at {first:#x}")
+        await self.clear_counts()
+
+        # An uncorrectable word at entry 4: the items of its row leave poisoned and are used up
+        self.ram.flip_word(body + 32, way, 0, 2)
+        model.inject_data(body + 32, way, 0)
+        await self.planted()
+        for index in range(2):
+            received = len(env.peers[11].received)
+            env.send(*self.network_op(11, queue, 1, tile_window(11) + 0x200 + 8 * index))
+            await self.poisoned_delivery(11, received)
+            await self.read(queue | ALIAS, 8, size=3)
+        count, first, _ = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert count == 2 and first == self.ram.ram_location(body + 32, way, 0), (
+            f"body row: ECC_UNCORRECTED {count} times, first at {first:#x}")
+        await self.clear_counts()
+
+        # Parked reads at entries 0 to 4 after a new set-up: a correctable entry 0 is answered, an
+        # uncorrectable entry 4 is lost and its item used up
+        await self.make_queue(queue, 1)
+        for index in range(5):
+            env.send(*self.network_op(10 + index % 2, queue, 1, tile_window(10 + index % 2) + 0x400 + 8 * index))
+            await env.poll_until_model(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        self.ram.flip_row(body, way, [rng.randrange(64)])
+        self.ram.flip_word(body + 32, way, 0, 2)
+        model.inject_data(body + 32, way, 0)
+        await self.planted()
+        await self.clear_counts()
+        for index in range(4):
+            await self.store_word(queue, 0x2000 + index)
+        env.send(*self.network_op(9, queue, 0, 0x2004))
+        await env.poll_until_model(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        assert model.lost == [tile_window(10) + 0x400 + 32], f"lost deliveries {model.lost}"
+        count, first, _ = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert count == 1 and first == self.ram.ram_location(body + 32, way, 0), (
+            f"parked entry: ECC_UNCORRECTED {count} times, first at {first:#x}")
+        count, first, _ = await self.log_of(ERR_ECC_CORRECTED)
+        assert count >= 1 and first == self.ram.ram_location(body, way, 0), (
+            f"parked entry: ECC_CORRECTED {count} times, first at {first:#x}")
+
+        # One scrub pass: the flips in the descriptor's row 1 and the body's row 0 are rewritten, the bad
+        # word of the body's row 1 is reported
+        await self.clear_counts()
+        await self.scrub(interval=0)
+        await self.wait_passes(1)
+        await self.scrub(enable=False)
+        assert self.ram.judge_row(self.ram.read_row(body, way)) == ["clean"] * 4, "body row 0 not rewritten"
+        assert self.ram.judge_row(self.ram.read_row(queue + 32, way)) == ["clean"] * 4, "descriptor row not rewritten"
+        assert self.ram.judge_row(self.ram.read_row(body + 32, way))[0] == "uncorrectable"
+        corrected, uncorrected = await self.scrub_counts()
+        assert corrected == 2 and 1 <= uncorrected <= 2, f"scrub counts {corrected}, {uncorrected}"
+        await self.clear_counts()
+
+        # An uncorrectable descriptor entry: core and packet ops fail and change nothing
+        self.ram.flip_entry(bank, bank_set, way, [4, 9])
+        model.inject_tag(queue, way)
+        await self.planted()
+        answer = await self.store_word(queue, 0x3000)
+        assert answer.resp == SLVERR
+        answer = await self.read(queue | ALIAS, 8, size=3)
+        assert answer.resp == SLVERR
+        received = len(env.peers[9].received)
+        ack = tile_window(9) + 0x40
+        env.inject(*self.network_op(9, queue, 0, 0x3001, ack=ack))
+        packet = await self.next_packet(9, received)
+        header = packet.header
+        assert (header.opcode, header.target, header.failure) == (OP_ACK, ack, 1), f"reply {header}"
+        env.peers[9].received.remove(packet)
+        count, first, _ = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert count == 3 and first == queue, f"bad entry: ECC_UNCORRECTED {count} times, first at {first:#x}"
+        assert self.ram.judge_entry(bank, bank_set, way) == "uncorrectable"
+        await env.check_sent()
+        await env.settle()
+
+
+@pyuvm.test()
+class EccPacketWrite(EccLinkTest):
+    """NI-8, the WRITE: a peer's WRITE that meets an uncorrectable word it does not rewrite whole gets a
+    failure ACK and the bank logs the word; one that rewrites the word whole is acknowledged and leaves the
+    row good."""
+
+    async def write_from_peer(self, target, payload, ack):
+        """A WRITE from peer 9 that the model does not see; returns its reply."""
+        env = self.env
+        header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=len(payload) - 1, domain=DOMAIN,
+                        target=target, ack_addr=ack, incarnation=PEER_OWN[9])
+        received = len(env.peers[9].received)
+        env.inject(header, payload)
+        packet = await self.next_packet(9, received)
+        env.peers[9].received.remove(packet)
+        return packet.header
+
+    async def body(self):
+        env = self.env
+        model = env.model
+        await self.setup()
+        way = 6
+        rng = random.Random(env.seed + 81)
+        row = SLOT_BASE + 0x240
+        ack = tile_window(9) + 0x40
+        await self.write(row, bytes(rng.randrange(256) for _ in range(32)))
+        self.ram.flip_word(row, way, 1, 2)
+        model.inject_data(row, way, 1)
+        await self.planted()
+        await self.clear_counts()
+
+        reply = await self.write_from_peer(row + 16, bytes(range(8)), ack)
+        assert (reply.opcode, reply.target, reply.nbytes, reply.failure) == (OP_ACK, ack, 8, 1), f"reply {reply}"
+        count, first, source = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert (count, first) == (1, self.ram.ram_location(row, way, 1)), (
+            f"ECC_UNCORRECTED {count} times, first at {first:#x}")
+        answer = await self.read(row, 32)
+        assert answer.resp == SLVERR
+        await self.clear_counts()
+
+        # whether the failed WRITE's bytes landed is not specified
+        env.scoreboard.unsettle(row + 16, 8)
+        payload = bytes(rng.randrange(256) for _ in range(8))
+        reply = await self.write_from_peer(row + 8, payload, ack)
+        assert (reply.opcode, reply.nbytes, reply.failure) == (OP_ACK, 8, 0), f"reply {reply}"
+        line = model.line(row, way)
+        line.poison.clear()
+        line.data[row % LINE_BYTES + 8 : row % LINE_BYTES + 16] = payload
+        assert self.ram.judge_row(self.ram.read_row(row, way)) == ["clean"] * 4
+        await self.read(row, 32)
+        await env.settle()
+        # the log's source of a packet's error names the packet's source tile
+        expected = (REQ_NI_IN << 11) | (9 << 4) | DOMAIN
+        assert source == expected, f"the WRITE's uncorrectable word logged with source {source:#x}, not {expected:#x}"

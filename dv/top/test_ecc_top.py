@@ -2,16 +2,35 @@
 
 import pytest
 
-from dv.top.test_cache_top import run
+from .runs import cases, run_top
+from .test_cache_top import RELEASE, sources
 
-TESTS = [
-    "EccDataRows",
-    "EccTagEntries",
-    "EccRdmaSource",
-    "EccCounterUnderScrub",
-]
+MODULE = "dv.top.tb_ecc_top"
+
+# Each test runs with the units its reference model expects: the cached lines with the miss unit and
+# without queues, as the cached-path tests do, and the queue lines as the queue tests do
+TESTS = {
+    "EccDataRows": RELEASE,
+    "EccTagEntries": RELEASE,
+    "EccRdmaSource": RELEASE,
+    "EccCounterUnderScrub": RELEASE,
+    "EccCachedLines": "reconfig,network,miss",
+    "EccCachedScrub": "reconfig,network,miss",
+    "EccQueueLines": "reconfig,network,queues",
+    "EccPacketWrite": "reconfig,network,queues",
+}
+
+# Known issues of the RTL under test, one reason each
+KNOWN_ISSUES = {
+    "EccCachedScrub": "while core traffic runs, the scrubber counts and logs a correctable flip more than once and "
+    "an uncorrectable word about ten times in one pass and a part (14 flips counted 15 times, the bad word 10 "
+    "times); with no traffic the counts are exact",
+    "EccPacketWrite": "a peer's WRITE over an uncorrectable word is logged with the own tile in its source, "
+    "0x853 for a WRITE from tile 9, where the specification names the packet's source tile (0x893)",
+}
 
 
-@pytest.mark.parametrize("name", TESTS)
+# One simulation per test, so that an assertion stopping one run leaves the others standing
+@pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))
 def test_ecc_top(name):
-    run([name], seed=1, module="dv.top.tb_ecc_top")
+    run_top("scn_cache_top", sources(), MODULE, "cache_top", 128, TESTS[name], [name], 1)
