@@ -5,7 +5,15 @@ import random
 import pyuvm
 
 from dv.common.ram_inject import RamInjector
-from dv.model.params import ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, REQ_CORE, SLVERR, ST_COMMAND, ST_COUNTER
+from dv.model.params import (
+    ERR_ECC_CORRECTED,
+    ERR_ECC_UNCORRECTED,
+    REQ_CORE,
+    SLVERR,
+    ST_COMMAND,
+    ST_COUNTER,
+    ST_QUEUE,
+)
 
 from .env import SETS, TILE_ID
 from .tb_cache_top import ALIAS, DOMAIN
@@ -34,6 +42,7 @@ class SpmEccLines(EccChecks, SpmTest):
         plain = base + 0x1040
         command = base + 0x2080
         counter = base + 0x30C0
+        queue = base + 0x40C0
         source = (REQ_CORE << 11) | (TILE_ID << 4) | DOMAIN
         await self.write(plain, bytes(rng.randrange(256) for _ in range(64)))
         await self.store_word(command | ALIAS, ST_COMMAND)
@@ -41,16 +50,20 @@ class SpmEccLines(EccChecks, SpmTest):
         await self.store_word(command + 24, 0x5678)
         await self.store_word(counter | ALIAS, ST_COUNTER)
         await self.store_word(counter + 8, 40)
+        await self.store_word(queue | ALIAS, ST_QUEUE)
+        for item in (0x71, 0x72, 0x73):
+            await self.store_word(queue, item)
         await env.settle()
-        lines = (plain, command, counter)
+        lines = (plain, command, counter, queue)
         places = [self.ram.line_place(line)[:2] for line in lines]
-        assert len(set(places)) == 3, "the lines must lie in three sets"
+        assert len(set(places)) == 4, "the lines must lie in four sets"
         await self.clear_counts()
 
         # Reads and a counter add over single flips: corrected words, one report per op
         rows = [plain + 32, command, counter]
         words = [rng.randrange(4), 1, 0]
-        clean_rows = [self.ram.read_row(addr, WAY) for addr in rows[:2]]
+        body = queue + 64
+        clean_rows = [self.ram.read_row(addr, WAY) for addr in rows[:2] + [body]]
         for addr, word in zip(rows, words):
             self.ram.flip_row(addr, WAY, [64 * word + rng.randrange(64)])
         await self.planted()
@@ -66,22 +79,30 @@ class SpmEccLines(EccChecks, SpmTest):
         # the add wrote its row back corrected
         assert self.ram.judge_row(self.ram.read_row(counter, WAY)) == ["clean"] * 4
         clean_entries = [self.ram.read_entry(bank, bank_set, WAY) for bank, bank_set in places]
-        for (bank, bank_set), bit in zip(places, (0, 5, self.ram.tag_bits + 1)):
+        for (bank, bank_set), bit in zip(places, (0, 5, self.ram.tag_bits + 1, 12)):
             self.ram.flip_entry(bank, bank_set, WAY, [bit])
+        self.ram.flip_row(body, WAY, [64 + rng.randrange(64)])
         await self.planted()
         await self.clear_counts()
 
-        # One scrub pass rewrites the two rows still flipped and the three entries
+        # One scrub pass rewrites the three rows still flipped and the four entries
         await self.scrub(interval=0)
         await self.wait_passes(1)
         await self.scrub(enable=False)
-        assert [self.ram.read_row(addr, WAY) for addr in rows[:2]] == clean_rows, "rows not rewritten"
+        assert [self.ram.read_row(addr, WAY) for addr in rows[:2] + [body]] == clean_rows, "rows not rewritten"
         assert [self.ram.read_entry(bank, bank_set, WAY) for bank, bank_set in places] == clean_entries, (
             "tag entries not rewritten")
         corrected, uncorrected = await self.scrub_counts()
-        assert (corrected, uncorrected) == (5, 0), f"scrub counts {corrected}, {uncorrected}"
+        assert (corrected, uncorrected) == (7, 0), f"scrub counts {corrected}, {uncorrected}"
         count, first, first_source = await self.log_of(ERR_ECC_CORRECTED)
-        assert count == 5 and first_source == SCRUB_SOURCE, f"ECC_CORRECTED {count} times by {first_source:#x}"
+        assert count == 7 and first_source == SCRUB_SOURCE, f"ECC_CORRECTED {count} times by {first_source:#x}"
+        # the queue still hands out its items in order, to words of the own window
+        slots = base + 0x5000
+        env.scoreboard.unsettle(slots, 24)
+        for index in range(3):
+            await self.store_word(queue + 8, slots + 8 * index)
+        await env.poll_until_model(slots, 24, size=3)
+        await self.read(queue | ALIAS, 8, size=3)
         for line in lines:
             await self.read(line | ALIAS, 8, size=3)
             await self.read(line, 64)

@@ -3,7 +3,10 @@
 import pytest
 
 from .runs import cases, run_top
-from .test_spm_top import RELEASE, sources
+from .test_spm_top import sources
+
+# the spm build carries queues, which the model applies once they are in the release
+RELEASE = "network,queues"
 
 TESTS = [
     "SpmEccLines",
