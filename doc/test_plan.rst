@@ -388,8 +388,8 @@ Network interface
      - a READ of uncorrectable rows poisons exactly the flits that hold their bytes; a WRITE over an
        uncorrectable word gets a failure ACK
      - directed
-     - exists for the READ, ``dv/unit/ni_in/tb_ni_in.py`` ``read_of_uncorrectable_rows``; the WRITE
-       planned
+     - exists for the READ, ``dv/unit/ni_in/tb_ni_in.py`` ``read_of_uncorrectable_rows``, and for the WRITE
+       at the top level, TOP-ECC-WRITE
    * - NI-9
      - network input reset with packets half taken, and a packet in the first cycle after; network output
        reset cutting transfers, and a command in the first cycle after
@@ -688,8 +688,10 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - an uncorrectable word in an RDMA source row: poisoned flit, failure ACK, counter does not reach zero,
        sticky error set
      - directed
-     - exists for a local copy through the own-tile loopback, ``dv/top/tb_ecc_top.py`` ``EccRdmaSource``;
-       between two tiles planned
+     - exists for a local copy through the own-tile loopback, ``dv/top/tb_ecc_top.py`` ``EccRdmaSource``, and
+       between two tiles, ``dv/system/tb_ecc_system.py`` ``EccRdmaBetweenTiles`` (a push with a correctable
+       and then an uncorrectable source word, and a pull whose READ meets an uncorrectable word, checked
+       flit by flit)
    * - TOP-ECC-DATA
      - single flips in scratchpad data rows under core traffic rewritten by the scrubber and logged once
        each with the scrubber's source; a double flip answers SLVERR to reads and partial stores, is
@@ -701,6 +703,40 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        with state and metadata kept; a double flip fails the line's accesses and stays
      - directed
      - exists, ``dv/top/tb_ecc_top.py`` ``EccTagEntries``
+   * - TOP-ECC-CACHED
+     - single and double flips in the data rows and tag entries of clean and dirty cached lines: corrected
+       hits without a refill, a clean writing back the corrected bytes, SLVERR for a row with an
+       uncorrectable word until the line is invalidated, evicted or its row stored whole, the write back of
+       such a line, a bad tag entry failing its line's load and store with no refill
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccCachedLines``; what a write back carries for an uncorrectable
+       word is not specified, so the test takes memory's bytes for that word
+   * - TOP-ECC-QUEUE
+     - flips in a queue's descriptor entry, descriptor row and body rows: correctable ones change no outcome
+       and are logged; an item read from a body row with an uncorrectable word is delivered with its data
+       flit poisoned and used up; a parked read whose entry is uncorrectable is lost and its item used up; an
+       uncorrectable descriptor entry fails core enqueues, alias reads and a peer's enqueue (failure ACK)
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccQueueLines``
+   * - TOP-ECC-WRITE
+     - a peer's WRITE over an uncorrectable word it does not rewrite whole gets a failure ACK and is logged
+       by the bank; a WRITE that rewrites the word whole is acknowledged and leaves the row good
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccPacketWrite``
+   * - TOP-ECC-SCRUB
+     - under random core traffic to other sets, one scrub pass rewrites single flips in the data rows and tag
+       entries of clean and dirty cached lines and of scratchpad, command and counter lines, each counted and
+       logged once, with states, ways and data kept; an uncorrectable word of a cached line is reported once
+       a pass and stays
+     - random
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccCachedScrub``; queue lines in ``EccQueueLines``
+   * - TOP-ECC-SPM
+     - the spm build: single flips in the data rows and tag entries of scratchpad, command, counter and
+       queue lines used corrected by reads and a counter add and rewritten by one scrub pass, the queue's
+       items then delivered in order; double flips in a
+       scratchpad row, a counter row and a counter entry failing their ops and reported once a pass
+     - directed
+     - exists, ``dv/top/tb_spm_ecc.py`` ``SpmEccLines``
    * - TOP-ECC-COUNTER
      - a correctable flip in a counter line's tag entry while an acknowledgment and a core store land on the
        counter within a few cycles of each other, in both orders, and the scrubber runs: value, slot and

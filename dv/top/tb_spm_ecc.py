@@ -25,9 +25,9 @@ WAY = 4
 
 @pyuvm.test()
 class SpmEccLines(EccChecks, SpmTest):
-    """Single flips in the data rows and tag entries of scratchpad, command and counter lines: reads and a
-    counter add use the corrected words and log each, and one scrub pass rewrites every flip with state,
-    arguments and value kept. Double flips: a scratchpad row fails reads and a partial store until a store
+    """Single flips in the data rows and tag entries of scratchpad, command, counter and queue lines: reads
+    and a counter add use the corrected words and log each, and one scrub pass rewrites every flip with
+    state, arguments, value and queue items kept. Double flips: a scratchpad row fails reads and a partial store until a store
     rewrites it whole, a counter row fails its reads, a bad counter entry fails the line's ops, and the
     scrubber reports what stays uncorrectable in each pass."""
 

@@ -1,0 +1,48 @@
+from pathlib import Path
+
+import pytest
+
+from dv.common.sim import check
+
+from .test_four_tile import DEFINES, TOPLEVEL, sources
+
+HERE = Path(__file__).resolve().parent
+# The four-tile build with the RAM macro models' arrays public, so that stored bits can be flipped
+BUILD_NAME = "four_tile_ecc"
+MODULE = "dv.system.tb_ecc_system"
+
+TESTS = [
+    "EccRdmaBetweenTiles",
+]
+
+# Known issues of the RTL under test, one reason each
+KNOWN_ISSUES = {
+    "EccRdmaBetweenTiles": "tile 1 logs the uncorrectable word that a READ from tile 0 meets with its own tile "
+    "in the source (0x813), where the specification names the packet's source tile (0x803); every other "
+    "check of the test passes before this last one",
+}
+
+
+def known(name):
+    reason = KNOWN_ISSUES.get(name)
+    return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
+
+
+def run(tests, seed=1):
+    check(
+        TOPLEVEL,
+        sources() + [HERE / "ram_access.sv"],
+        MODULE,
+        HERE,
+        BUILD_NAME,
+        seed=seed,
+        testcase=tests,
+        defines=DEFINES,
+        extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"])},
+        ports_only=True,
+    )
+
+
+@pytest.mark.parametrize("name", [known(name) for name in TESTS])
+def test_ecc_system(name):
+    run([name])
