@@ -8,7 +8,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-verilator lint-slang test test-slow elab model mutants mutants-ci synth pnr format clean
+.PHONY: all lint lint-verilator lint-slang test test-slow elab coverage formal model mutants mutants-ci synth pnr format clean
 
 all: lint test elab
 
@@ -24,8 +24,10 @@ lint-slang:
 	$(foreach build,$(BUILDS),slang -q --error-limit=50 $(call SOURCES,$(build)) --top $(TOP_$(build)) &&) true
 
 # SIMULATION
+# Every run of make test records coverage for make coverage, which costs about a tenth more time.
 test:
-	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile -m "not slow" dv
+	rm -rf $(BUILD_DIR)/coverage
+	SCN_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile -m "not slow" --durations=15 dv
 
 test-slow:
 	$(PYTHON) -m pytest -q -m slow dv
@@ -38,6 +40,15 @@ ELAB = read_slang -F rtl/$(1).f -F rtl/models.f --top $(TOP_$(1)); hierarchy -ch
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	$(foreach build,$(BUILDS),yosys -q -l $(BUILD_DIR)/elab/$(build).log -p '$(call ELAB,$(build))' &&) true
+
+# COVERAGE
+# Reports the data of the last make test; fails when it is missing.
+coverage:
+	$(PYTHON) scripts/coverage.py --data $(BUILD_DIR)/coverage
+
+# FORMAL
+formal:
+	$(PYTHON) scripts/formal.py --out $(BUILD_DIR)/formal
 
 # PROTOCOL MODELS (outside CI)
 include model/model.mk

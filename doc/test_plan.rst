@@ -861,20 +861,84 @@ in its bound checker.
 Cover points
 ============
 
-- every line state change through the control alias, from every locked state to every locked state
-- slot rule holding a grant; the starvation bound reached
-- a nack with core ops in both T1 and X; nacks for each cause
-- output FIFO full and credits at zero; flow-through from an empty FIFO
-- forwarding from D2 and from D3; tag bypass from T2 and from D1
-- every burst type, length class and AxSIZE; zero-strobe beats; narrow beats at every lane
-- every error class logged; two classes in one cycle
-- every opcode in both directions, with and without the core flag; failure replies
-- poison on the head, on a middle flit and on the tail
-- queue count at N, -N, 0, and the head wrapping; each size code
-- counter crossing by ACK, by store, by both in one cycle; pending-fire saturation
-- all 64 counter slots and all 64 transfer slots in use
-- every one of the 128 incarnation table entries used as a stamp
+Each cover point is counted by cover properties in the bound checkers, which Verilator records with
+``--coverage-user`` in every run of ``make test``. ``make coverage`` reports a point as hit when every
+property named for it was hit at least once in some run. A point marked none has no cover property yet and
+is reported as missed.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Id
+     - Cover point
+     - Cover properties
+   * - CV-1
+     - every line state change through the control alias, from every locked state to every locked state
+     - ``scn_queue_checker.c_scratchpad_to_command``, ``scn_queue_checker.c_scratchpad_to_counter``,
+       ``scn_queue_checker.c_scratchpad_to_queue``, ``scn_queue_checker.c_command_to_scratchpad``,
+       ``scn_queue_checker.c_command_to_counter``, ``scn_queue_checker.c_command_to_queue``,
+       ``scn_queue_checker.c_counter_to_scratchpad``, ``scn_queue_checker.c_counter_to_command``,
+       ``scn_queue_checker.c_counter_to_queue``, ``scn_queue_checker.c_queue_to_scratchpad``,
+       ``scn_queue_checker.c_queue_to_command``, ``scn_queue_checker.c_queue_to_counter``
+   * - CV-2
+     - slot rule holding a grant
+     - none
+   * - CV-3
+     - the starvation bound reached
+     - ``scn_xbar_bank_arbiter_checker.c_starvation_bound``
+   * - CV-4
+     - a nack with core ops in both T1 and X
+     - ``scn_xbar_bank_arbiter_checker.c_nack_t1_and_x``
+   * - CV-5
+     - nacks for each cause
+     - none
+   * - CV-6
+     - output FIFO full and credits at zero; flow-through from an empty FIFO
+     - ``scn_data_bank_checker.c_fifo_full``, ``scn_xbar_bank_arbiter_checker.c_credits_zero``,
+       ``scn_data_bank_checker.c_flow_through``
+   * - CV-7
+     - forwarding from D2 and from D3; tag bypass from T2 and from D1
+     - none
+   * - CV-8
+     - every burst type, length class and AxSIZE; zero-strobe beats; narrow beats at every lane
+     - none
+   * - CV-9
+     - every error class logged; two classes in one cycle
+     - ``scn_err_log_checker.c_ecc_corrected``, ``scn_err_log_checker.c_ecc_uncorrected``,
+       ``scn_err_log_checker.c_local_access``, ``scn_err_log_checker.c_remote_access``,
+       ``scn_err_log_checker.c_reply_dropped``, ``scn_err_log_checker.c_stale_reply``,
+       ``scn_err_log_checker.c_poison``, ``scn_err_log_checker.c_malformed``,
+       ``scn_err_log_checker.c_timeout``, ``scn_err_log_checker.c_slots_exhausted``,
+       ``scn_err_log_checker.c_fire_overflow``, ``scn_err_log_checker.c_command_refused``,
+       ``scn_err_log_checker.c_two_classes``
+   * - CV-10
+     - every opcode in both directions, with and without the core flag; failure replies
+     - none
+   * - CV-11
+     - poison on the head, on a middle flit and on the tail
+     - ``scn_noc_if_checker.c_poison_head``, ``scn_noc_if_checker.c_poison_middle``,
+       ``scn_noc_if_checker.c_poison_tail``
+   * - CV-12
+     - queue count at N, -N, 0, and the head wrapping; each size code
+     - ``scn_queue_checker.c_count_full``, ``scn_queue_checker.c_count_parked_full``,
+       ``scn_queue_checker.c_count_zero``, ``scn_queue_checker.c_head_wrap``,
+       ``scn_queue_checker.c_size_code_0``, ``scn_queue_checker.c_size_code_1``,
+       ``scn_queue_checker.c_size_code_2``, ``scn_queue_checker.c_size_code_3``,
+       ``scn_queue_checker.c_size_code_4``, ``scn_queue_checker.c_size_code_5``,
+       ``scn_queue_checker.c_size_code_6``
+   * - CV-13
+     - counter crossing by ACK, by store, by both in one cycle
+     - none
+   * - CV-14
+     - pending-fire saturation
+     - ``scn_event_checker.c_pending_saturated``
+   * - CV-15
+     - all 64 counter slots and all 64 transfer slots in use
+     - ``scn_event_checker.c_all_counter_slots``, ``scn_event_checker.c_all_transfer_slots``
+   * - CV-16
+     - every one of the 128 incarnation table entries used as a stamp
+     - none
 
 Protocol model counterexamples
 ==============================
@@ -918,13 +982,50 @@ The design review table names the tests that cover each of its rows.
 Formal
 ======
 
-SymbiYosys proves at small sizes, with each property also written as concurrent SVA for Verilator:
+``make formal`` runs SymbiYosys on the wrappers in ``dv/formal``. Each wrapper drives one unit from free
+inputs under the assumptions its neighbours guarantee, starts in reset and states each property as an
+immediate assertion, because Yosys proves only that form. The same property runs in every simulation as
+concurrent SVA in the unit's bound checker. A bounded proof holds for every input sequence up to its depth
+from reset. An undecided proof, a time-out or a failure fails the target.
 
-- crossbar: no op lost or duplicated, per-requester per-bank order, grant within the starvation bound;
-- bank pipeline: slot rule, one response per op, nack replay keeps core order;
-- event unit: claims never exceed free slots, one fire per crossing;
-- link: credit counts stay within their bounds.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 34 12 18
 
-A bounded proof states its depth. No proof has been written yet. Until then the bound checkers assert in
-simulation the properties that are local to one unit, the starvation bound in the crossbar checker for
-example.
+   * - Proof
+     - Unit and size
+     - Property
+     - Depth
+     - Checker property
+   * - ``bank_fifo_order``
+     - bank output FIFO, 3 entries
+     - responses leave in push order, none lost or duplicated; valid and full follow the count
+     - 16 cycles
+     - data bank ``a_fifo_order``, ``a_fifo_held``, ``a_fifo_credit``
+   * - ``xbar_queue_order``, tasks ``replay`` and ``plain``
+     - crossbar queue, 4 entries, core queue with replay and plain queue
+     - ops issue in push order, and after a rewind issue starts again at the oldest op not retired; the
+       candidate is valid exactly while an op waits to issue; no push finds the queue full
+     - 16 cycles
+     - crossbar queue ``a_issue_order``, ``a_count_range``, ``a_issued_range``, ``a_no_overflow``
+   * - ``noc_in_credits``
+     - link input buffer, 8 flits
+     - buffered flits, owed slots, the credit on the wire and the sender's credits add up to 8; no flit
+       finds the buffer full; no credit before init is done
+     - unbounded
+     - link ``a_in_credit_bound``, ``a_in_no_overflow``, ``a_credit_after_init``
+   * - ``noc_out_credits``
+     - link output, 3 credits per class
+     - no flit leaves for the link without a credit; credits held, the flit in the link register and the
+       slots the network owes add up to the limit, so credits never pass it or fall below zero
+     - unbounded
+     - link ``a_out_with_credit``, ``a_out_credit_bound``, ``a_out_credit_count``
+
+The FIFO and queue wrappers fill every payload bit from a two-bit sample. Those units never look into the
+payload, so any two entries can still differ, and proofs over the full width did not finish in ten
+minutes. The bounded proofs use abc's bmc3. An unbounded proof of the FIFO with abc pdr passed at full width
+but took six minutes, which is past the budget of the CI run.
+
+Not proved yet: the starvation bound of the crossbar, the slot rule and the event unit's slot claims, which
+their checkers assert in simulation, and one MSHR per line in the miss unit, which no checker asserts yet
+(the miss unit checker asserts only that an allocated MSHR and a read ID are free).

@@ -26,6 +26,11 @@ VERILATOR_ARGS = [
     "20000",
 ]
 
+# Line, branch and cover-property coverage, switched on by make test for make coverage
+COVERAGE = os.environ.get("SCN_COVERAGE", "") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DIR = ROOT / "build" / "coverage"
+
 
 class PortsOnlyVerilator(Verilator):
     """Verilator build in which cocotb sees the top's ports only, for the large multi-tile harness."""
@@ -74,7 +79,8 @@ def run(
     ports_only=False,
 ):
     """Build once per build_name, run one cocotb module, return (tests, failures)."""
-    build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", ""))
+    build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", "") + ("-coverage" if COVERAGE else ""))
+    build_args = VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else [])
     runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
     # A finished build is reused while its sources and options are unchanged; make on an
     # existing tree was seen to trip over stale precompiled headers.
@@ -82,7 +88,7 @@ def run(
     for path in sources:
         digest.update(str(path).encode())
         digest.update(Path(path).read_bytes())
-    digest.update(repr((toplevel, sorted((defines or {}).items()), VERILATOR_ARGS, ports_only)).encode())
+    digest.update(repr((toplevel, sorted((defines or {}).items()), build_args, ports_only)).encode())
     stamp = build_dir / "build.sha256"
     binary = build_dir / toplevel
     # Test files that share a build name wait here for one of them to build it.
@@ -96,12 +102,16 @@ def run(
                 sources=[str(path) for path in sources],
                 hdl_toplevel=toplevel,
                 build_dir=str(build_dir),
-                build_args=VERILATOR_ARGS + ["--build-jobs", str(os.cpu_count() or 2)],
+                build_args=build_args + ["--build-jobs", str(os.cpu_count() or 2)],
                 defines=defines or {},
                 timescale=("1ns", "1ps"),
             )
             stamp.write_text(digest.hexdigest())
     run_name = "-".join([testcase] if isinstance(testcase, str) else (testcase or ["all"]))
+    if COVERAGE:
+        # One data file per run, merged by make coverage
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        plusargs = [*plusargs, f"+verilator+coverage+file+{COVERAGE_DIR / f'{build_dir.name}_{module}_{seed}_{run_name}.dat'}"]
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(

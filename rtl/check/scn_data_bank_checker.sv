@@ -9,6 +9,7 @@ module scn_data_bank_checker
     input logic                        d1_scrub,
     input logic                        d2_scrub,
     input logic                        fifo_push,
+    input bank_rsp_t                   response,
     input logic      [WordsPerRow-1:0] found_corrected,
     input logic                        d3_valid,
     input logic      [   RowCodeW-1:0] d3_code,
@@ -98,6 +99,44 @@ module scn_data_bank_checker
   ))
   else $error("data bank: FIFO head changed before its pop");
 
+  // Responses leave in push order, none lost or duplicated; the same property is proved by
+  // SymbiYosys on the FIFO alone.
+  bank_rsp_t pushed        [$];
+  bank_rsp_t expected_head;
+  logic      pushed_empty;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pushed.delete();
+    end else begin
+      if (fifo_push) begin
+        pushed.push_back(response);
+      end
+      if (rsp_pop_i && pushed.size() != 0) begin
+        void'(pushed.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    pushed_empty  = pushed.size() == 0;
+    expected_head = pushed_empty ? response : pushed[0];
+  end
+
+  a_fifo_order :
+  assert property (@(posedge clk_i) disable iff (!checks_on) rsp_pop_i |-> rsp_o == expected_head)
+  else $error("data bank: response popped out of push order");
+
+  a_fifo_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on) rsp_valid_o == (!pushed_empty || fifo_push))
+  else $error("data bank: FIFO valid differs from the responses held");
+
+  // COVER POINTS
+  c_fifo_full :
+  cover property (@(posedge clk_i) disable iff (!checks_on) fifo_full);
+  c_flow_through :
+  cover property (@(posedge clk_i) disable iff (!checks_on) fifo_push && rsp_pop_i && pushed_empty);
+
 endmodule
 
 bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
@@ -108,6 +147,7 @@ bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
     .d1_scrub       (d1_scrub),
     .d2_scrub       (d2_scrub),
     .fifo_push      (fifo_push),
+    .response       (response),
     .found_corrected(found_corrected),
     .d3_valid       (d3_valid),
     .d3_code        (d3_code),

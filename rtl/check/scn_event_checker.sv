@@ -164,6 +164,14 @@ module scn_event_checker
   ))'(NumXferSlots))
   else $error("event: more free transfer slots than exist");
 
+  // COVER POINTS
+  c_all_counter_slots :
+  cover property (@(posedge clk_i) disable iff (!checks_on) in_use == '1);
+  c_all_transfer_slots :
+  cover property (@(posedge clk_i) disable iff (!checks_on) xfer_free == '0);
+  c_pending_saturated :
+  cover property (@(posedge clk_i) disable iff (!checks_on) overflow != '0);
+
 endmodule
 
 bind scn_event scn_event_checker u_event_checker (

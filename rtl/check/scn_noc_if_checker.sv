@@ -127,6 +127,14 @@ module scn_noc_if_checker
       end
     end
 
+    // COVER POINTS
+    c_poison_head :
+    cover property (in_fire[c] && in_flit[c].poison && in_flit[c].head);
+    c_poison_middle :
+    cover property (in_fire[c] && in_flit[c].poison && !in_flit[c].head && !in_flit[c].tail);
+    c_poison_tail :
+    cover property (in_fire[c] && in_flit[c].poison && !in_flit[c].head && in_flit[c].tail);
+
     // LINK OUT
     a_out_with_credit :
     assert property (link_out_sent[c] |-> out_held_q[c] != '0)

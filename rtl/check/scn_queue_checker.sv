@@ -130,6 +130,73 @@ module scn_queue_checker
       |-> (next_i.state == StQueue))
   else $error("queue: line left QUEUE with reads parked");
 
+  // COVER POINTS
+  c_count_full :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && sized && (new_meta.count == entries));
+  c_count_parked_full :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && sized && (new_meta.count == -entries));
+  c_count_zero :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.count != '0) && (new_meta.count == '0));
+  c_head_wrap :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.head == mask) && (new_meta.head == '0) && (mask != '0));
+
+  // One cover per size code and per change, as Verilator merges the covers of a generate loop
+  c_size_code_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(0)));
+  c_size_code_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(1)));
+  c_size_code_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(2)));
+  c_size_code_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(3)));
+  c_size_code_4 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(4)));
+  c_size_code_5 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(5)));
+  c_size_code_6 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      queue_op && (old_meta.size_code == QueueSizeCodeW'(6)));
+
+  // Changes between two locked states, which only the control alias makes
+  function automatic logic changes(line_state_e from, line_state_e to);
+    return pass && (current_i.state == from) && (next_i.state == to);
+  endfunction
+
+  c_scratchpad_to_command :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StScratchpad, StCommand));
+  c_scratchpad_to_counter :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StScratchpad, StCounter));
+  c_scratchpad_to_queue :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StScratchpad, StQueue));
+  c_command_to_scratchpad :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StCommand, StScratchpad));
+  c_command_to_counter :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StCommand, StCounter));
+  c_command_to_queue :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StCommand, StQueue));
+  c_counter_to_scratchpad :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StCounter, StScratchpad));
+  c_counter_to_command :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StCounter, StCommand));
+  c_counter_to_queue :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StCounter, StQueue));
+  c_queue_to_scratchpad :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StQueue, StScratchpad));
+  c_queue_to_command :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StQueue, StCommand));
+  c_queue_to_counter :
+  cover property (@(posedge clk_i) disable iff (!checks_on) changes(StQueue, StCounter));
+
 endmodule
 
 bind scn_tag_pipe scn_queue_checker u_queue_checker (

@@ -170,7 +170,15 @@ module scn_xbar_bank_arbiter_checker
 
     a_starvation_bound :
     assert property (wait_base <= WaitW'(StarveBound));
+    c_starvation_bound :
+    cover property (wait_base == WaitW'(StarveBound));
   end
+
+  // COVER POINTS
+  c_credits_zero :
+  cover property (credit_q == '0);
+  c_nack_t1_and_x :
+  cover property (nack_i && live_t1_q && core_x);
 
 endmodule
 
