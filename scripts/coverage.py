@@ -146,8 +146,10 @@ def main():
         exclusions = read_exclusions()
         shortfalls = read_shortfalls()
         plan = cover_plan()
-        runs = merge(args.data, args.data / "merged.info")
-        points = parse(args.data / "merged.info")
+        merged = args.data / "merged"
+        merged.mkdir(exist_ok=True)
+        runs = merge(args.data, merged / "coverage.dat")
+        points = parse(merged / "coverage.dat")
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
         print(f"coverage: FAIL, {error}")
         return 1
@@ -194,7 +196,8 @@ def main():
         figures = totals[unit_of(name)]
         figures[2] += hit
         figures[3] += 1
-    without = sorted(name for name in shipped if not any(key[0] == name for key in line_hit))
+    # Interfaces hold no statements, so only other files are named when they have no point.
+    without = sorted(name for name in shipped - {key[0] for key in line_hit} if not name.startswith("rtl/if/"))
     if not totals:
         print("coverage: FAIL, no point of the shipped RTL in the data")
         return 1
@@ -213,7 +216,7 @@ def main():
     lines, branches = percent(*grand[:2]), percent(*grand[2:])
     say(f"{'total':<12}{grand[0]:>7} / {grand[1]:<6}{lines:6.1f}%{grand[2]:>9} / {grand[3]:<6}{branches:6.1f}%")
     if without:
-        say(f"files with no coverage point: {', '.join(without)}")
+        say(f"coverage: FAIL, no data for {', '.join(without)}")
     for row in exclusions:
         if not row[4]:
             say(f"exclusion matches no point: {row[0]} {row[1]}-{row[2]}")
@@ -243,7 +246,7 @@ def main():
         unmet.append(("branches", f"branch coverage {branches:.1f}% is below the {TARGET:.0f}% target"))
     unmet += [(ident, f"cover point {ident} missed") for ident, hit in results.items() if not hit]
     say()
-    failed = bool(missing)
+    failed = bool(missing or without)
     for key, text in unmet:
         if key in shortfalls:
             say(f"UNMET: {text} (known issue: {shortfalls[key]})")
@@ -252,7 +255,7 @@ def main():
             failed = True
     for key in sorted(set(shortfalls) - {key for key, _ in unmet}):
         say(f"note: {SHORTFALLS.name} lists {key}, which is met now")
-    report = args.data / "report.txt"
+    report = merged / "report.txt"
     report.write_text("\n".join(out) + "\n\nLines not hit\n" + "".join(
         f"{name}: {', '.join(map(str, lines_missed))}\n" for name, lines_missed in sorted(missed.items())))
     say(f"coverage: {'FAIL' if failed else 'PASS with unmet figures' if unmet else 'PASS'}, lines not hit in {report}")

@@ -84,6 +84,8 @@ packages and runs the checks that CI runs.
 | `make lint` | Verilator `-Wall` and slang on both builds, bound checkers included; waivers in `rtl/lint/waivers.vlt` |
 | `make test` | unit and top-level cocotb tests, assertions on, random initial state, fixed seeds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make coverage` | line and branch coverage of the shipped RTL and the test plan's cover points, from the data that `make test` records; exclusions with their reasons in `dv/coverage_exclusions.txt`, known shortfalls in `dv/coverage_shortfalls.txt` |
+| `make formal` | SymbiYosys proofs in `dv/formal`: order in the bank FIFO and the crossbar queues (bounded), credits of the link (unbounded) |
 | `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt` |
 | `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI |
 | `make model` | the two rumur protocol models, outside CI |
