@@ -858,6 +858,20 @@ in its bound checker.
      - link checker
 
 
+Coverage
+========
+
+``make test`` builds every bench with Verilator's line and branch coverage and the cover properties of the
+bound checkers, and writes one data file per run. ``make coverage`` merges them with ``verilator_coverage``
+and reports the lines and branches of the shipped RTL (the files of both builds' lists, without macro
+models and checkers) per unit and in total against the 90% target, then the cover points below. Exclusions
+stand in ``dv/coverage_exclusions.txt``, each with its reason. A figure short of its target fails the target
+unless ``dv/coverage_shortfalls.txt`` names it with its reason, and the report prints it as unmet either way.
+Missing data, a shipped file with procedural code but no data, an unparsed line or a missing section fails
+the target. Verilator places line points on procedural blocks and branch points on their if and case arms;
+continuous assignments carry no point, so they are outside both figures.
+
+
 Cover points
 ============
 

@@ -127,6 +127,11 @@ def source_lines(point):
     return lines
 
 
+def procedural(name):
+    text = re.sub(r"//.*", "", (ROOT / name).read_text())
+    return re.search(r"\b(always\w*|initial|function|task)\b", text) is not None
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -196,8 +201,8 @@ def main():
         figures = totals[unit_of(name)]
         figures[2] += hit
         figures[3] += 1
-    # Interfaces hold no statements, so only other files are named when they have no point.
-    without = sorted(name for name in shipped - {key[0] for key in line_hit} if not name.startswith("rtl/if/"))
+    # Files of continuous assignments and instances alone (the tops, interfaces) carry no point.
+    without = sorted(name for name in shipped - {key[0] for key in line_hit} if procedural(name))
     if not totals:
         print("coverage: FAIL, no point of the shipped RTL in the data")
         return 1
