@@ -161,4 +161,17 @@ may be up to two cycles late.
 - A CI run took 28 minutes on eight cores while a synthesis run shared the machine: `make test` 18 minutes
   (180 passed, 3 listed expected failures) and the planted faults about 8 (42 of 43 killed, one waived).
   That is past the ten-minute aim of the per-landing checks, and a two-core machine will take longer.
-- Formal proofs and coverage are not set up yet.
+  Coverage makes the generated C++ of the cache top 13% larger and took 8% more time on three unit benches,
+  and the proofs run beside lint and elaboration, so a CI run with coverage and formal is expected near 30
+  minutes. It has not been run whole.
+- Coverage has been measured on the unit testbenches only: a whole `make test` with coverage did not finish
+  on the shared machine, so the top-level and four-tile runs are not in the figures and the figures of a
+  whole run are not known yet. Over the 27 unit runs, 99.4% of the lines (3,969 of 3,993) and 99.0% of the
+  branches (1,432 of 1,446) of the shipped RTL were hit; the tile body and the tops have no unit data.
+  Verilator places no point on continuous assignments, so they are outside both figures.
+- Eight of the test plan's 16 cover points are missed: seven have no cover property yet (CV-2, CV-5, CV-7,
+  CV-8, CV-10, CV-13, CV-16), and no test drives a crossbar head to the full starvation bound (CV-3). They
+  stand in `dv/coverage_shortfalls.txt`.
+- The formal proofs of the bank FIFO and the crossbar queues are bounded at 16 cycles from reset and fill
+  the payload from a two-bit sample. The crossbar's starvation bound, the slot rule and the event unit's
+  slot claims are asserted in simulation only, and one MSHR per line is neither proved nor asserted.
