@@ -394,10 +394,19 @@ IDs 0 to 15 belong to the MSHRs and 16 to 31 to DMA bursts, which share the addr
 The DMA path keeps at least 16 bursts of 512 bytes in flight, which covers the 150-cycle memory latency of
 the streaming target.
 
-The memory port is reset with the tile. An isolator on the memory side of the link, reset with the memory
-system and not with the tile, finishes any write burst that the tile's reset cut with zero-strobe beats,
-absorbs the responses of transactions issued before the reset, and holds new addresses until they are all
-in. The top-level testbench places it between the tile and its memory model.
+The memory port has a reset of its own, ``mem_rst_ni``, which comes with the system reset and not with a
+reset of the tile alone. ``scn_mem_isolator`` in ``scn_cache_top`` sits between the tile's AXI master and the
+port and is the only logic on that reset. It holds AW, AR and W in register slices that the tile's reset
+does not clear, so a VALID raised toward memory keeps its payload until memory takes it. From the cycle
+``rst_ni`` is low it fills the write bursts still owed beats with zero-strobe beats up to WLAST, takes and
+drops every response of the transactions issued before the reset, and keeps the tile's ready signals low
+until its counters of open reads, open writes and bursts owed data are back at zero. A small FIFO of burst
+lengths in address order tells it where each WLAST falls. The slices take one transfer per cycle and add
+one cycle to addresses and write data. Responses pass through in the cycle they arrive.
+
+A refill that fails with stores merged into its MSHR writes those bytes to memory under their mask, as one
+line write with the bank's store ID, and keeps the MSHR until the write response, so no store answered OKAY
+is lost and the line is not refilled before its bytes are in memory.
 
 Reconfiguration
 ---------------

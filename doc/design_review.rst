@@ -183,12 +183,12 @@ contain.
        a new miss that reuses the ID takes them as its line. A write burst cut after its address makes memory
        take the next burst's data as its missing beats.
      - data corruption
-     - A tile reset also resets its memory link. An isolator on the memory side completes cut write bursts
-       with zero strobes and drains and discards old responses before a new address passes. The tile holds
-       its address and data valids low in reset. The isolator belongs to the memory system and is not part
-       of the tile's RTL.
-     - MS-5, cache top ``ResetMidMiss``, ``DramTransferReset`` with the memory-side isolator of the
-       testbench
+     - The memory port gets a reset of its own (``mem_rst_ni``), asserted only with the system reset. An
+       isolator in the cache build, on that reset, holds AW, AR and W in register slices that the tile's
+       reset does not clear, completes cut write bursts with zero strobes, and takes and discards old
+       responses before a new address passes.
+     - MS-5, cache top ``ResetMidMiss``, ``DramTransferReset``; isolator ``RandomResets``,
+       ``ResetWithAddressHeld``
    * - R22
      - A counter holds -64. An ACK of 64 bytes is granted, and one cycle later a control alias store that
        makes the line SCRATCHPAD. The store is in T2 while the add is in D1, sees no pending fire and frees the
@@ -205,3 +205,10 @@ contain.
      - A read-modify-write that meets an uncorrectable word answers an error and writes the word back with
        check bits that stay uncorrectable, unless the op overwrites all eight bytes. It is logged.
      - data bank ``test_ecc_double``; ``scn_pipe`` model
+   * - R24
+     - Stores miss on a line and merge into its MSHR, each answered OKAY. The refill then gets DECERR, the
+       line is not installed and the MSHR is freed, so the acknowledged bytes are gone.
+     - data corruption
+     - A refill that fails with merged stores writes them to memory under their byte mask as one line write
+       with the bank's store ID, and the MSHR stays busy until its response.
+     - MS-8, cache top ``RefillErrorKeepsStores``, ``CachedRandomShort``

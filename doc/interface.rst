@@ -76,7 +76,12 @@ Clock, reset and tile
    * - ``rst_ni``
      - in
      - 1
-     - synchronous reset, active low
+     - synchronous reset of the tile, active low
+   * - ``mem_rst_ni``
+     - in
+     - 1
+     - cache build only: synchronous reset of the memory port, active low. It is asserted with the system
+       reset, together with ``rst_ni``, and stays high through a reset of the tile alone.
    * - ``tile_id_i``
      - in
      - 7
@@ -259,8 +264,12 @@ The master never has two reads in flight with one ID, nor two writes. Responses 
 across IDs, and read beats of different IDs may interleave. The miss unit never issues a read of a line
 while its own write of that line is outstanding, and no transaction crosses a 4 KiB boundary. A response
 other than OKAY is treated as an error of the access that caused it (see the error table). RREADY and BREADY
-are high whenever ``rst_ni`` is high, and ARVALID, AWVALID, WVALID, RREADY and BREADY are low while it is
-low.
+are high whenever neither reset is active. While ``mem_rst_ni`` is low, ARVALID, AWVALID, WVALID, RREADY and
+BREADY are low. A reset of the tile alone keeps to the AXI rules on this port (see Reset of one tile alone).
+
+Addresses and write data leave through one register stage, so each reaches the port one cycle after the
+miss unit or NI-out issues it, at the full rate of one per cycle. Responses pass to them in the cycle they
+arrive. A write beat can be offered before its address has been taken, as AXI allows.
 
 Memory IDs 0 to 15 belong to the miss unit and IDs 16 to 31 to the DRAM bursts of NI-out, on both channels,
 so a burst's ID is 16 plus its burst tag. The miss unit's IDs are fixed by bank b (0 to 7):
@@ -276,7 +285,8 @@ so a burst's ID is 16 plus its burst tag. The miss unit's IDs are fixed by bank 
    * - write b
      - the write-back line of bank b (two beats, all strobes)
    * - write 8+b
-     - the non-cacheable store of bank b (one beat, the store's strobes)
+     - the non-cacheable store of bank b (one beat, the store's strobes), or the stores merged into a failed
+       refill of bank b (a line, two beats, the stores' strobes)
 
 The miss unit and NI-out take each address channel in round robin, and write data follows the order of the
 write addresses. NI-out asks for a read burst only while it holds room for all of its beats, so read data
@@ -402,7 +412,7 @@ follows, no port accepts a transfer:
   are low;
 - ``apb_pready`` is low, so an APB access started in that time completes only after the walk;
 - ``noc_in_credit`` returns no credit and ``noc_out_valid`` is low;
-- every ``m_axi_*`` valid and ready is low;
+- every ``m_axi_*`` valid and ready is low while ``mem_rst_ni`` is also low, as in a system reset;
 - ``irq_o`` is low.
 
 In the walk every bank writes all its tag sets, one set per cycle: INVALID in the cache build, SCRATCHPAD
@@ -429,12 +439,17 @@ A tile may be reset while the rest of the system runs. Its reset is also a reset
   sending when the reset began is closed by the network with one extra flit (tail set, poison set, head
   clear) so that its receiver sees a whole packet. When the walk ends, the network sets the tile's credits
   to zero and the credit exchange restarts as after power-on.
-- The memory port passes through an isolator that belongs to the memory side of the link and is reset only
-  with the memory system. From the cycle ``rst_ni`` falls it completes any write burst cut by the reset with
-  beats of zero strobes up to its WLAST, and it accepts and discards every B and R response of transactions
-  issued before the reset. Until the last of them has been discarded it holds AWREADY and ARREADY low
-  toward the tile, so a transaction issued after the reset never receives an older transaction's data or
-  response. The tile sees a memory port with nothing outstanding.
+- The memory port is held to the AXI rules by an isolator in the tile, reset by ``mem_rst_ni`` only. Every
+  transaction whose address the tile issued before the reset is old. An address or write beat that is
+  offered on the port when the reset comes stays offered, with the same payload, until memory takes it.
+  From the cycle ``rst_ni`` is low, the write beats still owed to old bursts are sent in address order
+  with zero strobes up to each WLAST. This closes a burst cut by the reset as well as an old address whose
+  data had not started. Every R and B of an old transaction is taken and discarded. No new address is
+  offered until the last old response has been taken, so a transaction issued after the reset never
+  receives an older transaction's data or response. Memory therefore sees every burst complete, and the
+  tile sees a memory port with nothing outstanding. Old write beats that had been offered before the
+  reset land with their strobes, so a line whose write-back the reset cut holds in memory, byte by byte,
+  either its old value or the value being written.
 - Other tiles see no difference except a poisoned tail, missing replies (their remote ops time out) and
   replies that arrive later. Replies to requests sent before the reset are dropped by the incarnation rule
   below once software has advanced the tile's incarnation.
@@ -730,13 +745,18 @@ On one line this gives:
 
 A refill that gets SLVERR or DECERR on any beat answers SLVERR to every load waiting in the MSHR, installs
 nothing (the victim way becomes INVALID after its copy-out) and is logged. Stores that merged into that MSHR
-were answered OKAY already and their bytes are lost. A write-back that gets an error response is logged,
-and its data is lost.
+were answered OKAY already, so their bytes are written to memory: once the MSHR has closed, it sends one
+two-beat write of the line with ID 8+b whose strobes are exactly the bytes the stores wrote, and it stays
+busy until that write's response, so the line is not read again before its stores are in memory. That
+write waits while another write with ID 8+b is outstanding, and it is logged when its response is an error,
+in which case the stored bytes are lost. A load of the line after the failed refill misses and refills
+again. A write-back that gets an error response is logged, and its data is lost.
 
 A non-cacheable DRAM beat also passes its line's bank, which gives it a free MSHR of that bank. It becomes one
 single-beat transaction of 32 bytes at the row address: a load reads the row and returns it, a store writes
 its own strobes. The beat is retried while any MSHR of the bank holds its line or none is free, and a store
-is retried while another non-cacheable store of the bank is outstanding. A load answers when its R beat arrives and a store
+is retried while another non-cacheable store of the bank is outstanding. A store's write also waits while
+the write of a failed refill of the bank is outstanding. A load answers when its R beat arrives and a store
 when its B arrives, with SLVERR when the response was not OKAY (logged). Loads that waited and non-cacheable
 beats are answered through the core port's reorder buffer, so the AXI order per ID holds.
 
@@ -1350,8 +1370,9 @@ sticky error. An error response is logged as a local access error with the burst
 fails the check is dropped and logged as a dropped reply with the ack address. The slot frees once the last
 packet has been built, before its data has left and before its BRESP, as for a transfer over the network.
 
-The memory side of the link holds the bursts of a tile that is reset (see Reset of one tile alone), so after
-a reset no response of an older burst reaches the tile and no counter add is made for it.
+The memory port's isolator discards the responses of bursts cut by a reset of the tile (see Reset of one
+tile alone), so after a reset no response of an older burst reaches the tile and no counter add is made for
+it.
 
 DRAM in the spm build
 ---------------------
@@ -1550,7 +1571,8 @@ Outcomes
      - SLVERR, no side effect
      - LOCAL_ACCESS
    * - memory port response other than OKAY
-     - SLVERR to the waiting beats, nothing installed
+     - SLVERR to the waiting beats, nothing installed; the bytes of stores merged into a failed refill are
+       written to memory under their strobes
      - LOCAL_ACCESS
    * - request denied, unmapped, to a command line or a control alias address, or breaking a line rule
      - row not written; failure reply

@@ -8,8 +8,8 @@ never take an expected value from the RTL. Tests run in cocotb with pyuvm on Ver
 cocotbext-axi drives the core and memory ports and cocotbext-apb the registers. Random tests use fixed
 seeds, start from a random initial RAM state where the specification allows it, and apply backpressure on
 every ready the testbench owns. The crossbar, the tag pipe, the data bank, the event unit, the core port,
-the network input, the network output, the link, the region table, the registers and the reconfiguration
-unit each have a unit testbench under ``dv/unit``. The reference model and the network model have pytest
+the network input, the network output, the link, the region table, the registers, the reconfiguration
+unit and the memory-port isolator each have a unit testbench under ``dv/unit``. The reference model and the network model have pytest
 checks of their own (``dv/model/test_model.py``, ``dv/model/test_cached.py``, ``dv/model/test_link_tile.py``,
 ``dv/net/test_network.py``).
 
@@ -474,10 +474,13 @@ Miss unit and reconfiguration (cache build)
        whose row reads the port does not show, and memory is compared after a flush
    * - MS-5
      - tile reset with refill reads and a cut write burst outstanding; memory not reset: no old beat is taken
-       as new data, memory sees a completed burst with zero strobes
-     - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``ResetMidMiss``, ``DramTransferReset``; the isolator is the
-       testbench's, between the tile and its memory model
+       as new data, memory sees a completed burst with zero strobes, an offered address or beat stays up
+       with its payload
+     - directed, random
+     - exists, ``dv/top/tb_cache_memory.py`` ``ResetMidMiss`` (dirty victims evicted under held write data,
+       so write-back bursts are open at the reset), ``DramTransferReset``;
+       ``dv/unit/mem_isolator/tb_mem_isolator.py`` ``RandomResets``, ``ResetWithAddressHeld``,
+       ``SliceCost``; the port monitor checks the AXI rules across every reset
    * - MS-6
      - pseudo-LRU never picks a locked, reserved or blocked way; secondary misses merge
      - random
@@ -491,9 +494,10 @@ Miss unit and reconfiguration (cache build)
        ``dv/top/tb_cache_memory.py`` ``Maintenance``
    * - MS-8
      - memory responses SLVERR and DECERR on refills and non-cacheable beats: SLVERR to every waiting beat, a
-       local access error logged, nothing installed, the next access refills again
+       local access error logged, nothing installed, the next access refills again; stores merged into a
+       failed refill reach memory under their strobes
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``
+     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``, ``RefillErrorKeepsStores``
    * - MS-9
      - three times as many misses in flight as MSHRs: at most 16 refills outstanding, every beat answered
        right
@@ -542,10 +546,11 @@ Top-level tests
 
 Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model
 (``dv/system``). Single-tile tests of the cache top and of the spm top (``dv/top``) check core-port traffic
-against the model. Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
-and a memory that answers after 150 cycles, in any order across IDs, with random backpressure on every
-channel. It is not reset with the tile. A monitor checks each handshake of the port against the memory port
-rules, and after a flush by set and way the memory must hold the model's value of every line. The memory side
+against the model. Behind the memory port of the cache top we place a memory that answers after 150 cycles,
+in any order across IDs, with random backpressure on every channel. It and the port's own reset
+(``mem_rst_ni``) are reset once at power-on, so every later reset in these tests is a reset of the tile
+alone. A monitor checks each handshake of the port against the memory port rules, the reset rules included,
+and after a flush by set and way the memory must hold the model's value of every line. The memory side
 and the monitor have a self-test of their own against a plain AXI master (``dv/top/tb_memory_side.py``).
 
 In the queue and spm tests the tile's link is joined to the network model, and three peer tiles and a memory

@@ -80,4 +80,6 @@ miss/scn_miss.sv
 reconfig/scn_reconfig_walk.sv
 reconfig/scn_reconfig.sv
 top/scn_tile.sv
+top/scn_mem_slice.sv
+top/scn_mem_isolator.sv
 top/scn_cache_top.sv

@@ -188,8 +188,11 @@ class CachedTileModel(TileModel):
             if self._memory_fault(row + low, high - low + 1, True) is not None:
                 self._fault(addr, domain)
                 return SLVERR
-        elif any(fault.hits(line_of(addr), LINE_BYTES, False) for fault in self.memory_faults):
-            raise ValueError("a store to a line whose refill fails has no specified outcome; tests avoid it")
+        elif any(fault.count is not None and fault.hits(line_of(addr), LINE_BYTES, False)
+                 for fault in self.memory_faults):
+            # A store that merges into a failing refill keeps its bytes (they are written to memory), but
+            # whether a store or a later load takes a counted fault depends on what the cache holds.
+            raise ValueError("a store to a line with a counted refill fault has no one outcome; tests avoid it")
         for lane in lanes:
             self._dram_store(row + lane, bytes([data[lane]]))
         if region.kind == KIND_NONCACHEABLE:

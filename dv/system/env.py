@@ -188,7 +188,7 @@ class TileAgent(pyuvm.uvm_component):
         self.axi = AxiMaster(AxiBus.from_prefix(dut, prefix + "s_axi"), dut.clk_i, rst, reset_active_level=False)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix + "apb"), dut.clk_i, timeout_max=20000,
                              seednum=seed)
-        self.ram = SlowRam(AxiBus.from_prefix(dut, prefix + "m_axi"), dut.clk_i, rst, 2**39)
+        self.ram = SlowRam(AxiBus.from_prefix(dut, prefix + "m_axi"), dut.clk_i, dut.mem_rst_ni, 2**39)
         self.apb.log.setLevel(logging.WARNING)
 
     # REGISTERS
@@ -282,6 +282,7 @@ class FourTileEnv(pyuvm.uvm_env):
     def start(self, latency=None, jitter=None, stall=0.0):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        dut.mem_rst_ni.value = 0
         for agent in self.tiles:
             agent.pin("rst_ni").value = 0
             agent.start(self.seed * 10 + agent.tile)
@@ -311,6 +312,8 @@ class FourTileEnv(pyuvm.uvm_env):
         for tile in tiles:
             self.tiles[tile].pin("rst_ni").value = 0
         await ClockCycles(self.dut.clk_i, cycles)
+        # the memory system is reset once, with the first reset of the tiles
+        self.dut.mem_rst_ni.value = 1
         for tile in tiles:
             self.tiles[tile].pin("rst_ni").value = 1
             self.tiles[tile].reference.reset()

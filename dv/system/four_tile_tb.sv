@@ -3,6 +3,7 @@ module four_tile_tb
   import scn_pkg::*;
 (
     input logic clk_i,
+    input logic mem_rst_ni,
     input logic t0_rst_ni,
     input logic [CoreIdW-1:0] t0_s_axi_awid,
     input logic [PaddrW-1:0] t0_s_axi_awaddr,
@@ -401,6 +402,7 @@ module four_tile_tb
   scn_cache_top u_tile0 (
       .clk_i         (clk_i),
       .rst_ni        (t0_rst_ni),
+      .mem_rst_ni    (mem_rst_ni),
       .tile_id_i     (TileW'(0)),
       .s_axi_awid    (t0_s_axi_awid),
       .s_axi_awaddr  (t0_s_axi_awaddr),
@@ -505,6 +507,7 @@ module four_tile_tb
   scn_cache_top u_tile1 (
       .clk_i         (clk_i),
       .rst_ni        (t1_rst_ni),
+      .mem_rst_ni    (mem_rst_ni),
       .tile_id_i     (TileW'(1)),
       .s_axi_awid    (t1_s_axi_awid),
       .s_axi_awaddr  (t1_s_axi_awaddr),
@@ -609,6 +612,7 @@ module four_tile_tb
   scn_cache_top u_tile2 (
       .clk_i         (clk_i),
       .rst_ni        (t2_rst_ni),
+      .mem_rst_ni    (mem_rst_ni),
       .tile_id_i     (TileW'(2)),
       .s_axi_awid    (t2_s_axi_awid),
       .s_axi_awaddr  (t2_s_axi_awaddr),
@@ -713,6 +717,7 @@ module four_tile_tb
   scn_cache_top u_tile3 (
       .clk_i         (clk_i),
       .rst_ni        (t3_rst_ni),
+      .mem_rst_ni    (mem_rst_ni),
       .tile_id_i     (TileW'(3)),
       .s_axi_awid    (t3_s_axi_awid),
       .s_axi_awaddr  (t3_s_axi_awaddr),

@@ -89,6 +89,7 @@ class CoreMonitor(pyuvm.uvm_component):
         self.apb_wait_states = []
         self.in_reset = False
         self.memory_port = True
+        self.memory_reset_cycles = 0
 
     async def run_phase(self):
         dut = self.dut
@@ -96,6 +97,8 @@ class CoreMonitor(pyuvm.uvm_component):
         while True:
             await edge
             self.cycle += 1
+            if self.memory_port:
+                self.memory_reset_cycles = 0 if int(dut.mem_rst_ni.value) else self.memory_reset_cycles + 1
             if not int(dut.rst_ni.value):
                 # Reset is synchronous: outputs answer it from the edge after the first one that samples it
                 if self.in_reset:
@@ -117,7 +120,8 @@ class CoreMonitor(pyuvm.uvm_component):
             "noc_out_valid",
             "irq_o",
         ]
-        if self.memory_port:
+        # The memory port closes with its own reset; a reset of the tile alone leaves old transactions open
+        if self.memory_port and self.memory_reset_cycles > 1:
             closed += ["m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready"]
         for name in closed:
             if int(getattr(dut, name).value):
@@ -229,6 +233,7 @@ class TopEnv(pyuvm.uvm_env):
     model_class = QueueTileModel
     scoreboard_class = CoreScoreboard
     memory_port = True  # the spm build has none
+    memory_follows_tile = True  # every reset is a system reset, the memory and its port with the tile
 
     def build_phase(self):
         self.dut = cocotb.top
@@ -255,6 +260,9 @@ class TopEnv(pyuvm.uvm_env):
         dut = self.dut
         # reset is low before the first rising edge, which comes half a period in
         dut.rst_ni.value = 0
+        if self.memory_port:
+            dut.mem_rst_ni.value = 0
+        self.memory_started = False
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False))
         dut.tile_id_i.value = TILE_ID
         dut.noc_in_valid.value = 0
@@ -288,8 +296,12 @@ class TopEnv(pyuvm.uvm_env):
             channel.pause = False
 
     def drive_reset(self, active):
-        """rst_ni, and the AXI models' own reset with it."""
+        """rst_ni, and the AXI models' own reset with it. mem_rst_ni goes with it at power-on and, when the
+        memory follows the tile, at every reset; otherwise the reset is one of the tile alone."""
         self.dut.rst_ni.value = int(not active)
+        if self.memory_port and (self.memory_follows_tile or not self.memory_started):
+            self.dut.mem_rst_ni.value = int(not active)
+            self.memory_started |= not active
         ports = [self.axi.write_if, self.axi.read_if]
         if isinstance(self.memory, AxiRam):
             ports += [self.memory.write_if, self.memory.read_if]

@@ -1,4 +1,4 @@
-"""Memory side of the cache build's memory port: isolator, slow memory and a protocol monitor."""
+"""Memory side of the cache build's memory port: slow memory and a protocol monitor."""
 
 import logging
 import random
@@ -34,7 +34,6 @@ class Burst:
     length: int
     size: int
     cycle: int
-    epoch: int
     resp: int = OKAY
     beats: list = field(default_factory=list)
     due: int = 0
@@ -51,16 +50,16 @@ def _oldest_per_id(bursts):
     return oldest
 
 
-# MEMORY AND ISOLATOR
+# MEMORY
 
 
 class MemorySide:
-    """Memory behind the isolator, reset only with the memory system.
+    """Memory behind the memory port, reset only with the memory system.
 
     Every transaction is answered latency cycles after its address (write: after its last data beat), in
-    any order across IDs, with random backpressure on all five channels. A tile reset (rst_ni sampled low)
-    makes the isolator finish cut write bursts with zero-strobe beats, swallow the responses of every
-    transaction issued before it, and hold AWREADY and ARREADY low until the last of them is in.
+    any order across IDs, with random backpressure on all five channels. A reset of the tile alone changes
+    nothing here: the memory answers every transaction it took, and the tile's isolator takes what the tile
+    no longer wants. The port monitor, when attached, counts those responses and the closing beats.
     """
 
     def __init__(self, dut, latency=150, busy=0.0, seed=1, log=None):
@@ -79,16 +78,13 @@ class MemorySide:
             logging.getLogger(f"cocotb.{dut._name}.m_axi_{name}").setLevel(logging.WARNING)
         self.mem = SparseMemory(2**39)
         self.faults = []  # MemoryFault of the reference model, each with its own count
+        self.monitor = None
         self.cycle = 0
-        self.epoch = 0
-        self.in_reset = False
         self.reads = []  # scheduled read bursts
         self.writes = deque()  # write bursts waiting for data
         self.data = deque()  # write beats not yet matched to an address
         self.responses = []  # write bursts waiting for their B
-        self.discarded = 0
-        self.zero_beats = 0
-        self.stray_beats = 0
+        self.write_data_held = False
         self.busy = 0.0
         self.set_busy(busy)
         cocotb.start_soon(self._run())
@@ -99,20 +95,28 @@ class MemorySide:
         self.busy = busy
         rng = self.rng
         for sink in (self.aw, self.ar):
-            sink.set_pause_generator(pause_pattern(random.Random(rng.random()), busy, self.isolating))
-        for unit in (self.w, self.b, self.r):
+            sink.set_pause_generator(pause_pattern(random.Random(rng.random()), busy))
+        self.w.set_pause_generator(pause_pattern(random.Random(rng.random()), busy, lambda: self.write_data_held))
+        for unit in (self.b, self.r):
             if busy:
                 unit.set_pause_generator(pause_pattern(random.Random(rng.random()), busy))
             else:
                 unit.clear_pause_generator()
                 unit.pause = False
 
-    def isolating(self):
-        """AWREADY and ARREADY held low: in reset, or old responses still to come."""
-        if self.in_reset:
-            return True
-        return any(burst.epoch != self.epoch for burst in self.reads) or any(
-            burst.epoch != self.epoch for burst in list(self.writes) + self.responses)
+    def hold_write_data(self, held):
+        """WREADY low while held, so the tile's write beats back up behind the port."""
+        self.write_data_held = held
+
+    # STATISTICS OF THE LAST TILE RESETS, from the port monitor
+
+    @property
+    def discarded(self):
+        return self.monitor.discarded if self.monitor else 0
+
+    @property
+    def zero_beats(self):
+        return self.monitor.zero_beats if self.monitor else 0
 
     # CONTENTS
 
@@ -135,22 +139,18 @@ class MemorySide:
         edge = RisingEdge(self.clock)
         while True:
             await edge
-            reset_low = not int(self.dut.rst_ni.value)
             self.cycle += 1
             # the channel models take this edge's handshakes in the same time step
             await Timer(1, "ps")
             self._take_addresses()
             self._take_data()
-            if reset_low and not self.in_reset:
-                self._tile_reset()
-            self.in_reset = reset_low
             self._answer_writes()
             self._answer_reads()
 
     def _take_addresses(self):
         while not self.ar.empty():
             ar = self.ar.recv_nowait()
-            burst = Burst(int(ar.arid), int(ar.araddr), int(ar.arlen), int(ar.arsize), self.cycle, self.epoch)
+            burst = Burst(int(ar.arid), int(ar.araddr), int(ar.arlen), int(ar.arsize), self.cycle)
             burst.due = self.cycle + self.latency
             nbytes = (burst.length + 1) << burst.size
             start = burst.addr - burst.addr % (1 << burst.size)
@@ -158,7 +158,7 @@ class MemorySide:
             self.reads.append(burst)
         while not self.aw.empty():
             aw = self.aw.recv_nowait()
-            burst = Burst(int(aw.awid), int(aw.awaddr), int(aw.awlen), int(aw.awsize), self.cycle, self.epoch)
+            burst = Burst(int(aw.awid), int(aw.awaddr), int(aw.awlen), int(aw.awsize), self.cycle)
             nbytes = (burst.length + 1) << burst.size
             start = burst.addr - burst.addr % (1 << burst.size)
             burst.resp = self._fault(start, nbytes, True)
@@ -192,31 +192,11 @@ class MemorySide:
                     self.mem.write(row + lane, raw[lane : lane + 1])
             addr = addr - addr % size + size
 
-    def _tile_reset(self):
-        self.log.info("memory side: tile reset at cycle %d, isolating", self.cycle)
-        # cut write bursts end with zero-strobe beats; data without an address is dropped
-        for burst in self.writes:
-            while len(burst.beats) <= burst.length:
-                burst.beats.append((0, 0, int(len(burst.beats) == burst.length)))
-                self.zero_beats += 1
-        self._complete_bursts()
-        self.stray_beats += len(self.data)
-        self.data.clear()
-        self.epoch += 1
-        # a response being offered at the tile is taken by the isolator instead
-        for source in (self.r, self.b):
-            source.assert_reset(True)
-            source.clear()
-            source.assert_reset(False)
-
     def _answer_writes(self):
         due = [burst for burst in _oldest_per_id(self.responses) if burst.due <= self.cycle]
         self.rng.shuffle(due)
         for burst in due:
             self.responses.remove(burst)
-            if burst.epoch != self.epoch:
-                self.discarded += 1
-                continue
             b = self.b._transaction_obj()
             b.bid = burst.ident
             b.bresp = burst.resp
@@ -224,9 +204,6 @@ class MemorySide:
 
     def _answer_reads(self):
         # one burst at a time goes to the R channel, so bursts of several IDs come back in any order
-        for burst in [burst for burst in self.reads if burst.epoch != self.epoch and burst.due <= self.cycle]:
-            self.reads.remove(burst)
-            self.discarded += 1
         if self.r.count() > 1:
             return
         due = [burst for burst in _oldest_per_id(self.reads) if burst.due <= self.cycle]
@@ -280,7 +257,14 @@ class PortTransaction:
 
 
 class MemoryPortMonitor:
-    """The tile's side of the memory port: every handshake, checked against the rules of the memory port."""
+    """The tile's side of the memory port: every handshake, checked against the rules of the memory port.
+
+    A reset of the tile alone does not end what the port has open. From the first cycle rst_ni is sampled
+    low, every transaction whose address was taken or offered is old: a VALID raised must stay up with its
+    payload until its handshake, the write beats still owed to old bursts come with no strobes (a beat
+    already offered in that cycle excepted), and no new address is offered until every old response is in.
+    Only the memory port's reset (mem_rst_ni, where the bench has it) clears the port.
+    """
 
     PAYLOAD = {
         "aw": ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot"),
@@ -293,6 +277,7 @@ class MemoryPortMonitor:
     def __init__(self, dut, log=None):
         self.dut = dut
         self.log = log or logging.getLogger("cocotb.tb.memory_port")
+        self.memory_reset = getattr(dut, "mem_rst_ni", None)
         self.cycle = 0
         self.violations = []
         self.reads = {}  # id -> open read
@@ -307,6 +292,12 @@ class MemoryPortMonitor:
         self.held = {}
         self.resets = 0
         self.in_reset = False
+        # old transactions of the last tile reset
+        self.old = set()  # id(item) of open old transactions
+        self.offered_at_reset = {}  # channel -> payload offered in the reset's first cycle
+        self.discarded = 0  # responses of old transactions
+        self.zero_beats = 0  # closing beats with no strobes
+        self.strobed_after_reset = 0  # beats of old bursts sent with strobes after the reset
         cocotb.start_soon(self._run())
 
     def violation(self, text):
@@ -332,22 +323,36 @@ class MemoryPortMonitor:
         while True:
             await edge
             self.cycle += 1
-            if not int(self.dut.rst_ni.value):
-                if not self.in_reset:
-                    self._reset()
-                self.in_reset = True
+            if self.memory_reset is not None and not int(self.memory_reset.value):
+                self._clear()
                 continue
-            self.in_reset = False
+            tile_reset = not int(self.dut.rst_ni.value)
+            if tile_reset and not self.in_reset:
+                self._tile_reset()
+            self.in_reset = tile_reset
             self._sample()
 
-    def _reset(self):
-        # the isolator takes over whatever was open: the tile starts with nothing outstanding
-        self.resets += 1
+    def _clear(self):
         self.reads = {}
         self.writes = {}
         self.write_data = deque()
         self.leading = deque()
         self.held = {}
+        self.old = set()
+        self.offered_at_reset = {}
+        self.in_reset = False
+
+    def _tile_reset(self):
+        self.resets += 1
+        self.old = {id(item) for item in list(self.reads.values()) + list(self.writes.values())}
+        self.offered_at_reset = {}
+        for channel in ("aw", "w", "ar"):
+            if int(getattr(self.dut, f"m_axi_{channel}valid").value):
+                self.offered_at_reset[channel] = self._pins(channel)
+
+    @property
+    def draining(self):
+        return bool(self.old) or "aw" in self.offered_at_reset or "ar" in self.offered_at_reset
 
     def _sample(self):
         if self._handshake("aw", True):
@@ -370,6 +375,12 @@ class MemoryPortMonitor:
                                pins[f"{prefix}cache"], pins[f"{prefix}prot"], self.cycle)
         self.history.append(item)
         name = f"{channel.upper()} id {item.ident} addr {item.addr:#x} len {item.length} size {item.size}"
+        if self.offered_at_reset.get(channel) == pins:
+            # offered when the reset came: an old transaction that must still be taken
+            del self.offered_at_reset[channel]
+            self.old.add(id(item))
+        elif self.draining:
+            self.violation(f"{name}: a new address while old responses are due")
         open_set = self.reads if channel == "ar" else self.writes
         if item.ident in open_set:
             self.violation(f"{name}: ID already outstanding on its channel")
@@ -402,6 +413,14 @@ class MemoryPortMonitor:
                 self._data_beat(*self.leading.popleft())
 
     def _data(self, pins):
+        if self.draining:
+            if self.offered_at_reset.get("w") == pins:
+                del self.offered_at_reset["w"]
+                self.strobed_after_reset += int(pins["wstrb"] != 0)
+            elif pins["wstrb"]:
+                self.violation("a beat owed to a burst cut by the reset carries strobes")
+            else:
+                self.zero_beats += 1
         self.leading.append((self.cycle, pins))
         while self.leading and self.write_data:
             self._data_beat(*self.leading.popleft())
@@ -431,12 +450,23 @@ class MemoryPortMonitor:
             self.violation(f"R beat {item.beats - 1} of id {ident}: RLAST {pins['rlast']}")
         if pins["rlast"]:
             del self.reads[ident]
+            self._retire(item)
 
     def _response(self, pins):
         ident = pins["bid"]
         self.b_responses.append((self.cycle, ident, pins["bresp"]))
-        if self.writes.pop(ident, None) is None:
+        item = self.writes.pop(ident, None)
+        if item is None:
             self.violation(f"B with id {ident} and no write outstanding")
+        else:
+            self._retire(item)
+
+    def _retire(self, item):
+        if id(item) in self.old:
+            self.old.discard(id(item))
+            self.discarded += 1
+            if not self.draining:
+                self.offered_at_reset = {}
 
     # QUERIES
 

@@ -53,9 +53,11 @@ def maint_control(clean, invalidate, set_way=False, way=0):
 
 
 class MemoryEnv(TopEnv):
-    """The cache top with the memory system behind its memory port and the cached reference model."""
+    """The cache top with the memory system behind its memory port and the cached reference model. The memory
+    system is reset once, at power-on; every later reset is one of the tile alone."""
 
     memory_busy = 0.0
+    memory_follows_tile = False
 
     def build_phase(self):
         super().build_phase()
@@ -72,6 +74,7 @@ class MemoryEnv(TopEnv):
     def start(self):
         super().start()
         self.port = MemoryPortMonitor(self.dut, self.log)
+        self.memory.monitor = self.port
 
     def check_phase(self):
         assert not self.port.violations, f"memory port rules broken: {self.port.violations[:5]}"
@@ -629,9 +632,65 @@ class MemoryErrors(CacheTest):
 
 
 @pyuvm.test()
+class RefillErrorKeepsStores(CacheTest):
+    """MS-8, stores: stores that merged into a refill that then fails were answered OKAY, so their bytes are
+    written to memory under their strobes; loads waiting in the MSHR answer SLVERR, and the line is read
+    again afterwards."""
+
+    memory_busy = 0.2
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_dram()
+        rng = random.Random(env.seed + 10)
+        always = [cached_line(33, tag) for tag in (1, 2)]
+        once = [cached_line(34, tag) for tag in (1, 2)]
+        self.fill_lines(always + once, rng)
+        for line in always:
+            env.memory.faults.append(MemoryFault(line, line + LINE_BYTES, DECERR))
+            env.model.memory_faults.append(MemoryFault(line, line + LINE_BYTES, DECERR))
+        # The failures of the lines in once are taken by the stores' own refills, so the model, which does not
+        # know which access refills, is not told of them: for it the stores simply land.
+        for line in once:
+            env.memory.faults.append(MemoryFault(line, line + LINE_BYTES, SLVERR, count=1))
+        for line in always + once:
+            writes_before = len(env.port.writes_to(line))
+            events = []
+            for index in range(6):
+                offset = rng.choice((0, 8, 24, 40, 56)) + rng.randrange(0, 8, 4) * int(index == 5)
+                size = 2 if index == 5 else 3
+                data = bytes(rng.randrange(256) for _ in range(1 << size))
+                events.append(self.issue_write(line + offset, data, ident=index % 4, size=size))
+            if line in always:
+                events.append(self.issue_read(line + 32, 32, ident=5))
+            for event in events:
+                await env.wait_for(event, "access to a line whose refill fails")
+            assert all(event.data.resp == OKAY for event in events[:6]), "a merged store was not answered OKAY"
+            await self.memory_quiet()
+            assert len(env.port.writes_to(line)) == writes_before + 1, "the merged stores were not written once"
+            write = env.port.writes_to(line)[-1]
+            assert write.ident == 8 + (line // LINE_BYTES) % 8 and write.length == 1, "not a line write of ID 8+b"
+            assert env.memory.read(line, LINE_BYTES) == env.model.dram_bytes(line, LINE_BYTES), \
+                f"memory lacks the stores merged into the failed refill of {line:#x}"
+            await self.check_local_error(line)
+        # the lines are read again: always fails, once now returns memory with the stored bytes
+        for line in always:
+            answer = await self.read(line, 64)
+            assert answer.resp == SLVERR
+            await self.check_local_error(line)
+        for line in once:
+            answer = await self.read(line, 64)
+            assert answer.resp == OKAY
+            assert len(env.port.refills_of(line)) == 2
+        await env.settle()
+
+
+@pyuvm.test()
 class ResetMidMiss(CacheTest):
-    """MS-5: tile reset with refills and write-backs outstanding, memory running on; accesses from the
-    first cycle after reset; no old beat is taken as new data."""
+    """MS-5: tile reset with refills and write-backs outstanding and a write burst cut, memory running on;
+    accesses from the first cycle after reset; no old beat is taken as new data, and the cut bursts are
+    closed with zero strobes."""
 
     memory_busy = 0.5
 
@@ -639,37 +698,60 @@ class ResetMidMiss(CacheTest):
         env = self.env
         dut = env.dut
         rng = random.Random(env.seed + 5)
-        lines = [cached_line(set_index, tag) for set_index in (40, 41) for tag in range(24)]
-        self.fill_lines(lines, rng)
+        # Missing stores merge into their MSHRs and write nothing, so the write bursts come from dirty
+        # victims: every way of two sets is made dirty, then misses to those sets evict them.
+        dirty = [cached_line(set_index, tag) for set_index in (40, 41) for tag in range(16)]
+        lines = [cached_line(set_index, tag) for set_index in (40, 41) for tag in range(16, 24)]
+        self.fill_lines(dirty + lines, rng)
         for round_index in range(2):
             await env.reset()
             await self.open_dram()
-            for line in lines[:16]:
-                self.issue_write(line, rng.randrange(1 << 64).to_bytes(8, "little"), size=3,
-                                 ident=rng.randrange(8))
-            for line in lines[16:]:
-                self.issue_read(line, 64, ident=rng.randrange(8))
-            await ClockCycles(dut.clk_i, 100 + 80 * round_index)
+            for line in dirty:
+                await self.write(line, bytes(rng.randrange(256) for _ in range(LINE_BYTES)))
+            await env.settle()
+            stored = {line: env.model.dram_bytes(line, LINE_BYTES) for line in dirty}
+            before = {line: env.memory.read(line, LINE_BYTES) for line in dirty}
+            # write data held at the memory, so the write-back beats wait behind the port when the reset comes
+            env.memory.hold_write_data(True)
+            for index, line in enumerate(lines):
+                self.issue_read(line, 64, ident=index % 8)
+            for _ in range(3000):
+                await RisingEdge(dut.clk_i)
+                if env.port.writes and env.port.reads:
+                    break
+            await ClockCycles(dut.clk_i, 8 + 20 * round_index)
             outstanding = len(env.port.reads) + len(env.port.writes)
+            cut = sum(item.beats <= item.length for item in env.port.writes.values())
             env.drive_reset(True)
+            env.memory.hold_write_data(False)
             await ClockCycles(dut.clk_i, 4)
             env.reset_models()
             env.drive_reset(False)
             # from the first cycle after reset: a load with no region yet, which faults
-            first = self.issue_read(lines[16], 64, ident=1)
+            first = self.issue_read(lines[0], 64, ident=1)
             await env.wait_for(first, "load in the first cycle after reset")
             assert first.data.resp == SLVERR
             await self.open_dram()
             # the lines whose refills the reset cut, read again while old responses may still arrive
-            events = [self.issue_read(line, 64, ident=index % 8) for index, line in enumerate(lines[16:])]
+            events = [self.issue_read(line, 64, ident=index % 8) for index, line in enumerate(lines)]
             for event in events:
                 await env.wait_for(event, "load after reset")
             await env.settle()
-            cocotb.log.info("round %d: %d transactions open at reset; isolator discarded %d responses and "
-                            "closed bursts with %d zero-strobe beats", round_index, outstanding,
-                            env.memory.discarded, env.memory.zero_beats)
+            await self.memory_quiet()
+            # a victim whose write-back the reset cut holds, byte by byte, its old or its stored value
+            for line in dirty:
+                now = env.memory.read(line, LINE_BYTES)
+                bad = [offset for offset in range(LINE_BYTES) if now[offset] not in (before[line][offset],
+                                                                                    stored[line][offset])]
+                assert not bad, f"line {line:#x}: {len(bad)} bytes neither old nor stored"
+                env.model.load_dram(line, now)
+            cocotb.log.info("round %d: %d transactions open at reset, %d write bursts cut; %d old responses "
+                            "discarded and %d zero-strobe beats so far", round_index, outstanding, cut,
+                            env.port.discarded, env.port.zero_beats)
             assert outstanding, "nothing was outstanding on the memory port when the reset came"
-        assert env.memory.discarded, "no response of a transaction from before a reset reached the isolator"
+            assert cut, "no write burst was open at the memory port when the reset came"
+        assert env.port.discarded, "no response of a transaction from before a reset reached the isolator"
+        assert env.port.zero_beats, "no cut write burst was closed with zero-strobe beats"
 
 
 # RANDOM
@@ -704,7 +786,7 @@ class CachedRandomTraffic(CacheTest):
             await self.store_word(line | ALIAS, ST_COUNTER)
         env.backpressure(0.3)
         hot = rng.sample(lines, 24)
-        # lines whose refills always fail are only ever loaded: a store to one has no specified outcome
+        # lines whose refills always fail: loads answer SLVERR, stores keep their bytes in memory
         failing = [cached_line(set_index, self.tags) for set_index in set_list[:2]]
         self.fill_lines(failing, rng)
         for line in failing:
@@ -716,7 +798,12 @@ class CachedRandomTraffic(CacheTest):
             choice = rng.random()
             if choice < 0.03:
                 line = rng.choice(failing)
-                pending.append(self.issue_read(line + 32 * rng.randrange(2), 32, ident=ident))
+                if rng.random() < 0.5:
+                    pending.append(self.issue_read(line + 32 * rng.randrange(2), 32, ident=ident))
+                else:
+                    addr = line + 8 * rng.randrange(8)
+                    pending.append(self.issue_write(addr, rng.randrange(1 << 64).to_bytes(8, "little"),
+                                                    ident=ident, size=3))
             elif choice < 0.65:
                 line = rng.choice(hot) if rng.random() < 0.4 else rng.choice(lines)
                 pending.append(self._cached(rng, line, ident))

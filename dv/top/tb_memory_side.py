@@ -1,3 +1,4 @@
+import itertools
 import random
 
 import cocotb
@@ -65,42 +66,34 @@ async def latency_order_and_errors(dut):
 
 
 @cocotb.test()
-async def reset_isolation(dut):
-    """A reset with reads outstanding and a write burst cut: the burst is closed with zero strobes, old
-    responses never reach the master, and new addresses wait until the old responses are in."""
+async def monitor_finds_reset_breaches(dut):
+    """Nothing isolates this loop, so a master reset with reads outstanding and a write beat offered breaks
+    the reset rules: the monitor flags the beat withdrawn and the new address issued while old responses are
+    due."""
     master, memory, monitor = await start(dut, busy=0.0)
-    rng = random.Random(6)
-    old = bytes(rng.randrange(256) for _ in range(512))
-    memory.write(BASE, old)
-    for index in range(8):
+    # responses held back, as the master would take old ones for new
+    for source in (memory.r, memory.b):
+        source.set_pause_generator(itertools.repeat(True))
+    for index in range(4):
         master.init_read(BASE + LINE_BYTES * index, LINE_BYTES, arid=index, **LINE)
-    memory.w.set_pause_generator(iter(lambda: rng.random() < 0.9, None))
-    new = bytes(rng.randrange(256) for _ in range(512))
-    master.init_write(BASE, new, awid=2, **LINE)
-    for _ in range(400):
+    memory.hold_write_data(True)
+    master.init_write(BASE + 0x400, bytes(LINE_BYTES), awid=2, **LINE)
+    for _ in range(50):
         await RisingEdge(dut.clk_i)
-        if monitor.writes and 2 <= len(monitor.w_beats) < 16:
+        if int(dut.m_axi_wvalid.value):
             break
-    old_due = max(item.cycle for item in monitor.history if item.channel == "ar") + LATENCY
+    await ClockCycles(dut.clk_i, 2)
     dut.rst_ni.value = 0
     master_reset(master, True)
     await ClockCycles(dut.clk_i, 4)
     dut.rst_ni.value = 1
     master_reset(master, False)
-    memory.w.clear_pause_generator()
-    memory.w.pause = False
-    reset_cycle = monitor.cycle
-    event = master.init_read(BASE, 512, arid=0, **LINE)
-    await event.wait()
-    first_address = [item.cycle for item in monitor.history if item.channel == "ar"][-1]
-    assert first_address >= max(old_due, reset_cycle), "a new address passed while old responses were due"
-    assert 0 < memory.zero_beats < 16, f"{memory.zero_beats} zero-strobe beats closed the cut burst"
-    sent = 16 - memory.zero_beats
-    expected = new[: 32 * sent] + old[32 * sent :]
-    assert event.data.data == expected, "memory does not hold the beats sent before the reset and no other"
-    assert memory.discarded == 9, f"{memory.discarded} old responses discarded, 9 expected"
+    memory.hold_write_data(False)
+    master.init_read(BASE + 0x800, LINE_BYTES, arid=7, **LINE)
     await ClockCycles(dut.clk_i, 2 * LATENCY)
-    assert memory.idle()
+    text = " | ".join(message for _, message in monitor.violations)
+    for expected in ("W payload or valid changed before its handshake", "a new address while old responses are due"):
+        assert expected in text, f"monitor missed: {expected}; it said {text}"
 
 
 @cocotb.test()

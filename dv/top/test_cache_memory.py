@@ -24,6 +24,7 @@ TESTS = [
     "LockUnderRefill",
     "CachedHitLatency",
     "MemoryErrors",
+    "RefillErrorKeepsStores",
     "ResetMidMiss",
     "CachedRandomShort",
     "DramToScratchpad64KiB",
@@ -34,8 +35,6 @@ TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "ResetMidMiss": "nothing is outstanding on the memory port when the test's reset comes, so the cut "
-    "burst and the discarded responses are not reached; the test stops there",
     "DramToScratchpad64KiB": "the DRAM read bursts seen at the memory port do not cover the 64 KiB source: "
     "they start 8 KiB past its first byte",
     "DramTransferReset": "a DRAM transfer cut by a tile reset leaves destination bytes that differ from what "
@@ -68,7 +67,7 @@ def run(tests, seed):
 
 
 def test_memory_side():
-    """The memory side alone: latency, order, errors, the isolator and the port monitor."""
+    """The memory side alone: latency, order, errors and the port monitor, its reset rules included."""
     check("memory_loop_tb", [HERE / "memory_loop_tb.sv"], "dv.top.tb_memory_side", HERE, "memory_loop")
 
 

@@ -163,6 +163,11 @@ module scn_miss_checker
   assert property (ar_miss |-> (m_axi_arlen == 8'(RowsPerLine - 1)) || (m_axi_arlen == 8'd0))
   else $error("miss unit: read of neither a line nor one beat");
 
+  a_line_aligned :
+  assert property ((ar_miss && (m_axi_arlen != 8'd0) |-> (m_axi_araddr[LineOffsetW-1:0] == '0))
+                   and (aw_miss && (m_axi_awlen != 8'd0) |-> (m_axi_awaddr[LineOffsetW-1:0] == '0)))
+  else $error("miss unit: a line transaction that is not line aligned");
+
   a_read_after_write :
   assert property (ar_miss |-> !read_hits_write)
   else $error("miss unit: read of a line whose write is outstanding");

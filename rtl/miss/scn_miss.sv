@@ -104,10 +104,11 @@ module scn_miss
   logic                     aw_valid        [NumBanks];
   logic                     aw_ready        [NumBanks];
   logic                     aw_store        [NumBanks];
+  logic                     aw_line         [NumBanks];
   logic      [  PaddrW-1:0] aw_addr         [NumBanks];
   logic      [    RowW-1:0] wb_row          [NumBanks] [RowsPerLine];
-  logic      [    RowW-1:0] store_data      [NumBanks];
-  logic      [RowBytes-1:0] store_strb      [NumBanks];
+  logic      [    RowW-1:0] store_data      [NumBanks] [RowsPerLine];
+  logic      [RowBytes-1:0] store_strb      [NumBanks] [RowsPerLine];
   logic                     b_valid         [NumBanks];
   logic      [   Mshrs-1:0] answerable      [NumBanks];
   logic      [   Mshrs-1:0] answer_error    [NumBanks];
@@ -209,6 +210,7 @@ module scn_miss
         .aw_valid_o      (aw_valid[bank]),
         .aw_ready_i      (aw_ready[bank]),
         .aw_store_o      (aw_store[bank]),
+        .aw_line_o       (aw_line[bank]),
         .aw_addr_o       (aw_addr[bank]),
         .wb_row_o        (wb_row[bank]),
         .store_data_o    (store_data[bank]),
@@ -413,8 +415,8 @@ module scn_miss
   assign miss_aw_valid = aw_grant_valid;
   assign miss_aw_id = aw_store[aw_grant] ? MshrW'(StoreIdBase + aw_grant) : MshrW'(aw_grant);
   assign miss_aw_addr = aw_addr[aw_grant];
-  assign miss_aw_len = aw_store[aw_grant] ? '0 : AxiLenW'(RowsPerLine - 1);
-  assign miss_aw_cached = !aw_store[aw_grant];
+  assign miss_aw_len = aw_line[aw_grant] ? AxiLenW'(RowsPerLine - 1) : '0;
+  assign miss_aw_cached = aw_line[aw_grant];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_aw_ready
     assign aw_ready[bank] = aw_take && (aw_grant == BankW'(bank));
@@ -424,6 +426,7 @@ module scn_miss
   // Writes leave in the order their addresses were taken; a line has two beats, a store one.
   logic [           BankW-1:0] worder_bank_q  [WriteOrderDepth];
   logic                        worder_store_q [WriteOrderDepth];
+  logic                        worder_line_q  [WriteOrderDepth];
   logic [  WriteOrderPtrW-1:0] worder_head_q;
   logic [  WriteOrderPtrW-1:0] worder_tail_q;
   logic [WriteOrderCountW-1:0] worder_count_q;
@@ -431,13 +434,15 @@ module scn_miss
   logic                        w_pop;
   logic [           BankW-1:0] w_bank;
   logic                        w_store;
+  logic                        w_line;
 
   assign w_bank = worder_bank_q[worder_head_q];
   assign w_store = worder_store_q[worder_head_q];
+  assign w_line = worder_line_q[worder_head_q];
   assign miss_w_valid = (worder_count_q != '0);
-  assign miss_w_data = w_store ? store_data[w_bank] : wb_row[w_bank][w_beat_q];
-  assign miss_w_strb = w_store ? store_strb[w_bank] : '1;
-  assign miss_w_last = w_store || w_beat_q;
+  assign miss_w_data = w_store ? store_data[w_bank][w_beat_q] : wb_row[w_bank][w_beat_q];
+  assign miss_w_strb = w_store ? store_strb[w_bank][w_beat_q] : '1;
+  assign miss_w_last = !w_line || w_beat_q;
   assign w_pop = miss_w_valid && miss_w_ready && miss_w_last;
 
   always_ff @(posedge clk_i) begin
@@ -460,6 +465,7 @@ module scn_miss
     if (aw_take) begin
       worder_bank_q[worder_tail_q]  <= aw_grant;
       worder_store_q[worder_tail_q] <= aw_store[aw_grant];
+      worder_line_q[worder_tail_q]  <= aw_line[aw_grant];
     end
   end
 

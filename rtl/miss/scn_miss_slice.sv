@@ -40,13 +40,14 @@ module scn_miss_slice
     // WRITE ADDRESS, write-back line or non-cacheable store
     output logic              aw_valid_o,
     input  logic              aw_ready_i,
-    output logic              aw_store_o,
+    output logic              aw_store_o,  // an MSHR's write, ID 8+b
+    output logic              aw_line_o,   // two beats, else one
     output logic [PaddrW-1:0] aw_addr_o,
 
     // WRITE DATA, read while the write is outstanding
     output logic [    RowW-1:0] wb_row_o    [RowsPerLine],
-    output logic [    RowW-1:0] store_data_o,
-    output logic [RowBytes-1:0] store_strb_o,
+    output logic [    RowW-1:0] store_data_o[RowsPerLine],
+    output logic [RowBytes-1:0] store_strb_o[RowsPerLine],
 
     // WRITE RESPONSE
     input logic b_valid_i,
@@ -100,7 +101,8 @@ module scn_miss_slice
   logic [Mshrs-1:0] fill0_q;  // row 0 fill issued
   logic [Mshrs-1:0] fill1_q;  // row 1 fill issued
   logic [Mshrs-1:0] filled_q;  // row 1 fill answered
-  logic [Mshrs-1:0] store_b_q;  // non-cacheable store answered by memory
+  logic [Mshrs-1:0] store_b_q;  // the MSHR's write answered by memory
+  logic [Mshrs-1:0] flush_sent_q;  // merged stores of a failed refill sent
   logic row_q[Mshrs];
   logic [ReqTagW-1:0] rtag_q[Mshrs];
   logic [RowW-1:0] buffer_q[Mshrs][RowsPerLine];
@@ -292,16 +294,24 @@ module scn_miss_slice
   );
 
   // WRITE ADDRESS
-  // The write-back line goes first; a non-cacheable store waits for a write-back of its line.
+  // The write-back line goes first; an MSHR's write waits for a write-back of its line. A non-cacheable
+  // store and the merged stores of a failed refill share the bank's ID 8+b, so one is in flight at a time.
+  logic [   Mshrs-1:0] has_stores;
+  logic [   Mshrs-1:0] flush_want;
   logic [   Mshrs-1:0] aw_want;
   logic [MshrSelW-1:0] aw_pick;
   logic                aw_wb;
+  logic                writer_busy_q;
+  logic [MshrSelW-1:0] writer_q;
 
   always_comb begin
     aw_pick = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      aw_want[m] = valid_q[m] && uncached_q[m] && write_q[m] && ar_wait_q[m] &&
-          !wb_conflict(tag_q[m], set_q[m]);
+      has_stores[m] = |{mask_q[m][0], mask_q[m][1]};
+      flush_want[m] = valid_q[m] && !uncached_q[m] && error_q[m] && data_q[m] && !open_q[m]
+          && has_stores[m] && !flush_sent_q[m];
+      aw_want[m] = ((valid_q[m] && uncached_q[m] && write_q[m] && ar_wait_q[m]) || flush_want[m])
+          && !writer_busy_q && !wb_conflict(tag_q[m], set_q[m]);
       if (aw_want[m]) begin
         aw_pick = MshrSelW'(m);
       end
@@ -311,11 +321,32 @@ module scn_miss_slice
   assign aw_wb = wb_valid_q && wb_copied && !wb_aw_q;
   assign aw_valid_o = aw_wb || (|aw_want);
   assign aw_store_o = !aw_wb;
+  assign aw_line_o = aw_wb || !uncached_q[aw_pick];
   assign aw_addr_o = aw_wb ? line_addr(
       wb_tag_q, wb_set_q
   ) : (line_addr(
       tag_q[aw_pick], set_q[aw_pick]
-  ) | (PaddrW'(row_q[aw_pick]) << RowOffsetW));
+  ) | (PaddrW'(row_q[aw_pick] && uncached_q[aw_pick]) << RowOffsetW));
+
+  logic aw_take_mshr;
+
+  assign aw_take_mshr = aw_valid_o && !aw_wb && aw_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      writer_busy_q <= 1'b0;
+    end else if (aw_take_mshr) begin
+      writer_busy_q <= 1'b1;
+    end else if (b_valid_i && b_store_i) begin
+      writer_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take_mshr) begin
+      writer_q <= aw_pick;
+    end
+  end
 
   // The one non-cacheable store of the bank
   logic [MshrSelW-1:0] store_mshr;
@@ -330,8 +361,11 @@ module scn_miss_slice
   end
 
   assign wb_row_o = wb_data_q;
-  assign store_data_o = buffer_q[store_mshr][row_q[store_mshr]];
-  assign store_strb_o = mask_q[store_mshr][row_q[store_mshr]];
+  // A store's one beat is its own row; a failed refill writes both rows under their masks.
+  assign store_data_o[0] = buffer_q[writer_q][uncached_q[writer_q]?row_q[writer_q] : 1'b0];
+  assign store_strb_o[0] = mask_q[writer_q][uncached_q[writer_q]?row_q[writer_q] : 1'b0];
+  assign store_data_o[1] = buffer_q[writer_q][1];
+  assign store_strb_o[1] = mask_q[writer_q][1];
 
   // ANSWERS
   always_comb begin
@@ -357,7 +391,8 @@ module scn_miss_slice
             ? (store_b_q[m] && store_taken_i && (store_mshr == MshrSelW'(m)))
             : (data_q[m] && !loads_pending_i[m]));
       end else begin
-        release_mshr[m] = valid_q[m] && filled_q[m] && !loads_pending_i[m];
+        release_mshr[m] = valid_q[m] && filled_q[m] && !loads_pending_i[m]
+            && !(error_q[m] && has_stores[m] && !store_b_q[m]);
       end
     end
   end
@@ -378,24 +413,26 @@ module scn_miss_slice
       fill1_q   <= '0;
       filled_q  <= '0;
       store_b_q <= '0;
+      flush_sent_q <= '0;
     end else begin
       for (int m = 0; m < Mshrs; m++) begin
         // Allocation
         if (claim_hit[m] && claim.alloc) begin
-          valid_q[m]    <= 1'b1;
-          open_q[m]     <= !claim.uncached;
-          uncached_q[m] <= claim.uncached;
-          write_q[m]    <= claim.write;
-          loads_q[m]    <= !claim.write;
-          ar_wait_q[m]  <= 1'b1;
-          beat_q[m]     <= 1'b0;
-          data_q[m]     <= 1'b0;
-          error_q[m]    <= 1'b0;
-          copy_q[m]     <= claim_dirty;
-          fill0_q[m]    <= 1'b0;
-          fill1_q[m]    <= 1'b0;
-          filled_q[m]   <= 1'b0;
-          store_b_q[m]  <= 1'b0;
+          valid_q[m]      <= 1'b1;
+          open_q[m]       <= !claim.uncached;
+          uncached_q[m]   <= claim.uncached;
+          write_q[m]      <= claim.write;
+          loads_q[m]      <= !claim.write;
+          ar_wait_q[m]    <= 1'b1;
+          beat_q[m]       <= 1'b0;
+          data_q[m]       <= 1'b0;
+          error_q[m]      <= 1'b0;
+          copy_q[m]       <= claim_dirty;
+          fill0_q[m]      <= 1'b0;
+          fill1_q[m]      <= 1'b0;
+          filled_q[m]     <= 1'b0;
+          store_b_q[m]    <= 1'b0;
+          flush_sent_q[m] <= 1'b0;
         end else if (release_mshr[m]) begin
           valid_q[m] <= 1'b0;
           open_q[m]  <= 1'b0;
@@ -421,10 +458,17 @@ module scn_miss_slice
             end
           end
 
-          // Non-cacheable store answered by memory
-          if (b_valid_i && b_store_i && (store_mshr == MshrSelW'(m)) && uncached_q[m] && write_q[m]) begin
+          // Merged stores of a failed refill sent
+          if (aw_take_mshr && (aw_pick == MshrSelW'(m)) && !uncached_q[m]) begin
+            flush_sent_q[m] <= 1'b1;
+          end
+
+          // The MSHR's write answered by memory
+          if (b_valid_i && b_store_i && writer_busy_q && (writer_q == MshrSelW'(m))) begin
             store_b_q[m] <= 1'b1;
-            error_q[m]   <= b_error_i;
+            if (uncached_q[m]) begin
+              error_q[m] <= b_error_i;
+            end
           end
 
           // Copy-out of the victim done
@@ -581,7 +625,7 @@ module scn_miss_slice
   // A refill or non-cacheable read is reported at its last beat, a store or write-back at its response.
   logic [MshrSelW-1:0] error_mshr;
 
-  assign error_mshr = (b_valid_i && b_store_i) ? store_mshr : r_mshr_i;
+  assign error_mshr = (b_valid_i && b_store_i) ? writer_q : r_mshr_i;
   assign error_o = (r_valid_i && r_last_i && (r_error_i || error_q[r_mshr_i]))
       || (b_valid_i && b_error_i);
   assign error_addr_o = (b_valid_i && b_error_i && !b_store_i) ? line_addr(

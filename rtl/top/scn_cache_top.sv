@@ -4,6 +4,7 @@ module scn_cache_top
 (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             mem_rst_ni,
     input logic [TileW-1:0] tile_id_i,
 
     // CORE PORT, AXI4 SLAVE
@@ -115,6 +116,44 @@ module scn_cache_top
     output logic irq_o
 );
 
+
+  // TILE TO ISOLATOR
+  logic [  MemIdW-1:0] tile_axi_awid;
+  logic [  PaddrW-1:0] tile_axi_awaddr;
+  logic [         7:0] tile_axi_awlen;
+  logic [         2:0] tile_axi_awsize;
+  logic [         1:0] tile_axi_awburst;
+  logic                tile_axi_awlock;
+  logic [         3:0] tile_axi_awcache;
+  logic [         2:0] tile_axi_awprot;
+  logic                tile_axi_awvalid;
+  logic                tile_axi_awready;
+  logic [AxiDataW-1:0] tile_axi_wdata;
+  logic [AxiStrbW-1:0] tile_axi_wstrb;
+  logic                tile_axi_wlast;
+  logic                tile_axi_wvalid;
+  logic                tile_axi_wready;
+  logic [  MemIdW-1:0] tile_axi_bid;
+  logic [         1:0] tile_axi_bresp;
+  logic                tile_axi_bvalid;
+  logic                tile_axi_bready;
+  logic [  MemIdW-1:0] tile_axi_arid;
+  logic [  PaddrW-1:0] tile_axi_araddr;
+  logic [         7:0] tile_axi_arlen;
+  logic [         2:0] tile_axi_arsize;
+  logic [         1:0] tile_axi_arburst;
+  logic                tile_axi_arlock;
+  logic [         3:0] tile_axi_arcache;
+  logic [         2:0] tile_axi_arprot;
+  logic                tile_axi_arvalid;
+  logic                tile_axi_arready;
+  logic [  MemIdW-1:0] tile_axi_rid;
+  logic [AxiDataW-1:0] tile_axi_rdata;
+  logic [         1:0] tile_axi_rresp;
+  logic                tile_axi_rlast;
+  logic                tile_axi_rvalid;
+  logic                tile_axi_rready;
+
   scn_tile #(
       .Spm(1'b0)
   ) u_tile (
@@ -158,41 +197,41 @@ module scn_cache_top
       .s_axi_rlast   (s_axi_rlast),
       .s_axi_rvalid  (s_axi_rvalid),
       .s_axi_rready  (s_axi_rready),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arlock  (m_axi_arlock),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
+      .m_axi_awid    (tile_axi_awid),
+      .m_axi_awaddr  (tile_axi_awaddr),
+      .m_axi_awlen   (tile_axi_awlen),
+      .m_axi_awsize  (tile_axi_awsize),
+      .m_axi_awburst (tile_axi_awburst),
+      .m_axi_awlock  (tile_axi_awlock),
+      .m_axi_awcache (tile_axi_awcache),
+      .m_axi_awprot  (tile_axi_awprot),
+      .m_axi_awvalid (tile_axi_awvalid),
+      .m_axi_awready (tile_axi_awready),
+      .m_axi_wdata   (tile_axi_wdata),
+      .m_axi_wstrb   (tile_axi_wstrb),
+      .m_axi_wlast   (tile_axi_wlast),
+      .m_axi_wvalid  (tile_axi_wvalid),
+      .m_axi_wready  (tile_axi_wready),
+      .m_axi_bid     (tile_axi_bid),
+      .m_axi_bresp   (tile_axi_bresp),
+      .m_axi_bvalid  (tile_axi_bvalid),
+      .m_axi_bready  (tile_axi_bready),
+      .m_axi_arid    (tile_axi_arid),
+      .m_axi_araddr  (tile_axi_araddr),
+      .m_axi_arlen   (tile_axi_arlen),
+      .m_axi_arsize  (tile_axi_arsize),
+      .m_axi_arburst (tile_axi_arburst),
+      .m_axi_arlock  (tile_axi_arlock),
+      .m_axi_arcache (tile_axi_arcache),
+      .m_axi_arprot  (tile_axi_arprot),
+      .m_axi_arvalid (tile_axi_arvalid),
+      .m_axi_arready (tile_axi_arready),
+      .m_axi_rid     (tile_axi_rid),
+      .m_axi_rdata   (tile_axi_rdata),
+      .m_axi_rresp   (tile_axi_rresp),
+      .m_axi_rlast   (tile_axi_rlast),
+      .m_axi_rvalid  (tile_axi_rvalid),
+      .m_axi_rready  (tile_axi_rready),
       .noc_out_valid (noc_out_valid),
       .noc_out_class (noc_out_class),
       .noc_out_head  (noc_out_head),
@@ -218,6 +257,83 @@ module scn_cache_top
       .apb_pready    (apb_pready),
       .apb_pslverr   (apb_pslverr),
       .irq_o         (irq_o)
+  );
+
+  // MEMORY PORT ISOLATION
+  scn_mem_isolator u_isolator (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .mem_rst_ni(mem_rst_ni),
+      .s_axi_awid(tile_axi_awid),
+      .s_axi_awaddr(tile_axi_awaddr),
+      .s_axi_awlen(tile_axi_awlen),
+      .s_axi_awsize(tile_axi_awsize),
+      .s_axi_awburst(tile_axi_awburst),
+      .s_axi_awlock(tile_axi_awlock),
+      .s_axi_awcache(tile_axi_awcache),
+      .s_axi_awprot(tile_axi_awprot),
+      .s_axi_awvalid(tile_axi_awvalid),
+      .s_axi_awready(tile_axi_awready),
+      .s_axi_wdata(tile_axi_wdata),
+      .s_axi_wstrb(tile_axi_wstrb),
+      .s_axi_wlast(tile_axi_wlast),
+      .s_axi_wvalid(tile_axi_wvalid),
+      .s_axi_wready(tile_axi_wready),
+      .s_axi_bid(tile_axi_bid),
+      .s_axi_bresp(tile_axi_bresp),
+      .s_axi_bvalid(tile_axi_bvalid),
+      .s_axi_bready(tile_axi_bready),
+      .s_axi_arid(tile_axi_arid),
+      .s_axi_araddr(tile_axi_araddr),
+      .s_axi_arlen(tile_axi_arlen),
+      .s_axi_arsize(tile_axi_arsize),
+      .s_axi_arburst(tile_axi_arburst),
+      .s_axi_arlock(tile_axi_arlock),
+      .s_axi_arcache(tile_axi_arcache),
+      .s_axi_arprot(tile_axi_arprot),
+      .s_axi_arvalid(tile_axi_arvalid),
+      .s_axi_arready(tile_axi_arready),
+      .s_axi_rid(tile_axi_rid),
+      .s_axi_rdata(tile_axi_rdata),
+      .s_axi_rresp(tile_axi_rresp),
+      .s_axi_rlast(tile_axi_rlast),
+      .s_axi_rvalid(tile_axi_rvalid),
+      .s_axi_rready(tile_axi_rready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready)
   );
 
 endmodule

@@ -56,7 +56,12 @@ through `sw/include/scn_regs.h`.
   write-back buffer (one line per bank), non-cacheable DRAM loads and stores, and the 256-bit AXI4 master
   shared in round robin with NI-out's DRAM bursts. Clean, invalidate and both, by address or by set and
   way, from the maintenance registers. The reconfiguration walk writes dirty lines back, waits out refills
-  of the way and can be aborted.
+  of the way and can be aborted. A refill that fails writes the bytes of the stores merged into it to
+  memory under their strobes.
+- Memory port isolation (cache build): `scn_mem_isolator`, on the port's own reset `mem_rst_ni`, keeps the
+  AXI rules through a reset of the tile alone. It holds addresses and write data in slices the tile's reset
+  does not clear, closes cut write bursts with zero-strobe beats and discards old responses before a new
+  address leaves. It adds one cycle to addresses and write data at full rate, none to responses.
 - Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
   acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
@@ -125,12 +130,6 @@ may be up to two cycles late.
   expected failure: the DRAM read bursts seen at the memory port start 8 KiB past the source's first byte.
 - `DramTransferReset` fails and is kept as an expected failure: a DRAM transfer cut by a tile reset leaves
   destination bytes that differ from what the model expects. The cause is not found yet.
-- `ResetMidMiss` fails and is kept as an expected failure: nothing is outstanding on the memory port when the
-  test's reset comes, so the cut write burst and the discarded responses (MS-5) are not exercised at the top
-  level. The isolator that closes a cut burst belongs to the memory system, as the specification says, and
-  only its testbench model exists.
-- A refill that gets an error response loses the bytes of stores that had merged into its MSHR and were
-  answered OKAY. Only the error log shows it.
 - MSHRs and write-back lines are split per bank (two and one), so a bank with both MSHRs busy nacks a miss
   while other banks have free ones. Miss answers share the core port's remote return path and wait while
   NI-out returns data, with no starvation bound.
