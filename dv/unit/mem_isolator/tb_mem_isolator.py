@@ -24,6 +24,7 @@ CACHE_NONE = 0b0000
 MISS_IDS = list(range(16))
 DMA_IDS = list(range(16, 32))
 PLAIN = AxiProt(0)
+WATCHDOG_US = 200  # a hang fails the test, it never runs out the harness's time
 
 
 class TileSide:
@@ -89,7 +90,7 @@ def deltas(before, after):
 # NORMAL OPERATION
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def SliceCost(dut):
     """Back-to-back reads and a 16-beat write with the memory always ready: each address and data beat
     reaches memory one cycle after the tile hands it over, at the tile's rate; responses pass in the same
@@ -133,7 +134,7 @@ async def SliceCost(dut):
 # RESETS OF THE TILE SIDE
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def ResetWithAddressHeld(dut):
     """Memory holds AWREADY, ARREADY and WREADY low while the tile resets: the offered address and beat stay
     up across the reset, the burst is closed with zero strobes, and a read issued in the first cycle after
@@ -172,7 +173,7 @@ async def ResetWithAddressHeld(dut):
     bench.check_port()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def RandomResets(dut):
     """Lines, single beats and DMA bursts both ways with backpressure on every channel, and a reset of the
     tile side at a random point of each round: old data never reaches the tile, finished writes are in
