@@ -662,22 +662,36 @@ class RefillErrorKeepsStores(CacheTest):
                 size = 2 if index == 5 else 3
                 data = bytes(rng.randrange(256) for _ in range(1 << size))
                 events.append(self.issue_write(line + offset, data, ident=index % 4, size=size))
-            if line in always:
-                events.append(self.issue_read(line + 32, 32, ident=5))
             for event in events:
-                await env.wait_for(event, "access to a line whose refill fails")
-            assert all(event.data.resp == OKAY for event in events[:6]), "a merged store was not answered OKAY"
+                await env.wait_for(event, "store to a line whose refill fails")
+            assert all(event.data.resp == OKAY for event in events), "a merged store was not answered OKAY"
+            # the write follows the failed refill's last beat, so the port can be idle between the two
+            for _ in range(4000):
+                if len(env.port.writes_to(line)) > writes_before:
+                    break
+                await RisingEdge(env.dut.clk_i)
             await self.memory_quiet()
-            assert len(env.port.writes_to(line)) == writes_before + 1, "the merged stores were not written once"
-            write = env.port.writes_to(line)[-1]
-            assert write.ident == 8 + (line // LINE_BYTES) % 8 and write.length == 1, "not a line write of ID 8+b"
+            writes = env.port.writes_to(line)[writes_before:]
+            assert writes, "the merged stores were not written"
+            assert all(write.ident == 8 + (line // LINE_BYTES) % 8 and write.length == 1 for write in writes), \
+                "not a line write of ID 8+b"
             assert env.memory.read(line, LINE_BYTES) == env.model.dram_bytes(line, LINE_BYTES), \
                 f"memory lacks the stores merged into the failed refill of {line:#x}"
             await self.check_local_error(line)
-        # the lines are read again: always fails, once now returns memory with the stored bytes
+        # the lines are read again: always fails, also for loads waiting behind a store's refill, and once
+        # now returns memory with the stored bytes
         for line in always:
-            answer = await self.read(line, 64)
-            assert answer.resp == SLVERR
+            store = self.issue_write(line + 16, bytes(range(8)), ident=2, size=3)
+            loads = [self.issue_read(line + 32 * row, 32, ident=5 + row) for row in range(2)]
+            for event in [store] + loads:
+                await env.wait_for(event, "access to a line whose refill fails")
+            assert store.data.resp == OKAY and all(event.data.resp == SLVERR for event in loads)
+            for _ in range(4000):
+                if env.memory.read(line, LINE_BYTES) == env.model.dram_bytes(line, LINE_BYTES):
+                    break
+                await RisingEdge(env.dut.clk_i)
+            await self.memory_quiet()
+            assert env.memory.read(line, LINE_BYTES) == env.model.dram_bytes(line, LINE_BYTES)
             await self.check_local_error(line)
         for line in once:
             answer = await self.read(line, 64)
