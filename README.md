@@ -152,7 +152,7 @@ may be up to two cycles late.
   `CachedRandomLong` (`make test-slow`) has not been run against the miss unit.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 43 planted faults in `dv/mutants.tsv`, 22 are in control logic and 21 in data paths. M44 survives
+- Of the 47 planted faults in `dv/mutants.tsv`, 24 are in control logic and 23 in data paths. M44 survives
   because it is equivalent (a one-bit pointer), shown with Yosys's equivalence passes rather than eqy, and is
   waived in `dv/mutants_waived.txt`.
 - A CI run took 28 minutes on eight cores while a synthesis run shared the machine: `make test` 18 minutes
