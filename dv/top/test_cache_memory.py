@@ -24,6 +24,7 @@ TESTS = [
     "LockUnderRefill",
     "CachedHitLatency",
     "MemoryErrors",
+    "RefillErrorKeepsStores",
     "ResetMidMiss",
     "CachedRandomShort",
     "DramToScratchpad64KiB",
@@ -34,8 +35,6 @@ TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "ResetMidMiss": "nothing is outstanding on the memory port when the test's reset comes, so the cut "
-    "burst and the discarded responses are not reached; the test stops there",
     "DramToScratchpad64KiB": "streams 25.6 bytes per cycle against the target of 28: the loopback WRITEs "
     "wait at NI-in, whose one bank-op slot a cycle goes to the ACK add of an earlier packet, and the first 16 "
     "bursts return in any order while the reader takes them in order",
@@ -67,7 +66,7 @@ def run(tests, seed):
 
 
 def test_memory_side():
-    """The memory side alone: latency, order, errors, the isolator and the port monitor."""
+    """The memory side alone: latency, order, errors and the port monitor, its reset rules included."""
     check("memory_loop_tb", [HERE / "memory_loop_tb.sv"], "dv.top.tb_memory_side", HERE, "memory_loop")
 
 
