@@ -163,6 +163,7 @@ class Inputs:
     transfer: tuple | None = None  # (write, addr, data, strb) of a completing access
     reports: list = field(default_factory=lambda: [None] * NUM_REPORTERS)
     inc_read: int | None = None  # tile index read by NI-out
+    inc_follow_read: int | None = None  # tile index read by the queue follow-on port
     reconf_busy: int = 0
     reconf_done: int = 0
     maint_busy: int = 0
@@ -195,6 +196,7 @@ class CsrModel:
         self.first_valid = 0
         self.first_class = 0
         self.inc_pending = None  # expected NI-out data this cycle
+        self.inc_follow_pending = None  # expected follow-on port data this cycle
         self.scrub_passes = 0
         self.scrub_rows = 0
         self.scrub_corrected = 0
@@ -353,3 +355,5 @@ class CsrModel:
         if inc_write is not None:
             self.inc_table[inc_write[0]] = inc_write[1]
         self.inc_pending = None if inputs.inc_read is None else self.inc_table.get(inputs.inc_read, 0)
+        follow = inputs.inc_follow_read
+        self.inc_follow_pending = None if follow is None else self.inc_table.get(follow, 0)

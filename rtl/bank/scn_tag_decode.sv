@@ -216,7 +216,6 @@ module scn_tag_decode
       .req_i      (req_i),
       .meta_i     (queue_meta),
       .line_i     (slot_line_o),
-      .tile_id_i  (tile_id_i),
       .op_o       (queue_op),
       .resp_o     (queue_resp),
       .meta_o     (queue_next),

@@ -64,6 +64,11 @@ module scn_csr
     input  logic [       TileW-1:0] inc_read_tile_i,
     output logic [IncarnationW-1:0] inc_read_data_o,
 
+    // INCARNATION TABLE, queue follow-on read port
+    input  logic                    inc_follow_read_i,
+    input  logic [       TileW-1:0] inc_follow_tile_i,
+    output logic [IncarnationW-1:0] inc_follow_data_o,
+
     output csr_config_t config_o
 );
 
@@ -582,8 +587,43 @@ module scn_csr
     end
   end
 
-  assign inc_table_data          = inc_read_written_q ? inc_ram_data : '0;
-  assign inc_read_data_o         = inc_bypass_q ? inc_bypass_data_q : inc_table_data;
+  assign inc_table_data  = inc_read_written_q ? inc_ram_data : '0;
+  assign inc_read_data_o = inc_bypass_q ? inc_bypass_data_q : inc_table_data;
+
+  // Queue deliveries read a second copy of the table, so they never wait for NI-out or the APB.
+  logic [IncarnationW-1:0] inc_follow_ram_data;
+  logic                    inc_follow_written_q;
+  logic                    inc_follow_bypass_q;
+
+  scn_ram_1r1w #(
+      .Depth(NumTiles),
+      .Width(IncarnationW)
+  ) u_inc_follow_table (
+      .clk_i  (clk_i),
+      .re_i   (inc_follow_read_i),
+      .raddr_i(inc_follow_tile_i),
+      .rdata_o(inc_follow_ram_data),
+      .we_i   (inc_write),
+      .waddr_i(inc_index_q),
+      .wdata_i(pwdata[IncarnationW-1:0])
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inc_follow_written_q <= 1'b0;
+      inc_follow_bypass_q  <= 1'b0;
+    end else if (inc_follow_read_i) begin
+      inc_follow_written_q <= inc_written_q[inc_follow_tile_i];
+      inc_follow_bypass_q  <= inc_write && (inc_follow_tile_i == inc_index_q);
+    end
+  end
+
+  always_comb begin
+    inc_follow_data_o = inc_follow_written_q ? inc_follow_ram_data : '0;
+    if (inc_follow_bypass_q) begin
+      inc_follow_data_o = inc_bypass_data_q;
+    end
+  end
 
   // OUTPUTS
   assign irq_o                   = interrupt && irq_enable_q;

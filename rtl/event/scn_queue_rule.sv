@@ -9,7 +9,6 @@ module scn_queue_rule
     /* verilator lint_on UNUSEDSIGNAL */
     input queue_meta_t              meta_i,
     input logic        [PaddrW-1:0] line_i,       // descriptor line, own window
-    input logic        [ TileW-1:0] tile_id_i,
 
     output data_op_e      op_o,
     output bank_resp_e    resp_o,
@@ -47,28 +46,29 @@ module scn_queue_rule
   // OPERANDS
   logic         [ WordW-1:0] item;
   logic         [PaddrW-1:0] response;
-  logic         [ WordW-1:0] side;
-  logic                      ack_used;
+  logic         [ TileW-1:0] response_tile;
+  queue_side_t               side;
+  logic                      core_packet;
   logic                      response_ok;
+  logic                      local_stamp;
   queue_entry_t              entry;
 
   assign item = req_i.data[QueueEnqueueWord*WordW+:WordW];
   assign response = req_i.data[QueueDequeueWord*WordW+:PaddrW];
-  assign side = req_i.data[QueueSideSlot*WordW+:WordW];
-  assign ack_used = (requester_i == ReqNiIn) && side[IncarnationW];
+  assign response_tile = response[TileBit-1:TileLsb];
+  assign side = queue_side_t'(req_i.data[QueueSideSlot*WordW+:WordW]);
+  assign core_packet = (requester_i == ReqNiIn) && side.core;
+  assign response_ok = response[TileBit] && !((requester_i == ReqNiIn) && side.ack_used);
 
-  // The local core delivers only into its own window, where the own incarnation stamps the entry.
-  always_comb begin
-    response_ok = response[TileBit] && !ack_used;
-    if (requester_i == ReqCore) begin
-      response_ok = response[TileBit] && (response[TileBit-1:TileLsb] == tile_id_i);
-    end
-  end
+  // A core remote dequeue carries its source's own stamp, which is right only for a response on that
+  // tile, so any other response is stamped here like a local core dequeue.
+  assign local_stamp = (requester_i == ReqCore)
+      || (core_packet && (response_tile != side.source_tile));
 
   assign entry = '{
           unused: '0,
           domain: req_i.owner,
-          incarnation: (requester_i == ReqCore) ? '0 : side[IncarnationW-1:0],
+          incarnation: local_stamp ? '0 : side.incarnation,
           addr: {response[PaddrW-1:3], 3'b000}
       };
 
@@ -169,7 +169,7 @@ module scn_queue_rule
           deliver: deliver,
           from_entry: from_entry,
           failure: failure,
-          own_stamp: (requester_i == ReqCore) && dequeue,
+          local_stamp: local_stamp && dequeue,
           addr: failure ? (line_i + PaddrW'(QueueFailureWord * WordBytes)) : entry_addr,
           way: req_i.way,
           owner: req_i.owner,
@@ -177,6 +177,6 @@ module scn_queue_rule
       };
 
   logic unused;
-  assign unused = ^{side[WordW-1:IncarnationW+1], meta_i.unused};
+  assign unused = ^{side.unused, meta_i.unused};
 
 endmodule

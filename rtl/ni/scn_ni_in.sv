@@ -15,7 +15,12 @@ module scn_ni_in
     scn_art_lookup_if.client  art_lookup,
     scn_core_reply_if.ni_in   core_reply,
     scn_queue_follow_if.ni_in follow,
-    scn_err_if.reporter       err
+    scn_err_if.reporter       err,
+
+    // INCARNATION TABLE, follow-on read port answered the next cycle
+    output logic                    inc_read_o,
+    output logic [       TileW-1:0] inc_read_tile_o,
+    input  logic [IncarnationW-1:0] inc_read_data_i
 );
 
   localparam int unsigned NumReports = 5;
@@ -191,22 +196,25 @@ module scn_ni_in
 
   // QUEUE FOLLOW-ON
   scn_ni_in_follow u_follow (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_id_i     (tile_id_i),
-      .incarnation_i (config_i.incarnation),
-      .record_valid_i(follow.valid),
-      .record_i      (follow.record),
-      .record_ready_o(follow.ready),
-      .op_valid_o    (follow_op_valid),
-      .op_bank_o     (follow_op_bank),
-      .op_req_o      (follow_op),
-      .op_taken_i    (follow_op_taken),
-      .rsp_valid_i   (follow_rsp),
-      .rsp_i         (bank_rsp.rsp),
-      .out_valid_o   (follow_out_valid),
-      .out_flit_o    (follow_out_flit),
-      .out_ready_i   (follow_out_ready)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .incarnation_i  (config_i.incarnation),
+      .record_valid_i (follow.valid),
+      .record_i       (follow.record),
+      .record_ready_o (follow.ready),
+      .inc_read_o     (inc_read_o),
+      .inc_read_tile_o(inc_read_tile_o),
+      .inc_read_data_i(inc_read_data_i),
+      .op_valid_o     (follow_op_valid),
+      .op_bank_o      (follow_op_bank),
+      .op_req_o       (follow_op),
+      .op_taken_i     (follow_op_taken),
+      .rsp_valid_i    (follow_rsp),
+      .rsp_i          (bank_rsp.rsp),
+      .out_valid_o    (follow_out_valid),
+      .out_flit_o     (follow_out_flit),
+      .out_ready_i    (follow_out_ready)
   );
 
   assign follow.reserve_bank = request_op_bank;

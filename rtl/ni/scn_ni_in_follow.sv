@@ -12,6 +12,11 @@ module scn_ni_in_follow
     input  queue_follow_t record_i,
     output logic          record_ready_o,
 
+    // Incarnation table, answered the next cycle
+    output logic                    inc_read_o,
+    output logic [       TileW-1:0] inc_read_tile_o,
+    input  logic [IncarnationW-1:0] inc_read_data_i,
+
     // Bank ops
     output logic                  op_valid_o,
     output logic      [BankW-1:0] op_bank_o,
@@ -36,6 +41,7 @@ module scn_ni_in_follow
 
   typedef enum logic [2:0] {
     FollowIdle,
+    FollowStamp,
     FollowIssue,
     FollowWait,
     FollowHead,
@@ -49,15 +55,26 @@ module scn_ni_in_follow
   logic                      poison_q;
 
   // RECORD
-  // The own incarnation stamps a local core dequeue as its entry is written or delivered.
+  // A dequeue stamped here takes the own incarnation for the own window, else the table's entry for
+  // its response tile, which costs one cycle before the op issues.
   queue_follow_t             taken;
+  queue_entry_t              offered;
+  logic          [TileW-1:0] offered_tile;
+  logic                      table_stamp;
+
+  assign offered = queue_entry_t'(record_i.value);
+  assign offered_tile = offered.addr[TileBit-1:TileLsb];
+  assign table_stamp = record_i.local_stamp && (offered_tile != tile_id_i);
 
   always_comb begin
     taken = record_i;
-    if (record_i.own_stamp) begin
+    if (record_i.local_stamp && !table_stamp) begin
       taken.value[PaddrW+:IncarnationW] = incarnation_i;
     end
   end
+
+  assign inc_read_o = (state_q == FollowIdle) && record_valid_i && table_stamp;
+  assign inc_read_tile_o = offered_tile;
 
   assign record_ready_o = (state_q == FollowIdle);
 
@@ -136,8 +153,11 @@ module scn_ni_in_follow
       unique case (state_q)
         FollowIdle: begin
           if (record_valid_i) begin
-            state_q <= FollowIssue;
+            state_q <= table_stamp ? FollowStamp : FollowIssue;
           end
+        end
+        FollowStamp: begin
+          state_q <= FollowIssue;
         end
         FollowIssue: begin
           if (op_taken_i) begin
@@ -170,6 +190,9 @@ module scn_ni_in_follow
     if ((state_q == FollowIdle) && record_valid_i) begin
       record_q <= taken;
     end
+    if (state_q == FollowStamp) begin
+      record_q.value[PaddrW+:IncarnationW] <= inc_read_data_i;
+    end
     if (answer) begin
       entry_q  <= queue_entry_t'(record_q.from_entry ? read_word : record_q.value);
       item_q   <= record_q.from_entry ? record_q.value : read_word;
@@ -178,6 +201,7 @@ module scn_ni_in_follow
   end
 
   logic unused;
-  assign unused = ^{record_q.own_stamp, entry_q.unused};
+  assign unused = ^{record_q.local_stamp, entry_q.unused, offered.unused, offered.domain,
+                    offered.incarnation};
 
 endmodule

@@ -237,7 +237,7 @@ module scn_ni_in_request
     end
   end
 
-  // Queue write side word; only the ack address, core flag and incarnation are read
+  // Queue write side word; only the source, ack address, core flag and incarnation are read
   /* verilator lint_off UNUSEDSIGNAL */
   noc_header_t                ctx_header;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -414,16 +414,22 @@ module scn_ni_in_request
   logic        job_poison   [NumJobs];
   logic        job_malformed[NumJobs];
 
-  // The unused word 3 of a queue write carries what a parked read keeps: {ack used, incarnation}.
+  // The unused word 3 of a queue write carries what the queue rule needs of the header.
+  queue_side_t side;
 
   assign ctx_header = job_header[ctx_job_q];
+  assign side = '{
+          unused: '0,
+          source_tile: ctx_header.source_tile,
+          core: ctx_header.flags.core,
+          ack_used: ctx_header.ack_addr != '0,
+          incarnation: ctx_header.incarnation
+      };
 
   always_comb begin
     write_data = c_flit_q.data;
     if (ctx_queue_q) begin
-      write_data[QueueSideSlot*WordW+:WordW] = WordW'({
-        (ctx_header.ack_addr != '0) || ctx_header.flags.core, ctx_header.incarnation
-      });
+      write_data[QueueSideSlot*WordW+:WordW] = side;
     end
   end
 

@@ -139,14 +139,23 @@ package scn_pkg;
   // Follow-on work of a queue op: a body write, or a row read that ends in a delivery
   typedef struct packed {
     logic               deliver;
-    logic               from_entry;  // read word is a parked read; value is the item
-    logic               failure;     // delivery of the failure value
-    logic               own_stamp;   // stamp with the own incarnation
-    logic [PaddrW-1:0]  addr;        // word written or read
+    logic               from_entry;   // read word is a parked read; value is the item
+    logic               failure;      // delivery of the failure value
+    logic               local_stamp;  // stamped here: own incarnation, else the table's entry
+    logic [PaddrW-1:0]  addr;         // word written or read
     logic [WayW-1:0]    way;
     logic [DomainW-1:0] owner;
     logic [WordW-1:0]   value;
   } queue_follow_t;
+
+  // What NI-in passes with a queue write, in the unused word 3 of its row
+  typedef struct packed {
+    logic [WordW-TileW-IncarnationW-3:0] unused;
+    logic [TileW-1:0]                    source_tile;
+    logic                                core;
+    logic                                ack_used;
+    logic [IncarnationW-1:0]             incarnation;
+  } queue_side_t;
 
   localparam int unsigned CommandArgs = 4;
 
@@ -168,7 +177,7 @@ package scn_pkg;
   localparam int unsigned QueueDequeueWord = 1;
   localparam int unsigned QueueFailureWord = 2;
   localparam int unsigned QueueStatusWord = 3;
-  localparam int unsigned QueueSideSlot = 3;  // NI-in passes {ack used, incarnation} of a queue write here
+  localparam int unsigned QueueSideSlot = 3;  // NI-in passes a queue write's queue_side_t here
 
   // NI-in return tags: bit 7 marks the reply class, which bit 5 splits into replies and queue
   // follow-on ops; in the request class bit 3 marks a write that holds a follow-on entry

@@ -169,6 +169,9 @@ module scn_tile
   logic [IncarnationW-1:0] inc_read_data;
   logic [TileW-1:0] inc_read_tile;
   logic inc_read;
+  logic [IncarnationW-1:0] inc_follow_data;
+  logic [TileW-1:0] inc_follow_tile;
+  logic inc_follow_read;
   csr_config_t csr_config;
 
   scn_csr #(
@@ -214,6 +217,9 @@ module scn_tile
       .inc_read_i        (inc_read),
       .inc_read_tile_i   (inc_read_tile),
       .inc_read_data_o   (inc_read_data),
+      .inc_follow_read_i (inc_follow_read),
+      .inc_follow_tile_i (inc_follow_tile),
+      .inc_follow_data_o (inc_follow_data),
       .config_o          (csr_config)
   );
 
@@ -425,19 +431,22 @@ module scn_tile
 
   // NETWORK INPUT
   scn_ni_in u_ni_in (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .tile_id_i (tile_id_i),
-      .config_i  (csr_config),
-      .request_in(request_in),
-      .reply_in  (reply_in),
-      .reply_out (reply_out),
-      .bank_req  (bank_req[ReqNiIn]),
-      .bank_rsp  (bank_rsp[ReqNiIn]),
-      .art_lookup(ni_in_lookup),
-      .core_reply(core_reply),
-      .follow    (queue_follow),
-      .err       (err_reports[ErrNiIn])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .config_i       (csr_config),
+      .request_in     (request_in),
+      .reply_in       (reply_in),
+      .reply_out      (reply_out),
+      .bank_req       (bank_req[ReqNiIn]),
+      .bank_rsp       (bank_rsp[ReqNiIn]),
+      .art_lookup     (ni_in_lookup),
+      .core_reply     (core_reply),
+      .follow         (queue_follow),
+      .err            (err_reports[ErrNiIn]),
+      .inc_read_o     (inc_follow_read),
+      .inc_read_tile_o(inc_follow_tile),
+      .inc_read_data_i(inc_follow_data)
   );
 
   // NETWORK OUTPUT
@@ -627,9 +636,6 @@ module scn_tile
 
   // Reconfiguration outputs that only the cache build uses
   logic unused_inputs;
-  assign unused_inputs = ^{
-      reconf_unlock,
-      reconf_index
-  };
+  assign unused_inputs = ^{reconf_unlock, reconf_index};
 
 endmodule

@@ -35,6 +35,9 @@ module csr_tb
     input  logic                              inc_read_i,
     input  logic        [          TileW-1:0] inc_read_tile_i,
     output logic        [   IncarnationW-1:0] inc_read_data_o,
+    input  logic                              inc_follow_read_i,
+    input  logic        [          TileW-1:0] inc_follow_tile_i,
+    output logic        [   IncarnationW-1:0] inc_follow_data_o,
     output csr_config_t                       config_o,
     output logic                              scrub_enable_o,
     output logic        [ ScrubIntervalW-1:0] scrub_interval_o,
@@ -120,6 +123,9 @@ module csr_tb
       .inc_read_i        (inc_read_i),
       .inc_read_tile_i   (inc_read_tile_i),
       .inc_read_data_o   (inc_read_data_o),
+      .inc_follow_read_i (inc_follow_read_i),
+      .inc_follow_tile_i (inc_follow_tile_i),
+      .inc_follow_data_o (inc_follow_data_o),
       .config_o          (config_o)
   );
 

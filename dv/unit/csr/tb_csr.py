@@ -90,6 +90,8 @@ class Bench:
         dut.err_report.value = 0
         dut.inc_read_i.value = 0
         dut.inc_read_tile_i.value = 0
+        dut.inc_follow_read_i.value = 0
+        dut.inc_follow_tile_i.value = 0
         dut.lookup_addr.value = 0
         for name in SCRUB_INPUTS:
             getattr(dut, name).value = 0
@@ -126,6 +128,7 @@ class Bench:
                 transfer=transfer,
                 reports=unpack_reports(int(dut.err_valid.value), int(dut.err_report.value)),
                 inc_read=int(dut.inc_read_tile_i.value) if int(dut.inc_read_i.value) else None,
+                inc_follow_read=int(dut.inc_follow_tile_i.value) if int(dut.inc_follow_read_i.value) else None,
                 reconf_busy=int(dut.reconf_busy_i.value),
                 reconf_done=int(dut.reconf_done_i.value),
                 maint_busy=int(dut.maint_busy_i.value),
@@ -164,6 +167,10 @@ class Bench:
             if self.model.inc_pending is not None:
                 got = int(dut.inc_read_data_o.value)
                 assert got == self.model.inc_pending, f"NI-out incarnation: got {got:#x}, expected {self.model.inc_pending:#x}"
+            if self.model.inc_follow_pending is not None:
+                got = int(dut.inc_follow_data_o.value)
+                expected = self.model.inc_follow_pending
+                assert got == expected, f"follow-on incarnation: got {got:#x}, expected {expected:#x}"
             lookup_addr = int(dut.lookup_addr.value)
             got = int(dut.lookup_result.value)
             expected = self.model.art.lookup_packed(lookup_addr)
@@ -252,6 +259,8 @@ class Bench:
             await RisingEdge(dut.clk_i)
             dut.inc_read_i.value = int(rng.random() < rate)
             dut.inc_read_tile_i.value = rng.randrange(128)
+            dut.inc_follow_read_i.value = int(rng.random() < rate)
+            dut.inc_follow_tile_i.value = rng.randrange(128)
 
     async def lookups(self):
         dut = self.dut
@@ -503,7 +512,8 @@ async def scrub_registers(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def incarnation_table(dut):
-    """Table writes and reads with NI-out reads taking priority over INC_TABLE_DATA."""
+    """Table writes and reads with NI-out reads taking priority over INC_TABLE_DATA, and the queue
+    follow-on port reading beside both."""
     bench = Bench(dut, 24)
     await bench.start()
     rng = bench.rng
@@ -517,16 +527,19 @@ async def incarnation_table(dut):
             await bench.write("INC_TABLE_DATA", rng.getrandbits(32), rng.randrange(16))
         await bench.read("INC_TABLE_DATA")
     bench.stop_tasks()
-    # NI-out reads the entry being written in the same cycle and sees the new value
+    # NI-out and the follow-on port read the entry being written in the same cycle and see the new value
     for _ in range(40):
         tile = rng.randrange(128)
         await RisingEdge(dut.clk_i)
         dut.inc_read_i.value = 1
         dut.inc_read_tile_i.value = tile
+        dut.inc_follow_read_i.value = 1
+        dut.inc_follow_tile_i.value = tile
         await bench.write("INC_TABLE_INDEX", tile)
         await bench.write("INC_TABLE_DATA", rng.getrandbits(8))
     # NI-out reading every cycle holds the APB read off
     await RisingEdge(dut.clk_i)
+    dut.inc_follow_read_i.value = 0
     dut.inc_read_i.value = 1
     waits_before = bench.ready_low_cycles
     read = cocotb.start_soon(bench.read("INC_TABLE_DATA"))

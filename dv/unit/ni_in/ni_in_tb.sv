@@ -2,10 +2,11 @@
 module ni_in_tb
   import scn_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [       TileW-1:0] tile_id_i,
-    input logic [IncarnationW-1:0] incarnation_i,
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic [                TileW-1:0] tile_id_i,
+    input logic [         IncarnationW-1:0] incarnation_i,
+    input logic [NumTiles*IncarnationW-1:0] inc_table_i,    // entry t at bits 8t+7:8t
 
     // Region table, written while in reset
     input logic                       region_write,
@@ -191,19 +192,33 @@ module ni_in_tb
   /* verilator lint_on UNUSEDSIGNAL */
 
   scn_ni_in u_ni_in (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .tile_id_i (tile_id_i),
-      .config_i  (config_value),
-      .request_in(request_in),
-      .reply_in  (reply_in),
-      .reply_out (reply_out),
-      .bank_req  (bank_req),
-      .bank_rsp  (bank_rsp),
-      .art_lookup(art_lookup),
-      .core_reply(core_reply),
-      .follow    (follow),
-      .err       (err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .config_i       (config_value),
+      .request_in     (request_in),
+      .reply_in       (reply_in),
+      .reply_out      (reply_out),
+      .bank_req       (bank_req),
+      .bank_rsp       (bank_rsp),
+      .art_lookup     (art_lookup),
+      .core_reply     (core_reply),
+      .follow         (follow),
+      .err            (err),
+      .inc_read_o     (inc_read),
+      .inc_read_tile_o(inc_read_tile),
+      .inc_read_data_i(inc_read_data)
   );
+
+  // INCARNATION TABLE, read like the register block's port
+  logic                    inc_read;
+  logic [       TileW-1:0] inc_read_tile;
+  logic [IncarnationW-1:0] inc_read_data;
+
+  always_ff @(posedge clk_i) begin
+    if (inc_read) begin
+      inc_read_data <= inc_table_i[inc_read_tile*IncarnationW+:IncarnationW];
+    end
+  end
 
 endmodule

@@ -30,6 +30,12 @@ from packets import ACK, RDATA, READ, ROW, WRITE, Flit, Header, Packet, build, c
 TILE = 5
 INCARNATION = 0x3C
 OTHER = 9  # a remote tile
+THIRD = 12  # another remote tile
+
+
+def table_incarnation(tile):
+    """The bench's incarnation table entry for a tile."""
+    return (37 * tile + 11) & 0xFF
 DOMAIN = 3
 
 # Regions of the own window: scratchpad A (way 1), B (way 2), counters (way 3), command and queue
@@ -128,6 +134,7 @@ class Bench:
         self.memory = memory
         dut.tile_id_i.value = TILE
         dut.incarnation_i.value = INCARNATION
+        dut.inc_table_i.value = sum(table_incarnation(tile) << (8 * tile) for tile in range(128))
         self.idle_inputs()
         if not self.clock_started:
             cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
@@ -890,11 +897,20 @@ async def queue_follow_and_refusal(dut):
     expected_ops.append((BOP_WRITE, SPM_A + 0x48, 0xFF00, 0xABCD))
     records.append(follow_record(SPM_A + 0x50, 1, queue_entry(own, 0, 2), own_stamp=1))
     expected_ops.append((BOP_WRITE, SPM_A + 0x50, 0xFF0000, queue_entry(own, INCARNATION, 2)))
+    # A parked read stamped here that answers to another tile takes the table's entry for that tile
+    third = window(THIRD, 0x3000)
+    records.append(follow_record(SPM_A + 0x58, 1, queue_entry(third, 0, 2), own_stamp=1))
+    expected_ops.append((BOP_WRITE, SPM_A + 0x58, 0xFF000000, queue_entry(third, table_incarnation(THIRD), 2)))
     # Dequeue meeting an item: the item is read from the body
     item_addr = SPM_A + 0x88
     records.append(follow_record(item_addr, 1, queue_entry(other, 0x21, 5), deliver=1))
     expected_ops.append((BOP_READ, item_addr, None, None))
     expected_deliveries.append((other, 0x21, 5, 0, row_word(memory, item_addr, 1), 0))
+    # The same with the stamp taken here from the table, for a local core or a core remote dequeue
+    second_item = SPM_A + 0x90
+    records.append(follow_record(second_item, 1, queue_entry(other + 0x40, 0, 4), deliver=1, own_stamp=1))
+    expected_ops.append((BOP_READ, second_item, None, None))
+    expected_deliveries.append((other + 0x40, table_incarnation(OTHER), 4, 0, row_word(memory, second_item, 1), 0))
     # Enqueue meeting a parked read: the parked entry is read from the body
     entry_addr = SPM_A + 0x1D8
     entry_value = queue_entry(own + 0x18, 0x33, 6)
@@ -911,6 +927,10 @@ async def queue_follow_and_refusal(dut):
                                  failure=1, own_stamp=1))
     expected_ops.append((BOP_READ, open_queue + 16, None, None))
     expected_deliveries.append((own + 0x20, INCARNATION, 3, 1, 0x77, 0))
+    records.append(follow_record(open_queue + 16, 4, queue_entry(third + 0x28, 0, 3), deliver=1,
+                                 failure=1, own_stamp=1))
+    expected_ops.append((BOP_READ, open_queue + 16, None, None))
+    expected_deliveries.append((third + 0x28, table_incarnation(THIRD), 3, 1, 0x77, 0))
     # An item in an uncorrectable row goes out poisoned; a parked read there is lost
     records.append(follow_record(bad_body + 8, 1, queue_entry(other + 8, 0x22, 5), deliver=1))
     expected_ops.append((BOP_READ, bad_body + 8, None, None))
@@ -951,10 +971,12 @@ async def queue_follow_and_refusal(dut):
         if item is not None:
             lane = (target >> 3) & 3
             assert (packet[1].data >> (64 * lane)) & ((1 << 64) - 1) == item, "delivered item"
-    # Every queue-word write reserved its entry; sides carry {ack used, incarnation}.
+    # Every queue-word write reserved its entry; sides carry {source tile, core, ack used, incarnation}.
     assert len(bench.reserved_sides) == 12
-    assert any(side >> 8 & 1 for side in bench.reserved_sides)
-    assert (0x40 + 1) in [side & 0x1FF for side in bench.reserved_sides]
+    assert sum(side >> 8 & 1 for side in bench.reserved_sides) == 4, "ack used"
+    assert sum(side >> 9 & 1 for side in bench.reserved_sides) == 4, "core"
+    assert all(side >> 10 == OTHER for side in bench.reserved_sides), "source tile"
+    assert (0x40 + 1) in [side & 0x3FF for side in bench.reserved_sides]
     refused = [Header.unpack(f.data) for f in bench.out_flits if f.head]
     assert sum(h.failure and not h.error for h in refused) == 4, "full-queue refusals"
 

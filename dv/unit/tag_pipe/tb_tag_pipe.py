@@ -536,17 +536,17 @@ class TagModel:
         else:
             response = (op.data >> 64) & MASK40
             side = (op.data >> 192) & MASK64
-            if core:
-                ok = response >> 39 and (response >> 32) & 0x7F == TILE
-                stamp = 0
-            else:
-                ok = response >> 39 and not (side >> 8) & 1
-                stamp = side & 0xFF
+            # A response in any tile window. The stamp is taken here for a local core dequeue and for a
+            # core remote one that answers to another tile than its source; otherwise it is the packet's.
+            ok = response >> 39 and (core or not (side >> 8) & 1)
+            core_packet = not core and (side >> 9) & 1
+            stamp_here = core or (core_packet and (response >> 32) & 0x7F != (side >> 10) & 0x7F)
+            stamp = 0 if stamp_here else side & 0xFF
             if not ok:
                 exp.resp = ERROR
                 return None
             follow.value = op.owner << 48 | stamp << 40 | (response & ~7)
-            follow.own_stamp = int(core)
+            follow.own_stamp = int(stamp_here)
             if count > 0:
                 follow.deliver = 1
                 follow.addr = entry_addr(head)
@@ -1539,6 +1539,28 @@ async def queue_replies_and_plain_words(dut):
     assert not bench.follows
     assert bench.model.lines[bank_set][way] == (QUEUE, 0)
     assert bench.stats.resps.get(ERROR, 0) == 4
+
+
+@cocotb.test()
+async def queue_dequeues_stamped_here(dut):
+    """A local core dequeue may answer to another tile, and a core remote dequeue is carried out: both are
+    stamped at this tile unless a core remote dequeue answers to its own source tile, whose stamp it
+    carries. A core remote dequeue with an ack address still breaks the line rule."""
+    bank_set, way = 52, 3
+    bench = await queue_setup(dut, 26, bank_set, way, 0)
+    peer = 1 << 39 | 0x21 << 32 | 0x2000
+    third = 1 << 39 | 0x44 << 32 | 0x3008
+    core_side = 1 << 9 | 0x21 << 10
+    bench.push(dequeue(bank_set, way, peer, requester=CORE))
+    bench.push(dequeue(bank_set, way, peer + 8, requester=NI_IN, side=core_side | 0x6B))
+    bench.push(dequeue(bank_set, way, third, requester=NI_IN, side=core_side | 0x6C))
+    bench.push(dequeue(bank_set, way, own_address(0x100), requester=NI_IN, side=core_side | 0x6D))
+    bench.push(dequeue(bank_set, way, peer + 16, requester=NI_IN, side=core_side | 1 << 8 | 0x6E))
+    await bench.drain()
+    stamps = [(follow.own_stamp, (follow.value >> 40) & 0xFF, follow.value & MASK40) for follow in bench.follows]
+    assert stamps == [(1, 0, peer), (0, 0x6B, peer + 8), (1, 0, third), (1, 0, own_address(0x100))]
+    assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -4
+    assert bench.stats.resps.get(ERROR, 0) == 1
 
 
 @cocotb.test()
