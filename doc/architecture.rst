@@ -315,6 +315,12 @@ with the reply-class return tag, and sends the delivery on the reply output betw
 requests. Because every record of one queue sits in one bank's FIFO and the engine takes them in order,
 body writes and reads of one queue reach the body banks in the order of the queue's ops.
 
+A dequeue that the queue's tile stamps (a local core dequeue, or a remote core one whose response is not on
+its source tile) is marked in its record. The engine stamps it with the own incarnation for the own window.
+For another tile it reads the incarnation table in the cycle it takes the record and writes the answer
+into the entry one cycle later, before the op issues. This read has its own copy of the table in the
+register block, written together with the first, so it never waits for NI-out or the APB.
+
 
 Network interface
 =================

@@ -1030,9 +1030,14 @@ it chose at the response address. Queues therefore match items and reads in FIFO
 An enqueue is answered by an ACK to its ack address when it has one (8 bytes, or a failure ACK when the
 queue is full) and, when it meets a parked read, also by the delivery to that read. A dequeue is answered by
 exactly one reply, the item or the failure value at its response address. It carries no ack address. A
-dequeue packet with a nonzero ack address, or with the core flag set, breaks the line rule: it changes
-nothing and gets a failure ACK as an access error. A remote core may enqueue (its ACK completes the store, a
-failure ACK answers SLVERR when the queue is full) but not dequeue.
+dequeue packet with a nonzero ack address breaks the line rule: it changes nothing and gets a failure ACK
+as an access error.
+
+A remote core may enqueue and dequeue. Its store is a WRITE with the core flag set, and the core's ACK
+completes it as for any remote store. An enqueue answers SLVERR when the queue is full. A dequeue gets its
+ACK once it has parked, delivered or met a queue full of parked reads, and its delivery goes to the
+response address as above. A remote core dequeue whose response address lies outside the tile windows gets
+a failure ACK (SLVERR) and changes nothing.
 
 The core store or packet that carries an enqueue or dequeue takes effect in the descriptor's bank, in the
 order of the line's ops. Its delivery follows from the queue's tile later. Deliveries caused by ops on one
@@ -1042,10 +1047,28 @@ A body row that holds an uncorrectable word is reported by its bank. An item rea
 delivered with its data flit poisoned. A parked read whose entry cannot be read has no address to answer, so
 its delivery is lost. An item or parked read that a dequeue or enqueue matched is then used up either way.
 
-A dequeue is stamped with the incarnation of its response address's tile, taken from the sender's
-incarnation table (the own ``INCARNATION`` when that tile is the sender itself), so its delivery is dropped
-as stale if that tile was reset after the entry was written. A local core dequeue's response address lies
-in the own window (see Parts not yet built), so the own ``INCARNATION`` stamps it.
+A dequeue is stamped with the incarnation of its response address's tile, so its delivery is dropped as
+stale if that tile was reset after the stamp was taken. The stamp is taken from an incarnation table, and
+the own ``INCARNATION`` stands for the table's own entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Dequeue
+     - Stamp
+   * - local core
+     - the queue's tile's table entry for the response tile
+   * - packet without the core flag
+     - the header's, from the sender's table
+   * - remote core, response on its own source tile
+     - the header's, which is the source tile's own ``INCARNATION``
+   * - remote core, response on another tile
+     - the queue's tile's table entry for the response tile
+
+A remote core dequeue's header carries the stamp for its ACK, so the queue's tile stamps the delivery
+unless both go to the source tile. Software that names a third tile in a remote core dequeue therefore
+keeps the queue's tile's table entry for that tile current.
 
 
 Network
@@ -1204,8 +1227,9 @@ Each tile has an incarnation (``INCARNATION``) that software advances after rese
 of 128 entries (``INC_TABLE_*``) with the incarnation software believes every tile has. A request is stamped
 with the incarnation of the tile that will receive its reply: the own ``INCARNATION`` when that tile is the
 sender itself, else the sender's table entry for it. A request that expects no reply (a notification, or a
-WRITE without an ack address that is not a dequeue) carries its source tile's stamp. Replies, queue
-deliveries included, carry the stamp of the request they answer, and a parked read keeps it in its entry.
+WRITE without an ack address that is not a dequeue) carries its source tile's stamp. Replies carry the
+stamp of the request they answer. A queue delivery carries its dequeue's stamp, which a parked read keeps
+in its entry, and the Queue section says where a dequeue's stamp is taken.
 
 A tile that receives a reply compares its incarnation with its ``INCARNATION`` and drops and logs the reply
 as stale when they differ. A stale reply touches nothing: no row is written and no counter is added to or
@@ -1935,8 +1959,6 @@ Parts not yet built
 Until the units below land, the built RTL gives these outcomes, and a reference model configured for the
 current release expects them:
 
-- queues: a local core dequeue whose response address lies outside the own window answers SLVERR and
-  changes nothing, because its stamp would need the incarnation table;
 - memory tile: a packet whose target lies in DRAM space is an access error, logged as a remote access
   error for a request (with a failure reply) and as a dropped reply for a reply.
 

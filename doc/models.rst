@@ -84,7 +84,9 @@ Checks:
 Left out: flits (a packet is one unit), poison, malformed packets, core remote ops and their timeout,
 command buffers firing, RDMA splitting into packets, and a second reset. Buffers hold one packet, so
 reordering comes only from different sources. Only tile 1 names another tile as a reply target, so
-only its incarnation table is modelled.
+only its incarnation table is modelled. A core remote dequeue is left out with the other core remote ops.
+Its packet reserves a reply slot for the core's ACK and a follow-on entry for the delivery, as an enqueue
+with an ack address does in the model, but no model run has covered it.
 
 Bank pipeline
 -------------

@@ -57,7 +57,8 @@ Region table and registers
      - directed
      - exists, ``dv/unit/csr/tb_csr.py`` ``error_log``
    * - REG-4
-     - incarnation table read and write while the network output reads it every cycle
+     - incarnation table read and write while the network output reads it every cycle, and the queue
+       follow-on port beside it, both seeing a write of the same cycle
      - directed
      - exists, ``dv/unit/csr/tb_csr.py`` ``incarnation_table``
    * - REG-6
@@ -226,6 +227,12 @@ Bank pipeline (tag pipe and data bank)
      - directed
      - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``refusals_logged``; ``dv/top/tb_queue_top.py``
        ``QueueWordRules``, ``QueueLeave``
+   * - BP-15
+     - dequeue stamps: a local core dequeue answering to another tile and core remote dequeues answering to
+       their source, to another tile and to the queue's tile park with the stamp the Queue section names;
+       a core remote dequeue with an ack address is refused
+     - directed
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``queue_dequeues_stamped_here``
 
 Event unit
 ----------
@@ -409,6 +416,12 @@ Network interface
      - target
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``write_at_link_rate``, ``remote_write_latency``;
        ``dv/unit/ni_out/tb_ni_out.py`` ``test_throughput``, ``test_latency``
+   * - NI-12
+     - queue follow-on work: body writes and deliveries, entries and deliveries stamped here from the own
+       incarnation or from the table, the side word of a queue write (source tile, core flag, ack address,
+       incarnation)
+     - directed
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``queue_follow_and_refusal``
    * - NI-DMA-1
      - DRAM sources and destinations of the cache build against a memory on the burst interface with
        150-cycle reads and random ready on AR, AW and W, mixed with local transfers and every DRAM refusal;

@@ -81,9 +81,6 @@ class QueueTileModel(TileModel):
     queue_log instead of executed, because the order of agents is free.
     """
 
-    # Parts not yet built: a local core dequeue answers SLVERR unless its response address is in the own window
-    core_dequeue_any_tile = False
-
     def __init__(self, tile_id=0, sets=512, release=None, spm=False):
         self.registers = None
         kwargs = {} if release is None else {"release": release}
@@ -137,7 +134,7 @@ class QueueTileModel(TileModel):
             return OKAY if self.enqueue_item(line_addr, region.way, value) else SLVERR
         response = value & ADDR_MASK
         tile = tile_of(response)
-        if tile is None or (tile != self.tile_id and not self.core_dequeue_any_tile):
+        if tile is None:
             self._fault(addr, domain)
             return SLVERR
         # a local core dequeue carries the domain of the queue's owner
@@ -306,17 +303,19 @@ class LinkTileModel(QueueTileModel):
         return region
 
     def _ack(self, request, failure=False, error=False):
-        """The ACK of a WRITE to its ack address, when it has one."""
-        if not request.ack_addr:
+        """The ACK of a WRITE: to its source tile for a core op, else to its ack address when it has one."""
+        if not request.core and not request.ack_addr:
             return
         header = Header(
-            dest_tile=tile_of(request.ack_addr),
+            dest_tile=request.source_tile if request.core else tile_of(request.ack_addr),
             source_tile=self.tile_id,
             opcode=OP_ACK,
             length=request.length,
             domain=request.domain,
-            target=request.ack_addr,
+            target=0 if request.core else request.ack_addr,
+            core_tag=request.core_tag,
             incarnation=request.incarnation,
+            core=request.core,
             failure=int(failure or error),
             error=int(error),
         )
@@ -356,7 +355,7 @@ class LinkTileModel(QueueTileModel):
         line_addr = target - target % LINE_BYTES
         lanes = sum(1 << (target % ROW_BYTES + index) for index in range(len(payload)))
         word = self._queue_word((target % LINE_BYTES) // ROW_BYTES, lanes)
-        if word == DEQUEUE_WORD and (header.ack_addr or header.core or tile_of(payload_word(payload)) is None):
+        if word == DEQUEUE_WORD and (header.ack_addr or tile_of(payload_word(payload)) is None):
             word = None
         if word is None:
             self._report(ERR_REMOTE_ACCESS, target, REQ_NI_IN, header.source_tile, header.domain)
@@ -375,7 +374,13 @@ class LinkTileModel(QueueTileModel):
             done = self.enqueue_item(line_addr, region.way, value)
             self._ack(header, failure=not done)
             return
-        self.dequeue_read(line_addr, region.way, value & ADDR_MASK, header.domain, header.incarnation)
+        response = value & ADDR_MASK
+        # a core remote dequeue's stamp is for its ACK; the delivery is stamped here unless it goes back too
+        stamp = header.incarnation
+        if header.core and tile_of(response) != header.source_tile:
+            stamp = self.stamp_for(tile_of(response))
+        self.dequeue_read(line_addr, region.way, response, header.domain, stamp)
+        self._ack(header)
 
     def _land(self, line, target, payload):
         offset = target % LINE_BYTES

@@ -12,9 +12,8 @@ ALIAS = 1 << 31
 DOMAIN = 3
 
 
-def queue_tile(code=0, any_tile=True):
+def queue_tile(code=0):
     tile = LinkTileModel(TILE, 128, Release(reconfig=True, queues=True, network=True))
-    tile.core_dequeue_any_tile = any_tile
     tile.registers = Registers(tile)
     tile.registers.incarnation = 0x11
     tile.registers.inc_table[9] = 0x29
@@ -127,18 +126,41 @@ def test_spm_lines_start_as_zeroed_scratchpad():
     assert tile.peek(WINDOW + 0x40, 9, 64) == bytes(64)
 
 
-def test_this_release_refuses_core_dequeues_to_other_tiles():
-    tile = queue_tile(0, any_tile=False)
-    assert store(tile, WINDOW + 8, PEER + 8) == SLVERR
+def test_core_dequeues_answer_to_any_tile_window():
+    tile = queue_tile(0)
     assert store(tile, WINDOW + 8, 0x1000) == SLVERR
     assert tile.queue_state(WINDOW, 3)[1] == 0
+    assert store(tile, WINDOW + 8, PEER + 8) == OKAY
     assert store(tile, WINDOW + 8, WINDOW + 0x1005) == OKAY
+    assert store(tile, WINDOW, 0x76) == OKAY
     assert store(tile, WINDOW, 0x77) == OKAY
+    assert deliveries(tile) == [(PEER + 8, 0x76, 0)]
     assert tile.peek(WINDOW + 0x1000, 3, 8) == (0x77).to_bytes(8, "little")
 
 
+def test_core_remote_dequeue_is_acknowledged_and_stamped_for_its_response():
+    tile = queue_tile(0)
+    source = 12
+    for response, stamp in ((1 << 39 | source << 32 | 0x100, 0x3A), (PEER + 0x10, 0x29), (WINDOW + 0x1000, 0x11)):
+        header = Header(dest_tile=TILE, source_tile=source, opcode=OP_WRITE, length=7, domain=DOMAIN,
+                        target=WINDOW + 8, core_tag=0x45, incarnation=0x3A, core=1)
+        tile.receive(header, response.to_bytes(8, "little"))
+        (ack,) = tile.sent
+        assert (ack.header.opcode, ack.header.dest_tile, ack.header.target, ack.header.core) == (OP_ACK, source, 0, 1)
+        assert (ack.header.core_tag, ack.header.incarnation, ack.header.failure) == (0x45, 0x3A, 0)
+        tile.sent.clear()
+        store(tile, WINDOW, 0x80 + stamp)
+        if response >> 32 == WINDOW >> 32:
+            # looped back, and landed because the own incarnation stamped it
+            assert not tile.sent and tile.peek(response, 3, 8) == (0x80 + stamp).to_bytes(8, "little")
+            continue
+        (delivery,) = tile.sent
+        assert (delivery.header.target, delivery.header.incarnation) == (response, stamp)
+        tile.sent.clear()
+
+
 def test_leaving_queue_waits_for_no_parked_read():
-    tile = queue_tile(0, any_tile=False)
+    tile = queue_tile(0)
     store(tile, WINDOW + 8, WINDOW + 0x1000)
     for state in (ST_SCRATCHPAD, ST_COUNTER):
         assert store(tile, WINDOW | ALIAS, state) == SLVERR

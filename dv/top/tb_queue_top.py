@@ -61,12 +61,14 @@ class QueueTest(LinkTest, CoreTest):
         answer = await self.store_word(line | ALIAS, ST_QUEUE | code << 3)
         assert answer.resp == expect, f"QUEUE with size code {code} at {line:#x}: {answer.resp}"
 
-    def network_op(self, peer, queue, kind, value, ack=0, incarnation=None):
-        """Header of an enqueue (kind 0) or dequeue (kind 1) WRITE from a peer."""
+    def network_op(self, peer, queue, kind, value, ack=0, incarnation=None, core=0):
+        """Header of an enqueue (kind 0) or dequeue (kind 1) WRITE from a peer, or from its core (core flag,
+        stamped for the core's ACK with the peer's own incarnation)."""
         if incarnation is None:
             incarnation = PEER_OWN[peer]
         header = Header(dest_tile=TILE_ID, source_tile=peer, opcode=OP_WRITE, length=7, domain=DOMAIN,
-                        target=queue + 8 * kind, ack_addr=ack, incarnation=incarnation)
+                        target=queue + 8 * kind, ack_addr=ack, incarnation=incarnation, core=core,
+                        core_tag=(0x20 | kind) if core else 0)
         return header, word(value)
 
     async def run_ops(self, queue, ops, rng):
@@ -82,29 +84,38 @@ class QueueTest(LinkTest, CoreTest):
             for event in pending:
                 await env.wait_for(event, "queue store")
             pending = []
-            _, peer, kind, value, ack, incarnation = op
-            env.send(*self.network_op(peer, queue, kind, value, ack, incarnation))
+            _, peer, kind, value, ack, incarnation, core = op
+            env.send(*self.network_op(peer, queue, kind, value, ack, incarnation, core))
             await env.poll_until_model(queue | ALIAS, 8, size=3)
         for event in pending:
             await env.wait_for(event, "queue store")
 
     def reader(self, rng, slots, core_share=0.7):
-        """A dequeue op with a fresh response address. The core's go to local slots, since this release refuses
-        a local core dequeue that answers to another tile; a peer's go to a local slot or to itself."""
-        if slots and rng.random() < core_share:
-            return ("core", 1, slots.pop(0))
+        """A dequeue op with a fresh response address. The core's go to local slots or to a peer; a peer's go
+        to a local slot or to itself, and a peer's core remote dequeue also to another peer."""
+        if rng.random() < core_share:
+            if slots and rng.random() < 0.8:
+                return ("core", 1, slots.pop(0))
+            return ("core", 1, tile_window(rng.choice((9, 10, 11))) + 0x2000 + 8 * rng.randrange(1 << 10))
         peer = rng.choice((10, 11))
+        core = int(rng.random() < 0.4)
         if slots and rng.random() < 0.5:
-            # the delivery loops back into this tile, so the dequeue carries this tile's incarnation
-            return ("net", peer, 1, slots.pop(0), 0, INCARNATION)
-        return ("net", peer, 1, tile_window(peer) + 0x1000 + 8 * rng.randrange(1 << 12), 0, PEER_OWN[peer])
+            # the delivery loops back into this tile, so it carries this tile's incarnation
+            return ("net", peer, 1, slots.pop(0), 0, PEER_OWN[peer] if core else INCARNATION, core)
+        if core and rng.random() < 0.5:
+            # a third tile: this tile stamps the delivery from its own table
+            other = 21 - peer
+            return ("net", peer, 1, tile_window(other) + 0x3000 + 8 * rng.randrange(1 << 9), 0, PEER_OWN[peer], 1)
+        return ("net", peer, 1, tile_window(peer) + 0x1000 + 8 * rng.randrange(1 << 12), 0, PEER_OWN[peer], core)
 
     def writer(self, rng, item, core_share=0.8):
         if rng.random() < core_share:
             return ("core", 0, item)
         peer = rng.choice((9, 10))
+        if rng.random() < 0.3:
+            return ("net", peer, 0, item, 0, PEER_OWN[peer], 1)
         ack = rng.choice((0, tile_window(peer) + 0x40))
-        return ("net", peer, 0, item, ack, PEER_OWN[peer])
+        return ("net", peer, 0, item, ack, PEER_OWN[peer], 0)
 
 
 @pyuvm.test()
@@ -290,9 +301,18 @@ class QueueWordRules(QueueTest):
         answer = await self.store_word(queue + 8, 0x2000)
         assert answer.resp == SLVERR
         await self.check_error_log(ERR_LOCAL_ACCESS, addr=queue + 8)
-        # this release refuses a local core dequeue that answers to another tile; its log entry is not compared
+        # a core dequeue from a peer: a response outside the tile windows fails, one with an ack address too
+        env.send(*self.network_op(9, queue, 1, 0x3000, core=1))
+        await env.check_sent()
+        await self.check_error_log(ERR_REMOTE_ACCESS, addr=queue + 8)
+        env.send(*self.network_op(9, queue, 1, tile_window(9) + 0x100, ack=tile_window(9) + 0x40, core=1))
+        await env.check_sent()
+        await self.check_error_log(ERR_REMOTE_ACCESS, addr=queue + 8)
+        # a local core dequeue may answer to another tile, stamped from this tile's table
         answer = await self.store_word(queue + 8, tile_window(9) + 0x100)
-        assert answer.resp == SLVERR
+        assert answer.resp == OKAY
+        await self.store_word(queue, 0x4242)
+        await env.check_sent()
         await env.regs.write(reg.ERR_STATUS, 0xFFF)
         await env.regs.write(reg.err_count(ERR_LOCAL_ACCESS), 0)
         await self.read(queue | ALIAS, 8, size=3)
