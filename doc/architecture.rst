@@ -85,7 +85,8 @@ Requesters and queues
 Four requesters feed the crossbar: core (0), network input (1), network output (2) and miss unit (3, cache
 build only). A requester has already looked up the region and checked permission, so the op it pushes
 carries everything the bank needs: whether to compare, the way of a locked access, the tag, the bank set and
-row, the region owner, strobes, data and a return tag. Each requester pushes at most one op per cycle into
+row, the region owner, strobes, data and a return tag. A core op also carries its access's domain and its
+beat's offset in the row, which only the error log reads. Each requester pushes at most one op per cycle into
 its queue for the op's bank; each queue holds four ops (BankQueueDepth).
 
 The core port issues bursts in the order of their address handshakes, AR and AW counted together and a

@@ -1606,8 +1606,10 @@ Outcomes
 
 A full queue is not an error and is not logged. A core beat that the region table passes and its line
 refuses is logged once by its bank, at the beat's address (the alias address for a control alias store) and
-with the source the core port gives its own refusals. When such an op also meets a tag error, only the tag
-error is logged.
+with the source the core port gives its own refusals, whose domain is the access's. The beat's address is
+the first byte the beat names, also when its first strobe lies above it, and the access's domain is that in
+AxUSER, also when a privileged access reaches a region of another owner. When such an op also meets a tag
+error, only the tag error is logged.
 
 Error log
 ---------

@@ -222,8 +222,9 @@ Bank pipeline (tag pipe and data bank)
    * - BP-14
      - core ops refused at their line (both queue words in one store, part of a queue word, a dequeue
        answering to DRAM space, a control alias store naming a state below 4 or leaving QUEUE with reads
-       parked): one local access report each at the access's address; a full queue and a nacked op that
-       retries report nothing
+       parked): one local access report each at the beat's address with the access's domain, also for a
+       privileged access of another domain whose first strobe lies above its beat address; a full queue and
+       a nacked op that retries report nothing
      - directed
      - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``refusals_logged``; ``dv/top/tb_queue_top.py``
        ``QueueWordRules``, ``QueueLeave``

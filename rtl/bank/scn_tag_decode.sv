@@ -631,23 +631,11 @@ module scn_tag_decode
   assign change_o = valid_i && !nack && (next != current);
 
   // REFUSAL
-  // A full queue and a denied counter slot answer SLVERR without a local access entry. The bank
-  // never sees the beat address, so the lowest enabled byte stands for it.
-  logic [RowOffsetW-1:0] first_byte;
-
-  always_comb begin
-    first_byte = '0;
-    for (int byte_index = RowBytes - 1; byte_index >= 0; byte_index--) begin
-      if (req_i.strb[byte_index]) begin
-        first_byte = RowOffsetW'(byte_index);
-      end
-    end
-  end
-
+  // A full queue and a denied counter slot answer SLVERR without a local access entry.
   assign refused_o = valid_i && core && !nack && (req_i.op != BopMaint) && (resp == BrspError)
       && !slot_denied_o && !(queue_full && (req_i.op == BopWrite) && (current.state == StQueue));
   assign refused_addr_o = {
-    !req_i.cached, req_i.tag, req_i.bank_set, BankW'(Bank), req_i.row, first_byte
+    !req_i.cached, req_i.tag, req_i.bank_set, BankW'(Bank), req_i.row, req_i.offset
   };
 
   assign data_op_o = '{

@@ -392,6 +392,11 @@ module scn_tag_pipe
     end
   end
 
+  // Core ops carry the access's domain beside the region owner
+  logic [DomainW-1:0] t2_domain;
+
+  assign t2_domain = (t2_requester == ReqCore) ? t2_req.domain : t2_req.owner;
+
   logic                           d1_slot_free;
   logic        [CounterSlotW-1:0] d1_slot_freed;
   logic                           d1_report;
@@ -430,7 +435,7 @@ module scn_tag_pipe
       d1_report_data <= '{
           cls: t2_error_class,
           addr: t2_error_addr,
-          source: t2_scrub ? ScrubSource : {t2_requester, tile_id_i, t2_req.owner}
+          source: t2_scrub ? ScrubSource : {t2_requester, tile_id_i, t2_domain}
       };
     end
     d2_add_slot <= d1_add_slot;

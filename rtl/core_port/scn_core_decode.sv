@@ -146,6 +146,8 @@ module scn_core_decode
     req_o.bank_set = addr_i[SetLsb+BankW+:BankSetW];
     req_o.row      = addr_i[RowOffsetW];
     req_o.owner    = region.owner;
+    req_o.domain   = domain_o;
+    req_o.offset   = addr_i[RowOffsetW-1:0];
     req_o.strb     = strb_o;
     req_o.data     = wdata_i;
   end

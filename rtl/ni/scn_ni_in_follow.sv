@@ -85,6 +85,8 @@ module scn_ni_in_follow
   assign op_valid_o = (state_q == FollowIssue);
   assign op_bank_o = record_q.addr[BankLsb+:BankW];
   assign op_req_o = '{
+          domain: record_q.owner,
+          offset: '0,
           op: record_q.deliver ? BopRead : BopWrite,
           uncached: 1'b0,
           cached: 1'b0,

@@ -487,6 +487,8 @@ module scn_ni_in_reply
   end
 
   assign op_req_o = '{
+          domain: op_add ? add_domain : ctx_domain_q,
+          offset: '0,
           uncached: 1'b0,
           op: op_add ? BopAckAdd : BopWrite,
           cached: 1'b0,

@@ -319,6 +319,8 @@ module scn_ni_in_request
   // Bank op of the current row
   assign op_bank_o = op_row[BankLsb-RowOffsetW+:BankW];
   assign op_req_o = '{
+          domain: ctx_domain_q,
+          offset: '0,
           uncached: 1'b0,
           op: read_active_q ? BopRead : BopWrite,
           cached: 1'b0,

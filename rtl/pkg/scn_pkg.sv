@@ -238,17 +238,19 @@ package scn_pkg;
   } bank_op_e;
 
   typedef struct packed {
-    logic                uncached;  // non-cacheable DRAM beat, served by the miss unit
-    bank_op_e            op;
-    logic                cached;    // compare tags, else use the region's way
-    logic [WayW-1:0]     way;
-    logic [TagW-1:0]     tag;
-    logic [BankSetW-1:0] bank_set;
-    logic                row;
-    logic [DomainW-1:0]  owner;
-    logic [RowBytes-1:0] strb;
-    logic [RowW-1:0]     data;
-    logic [ReqTagW-1:0]  rtag;
+    logic [DomainW-1:0]    domain;    // core: the access's domain, for the error log
+    logic [RowOffsetW-1:0] offset;    // core: the beat address in its row, for the error log
+    logic                  uncached;  // non-cacheable DRAM beat, served by the miss unit
+    bank_op_e              op;
+    logic                  cached;    // compare tags, else use the region's way
+    logic [WayW-1:0]       way;
+    logic [TagW-1:0]       tag;
+    logic [BankSetW-1:0]   bank_set;
+    logic                  row;
+    logic [DomainW-1:0]    owner;
+    logic [RowBytes-1:0]   strb;
+    logic [RowW-1:0]       data;
+    logic [ReqTagW-1:0]    rtag;
   } bank_req_t;
 
   // Maintenance code of a BopMaint op, in data[2:0]; the op names its line by set and way

@@ -70,6 +70,9 @@ module scn_csr_pnr
     input  logic                    inc_read_i,
     input  logic [       TileW-1:0] inc_read_tile_i,
     output logic [IncarnationW-1:0] inc_read_data_o,
+    input  logic                    inc_follow_read_i,
+    input  logic [       TileW-1:0] inc_follow_tile_i,
+    output logic [IncarnationW-1:0] inc_follow_data_o,
 
     output csr_config_t config_o
 );
@@ -143,6 +146,9 @@ module scn_csr_pnr
       .inc_read_i        (inc_read_i),
       .inc_read_tile_i   (inc_read_tile_i),
       .inc_read_data_o   (inc_read_data_o),
+      .inc_follow_read_i (inc_follow_read_i),
+      .inc_follow_tile_i (inc_follow_tile_i),
+      .inc_follow_data_o (inc_follow_data_o),
       .config_o          (config_o)
   );
 

@@ -8,20 +8,22 @@ module tag_pipe_tb
     input logic             data_ready_i,
 
     // GRANT
-    input  logic                grant_i,
-    input  logic [         1:0] grant_requester_i,
-    input  logic [         2:0] grant_op_i,
-    input  logic                grant_cached_i,
-    input  logic [    WayW-1:0] grant_way_i,
-    input  logic [    TagW-1:0] grant_tag_i,
-    input  logic [BankSetW-1:0] grant_bank_set_i,
-    input  logic                grant_row_i,
-    input  logic [ DomainW-1:0] grant_owner_i,
-    input  logic [RowBytes-1:0] grant_strb_i,
-    input  logic [    RowW-1:0] grant_data_i,
-    input  logic [ ReqTagW-1:0] grant_rtag_i,
-    output logic                nack_o,
-    output logic                ready_o,
+    input  logic                  grant_i,
+    input  logic [           1:0] grant_requester_i,
+    input  logic [           2:0] grant_op_i,
+    input  logic                  grant_cached_i,
+    input  logic [      WayW-1:0] grant_way_i,
+    input  logic [      TagW-1:0] grant_tag_i,
+    input  logic [  BankSetW-1:0] grant_bank_set_i,
+    input  logic                  grant_row_i,
+    input  logic [   DomainW-1:0] grant_owner_i,
+    input  logic [   DomainW-1:0] grant_domain_i,
+    input  logic [RowOffsetW-1:0] grant_offset_i,
+    input  logic [  RowBytes-1:0] grant_strb_i,
+    input  logic [      RowW-1:0] grant_data_i,
+    input  logic [   ReqTagW-1:0] grant_rtag_i,
+    output logic                  nack_o,
+    output logic                  ready_o,
 
     // DATA OP
     output logic                    dp_valid_o,
@@ -140,6 +142,8 @@ module tag_pipe_tb
   assign port.grant = grant_i;
   assign port.grant_requester = requester_e'(grant_requester_i);
   assign port.grant_req = '{
+          domain: grant_domain_i,
+          offset: grant_offset_i,
           uncached: 1'b0,
           op: bank_op_e'(grant_op_i),
           cached: grant_cached_i,

@@ -142,6 +142,8 @@ class Op:
     strb: int = FULL_ROW
     data: int = 0
     rtag: int = 0
+    domain: int = None  # the access's domain; the owner's when None
+    offset: int = None  # the beat address in its row; the lowest enabled byte when None
     seq: int = 0
     retries: int = 0
     grant_cycle: int = 0
@@ -249,10 +251,9 @@ class TagModel:
         return exp
 
     def access_addr(self, op):
-        """Address of a core access: window bit, the tag bits it carries, set, bank, row and its lowest
-        enabled byte."""
-        low = (op.strb & -op.strb).bit_length() - 1 if op.strb else 0
-        return (not op.cached) << 39 | op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6 | op.row << 5 | low
+        """Address of a core access: window bit, the tag bits it carries, set, bank, row and the beat address
+        in the row."""
+        return (not op.cached) << 39 | op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6 | op.row << 5 | beat_offset(op)
 
     def decide(self, requester, op, answer, pending_adds, from_ram):
         exp = Expect(strb=op.strb, data=op.data)
@@ -738,6 +739,8 @@ class Bench:
         dut.grant_bank_set_i.value = op.bank_set
         dut.grant_row_i.value = op.row
         dut.grant_owner_i.value = op.owner
+        dut.grant_domain_i.value = access_domain(op)
+        dut.grant_offset_i.value = beat_offset(op)
         dut.grant_strb_i.value = op.strb
         dut.grant_data_i.value = op.data
         dut.grant_rtag_i.value = op.rtag
@@ -874,7 +877,7 @@ class Bench:
             assert int(dut.dp_scrub_o.value) == 0, "scrub flag on a queue op"
             exp = self.model.decide(op.requester, op, answer, adds, self.from_ram(op))
             exp.requester = op.requester
-            exp.owner = op.owner
+            exp.owner = access_domain(op) if op.requester == CORE else op.owner
             tag = f"op seq {op.seq} {op}"
             assert nack == int(exp.nack), f"nack {nack}, expected {exp.nack}: {tag}"
             assert slot_claim == int(exp.slot_claim), f"slot claim {slot_claim}: {tag}"
@@ -1083,6 +1086,10 @@ class Bench:
             locked = self.model.lines[bank_set][op.way][0] in (SCRATCHPAD, COMMAND, COUNTER, QUEUE)
             if requester == MISS and op.op != B_MAINT and locked:
                 op.op = B_MAINT
+        if requester == CORE and rng.random() < 0.3:
+            # a privileged access of another domain, its beat address at or below its first strobe
+            op.domain = rng.randrange(16)
+            op.offset = rng.randint(0, beat_offset(op))
         return op
 
 
@@ -1115,6 +1122,16 @@ def dequeue(bank_set, way, response, requester=CORE, side=0):
     data = response << 64 | side << 192
     rtag = 1 << QUEUE_TAG_BIT if requester == NI_IN else 0
     return Op(requester=requester, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF00, data=data, rtag=rtag)
+
+
+def access_domain(op):
+    return op.owner if op.domain is None else op.domain
+
+
+def beat_offset(op):
+    if op.offset is not None:
+        return op.offset
+    return (op.strb & -op.strb).bit_length() - 1 if op.strb else 0
 
 
 def own_address(offset):
@@ -1720,6 +1737,18 @@ async def refusals_logged(dut):
         (ERR_LOCAL, line + 8),
         (ERR_LOCAL, alias + 16),
     ]
+
+    # A privileged access of another domain is logged with its own domain and at its beat address, which
+    # may lie below its first strobe (the monitor checks the source of every report)
+    unaligned = Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xF000, domain=11, offset=9)
+    unaligned.tag = own
+    unaligned.owner = 6
+    bench.push(unaligned)
+    bench.push(Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0x0C, domain=12, offset=1,
+                  tag=own, owner=6))
+    await bench.drain()
+    assert bench.stats.reports[4:] == [(ERR_LOCAL, line + 9), (ERR_LOCAL, line + 1)]
+    del bench.stats.reports[4:]
 
     # Leaving QUEUE with a read parked
     bench.push(dequeue(bank_set, way, own_address(0x40)))
