@@ -281,6 +281,10 @@ class QueueWordRules(QueueTest):
             answer = await self.write(addr, data, size=size)
             assert answer.resp == SLVERR, f"{len(data)} bytes at {addr:#x}: {answer.resp}"
             await self.check_error_log(ERR_LOCAL_ACCESS, addr=addr)
+        # a privileged access of another domain is logged with its own domain, at its unaligned beat address
+        answer = await self.write(queue + 4, bytes(8), size=4, domain=DOMAIN ^ 5, privileged=True)
+        assert answer.resp == SLVERR
+        await self.check_error_log(ERR_LOCAL_ACCESS, addr=queue + 4)
         await self.read(queue | ALIAS, 8, size=3)
 
         # from a peer: a WRITE over both words fails, a dequeue with an ack address is malformed
