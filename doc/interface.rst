@@ -1029,9 +1029,9 @@ it chose at the response address. Queues therefore match items and reads in FIFO
 
 An enqueue is answered by an ACK to its ack address when it has one (8 bytes, or a failure ACK when the
 queue is full) and, when it meets a parked read, also by the delivery to that read. A dequeue is answered by
-exactly one reply, the item or the failure value at its response address. It carries no ack address. A
-dequeue packet with a nonzero ack address breaks the line rule: it changes nothing and gets a failure ACK
-as an access error.
+exactly one reply, the item or the failure value at its response address, and a remote core dequeue also by
+the ACK to its core (below). A dequeue carries no ack address. A dequeue packet with a nonzero ack address
+breaks the line rule: it changes nothing and gets a failure ACK as an access error.
 
 A remote core may enqueue and dequeue. Its store is a WRITE with the core flag set, and the core's ACK
 completes it as for any remote store. An enqueue answers SLVERR when the queue is full. A dequeue gets its
