@@ -2,24 +2,32 @@
 module scn_ni_in_checker
   import scn_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    request_ready,
-    input logic                    reply_ready,
-    input logic                    out_valid,
-    input logic                    out_ready,
-    input flit_t                   out_flit,
-    input logic                    bank_valid,
-    input logic                    bank_ready,
-    input logic        [BankW-1:0] bank,
-    input bank_req_t               bank_req,
-    input logic                    rsp_ready,
-    input logic                    err_valid,
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      request_ready,
+    input logic                      reply_ready,
+    input logic                      out_valid,
+    input logic                      out_ready,
+    input flit_t                     out_flit,
+    input logic                      bank_valid,
+    input logic                      bank_ready,
+    input logic          [BankW-1:0] bank,
+    input bank_req_t                 bank_req,
+    input logic                      rsp_ready,
+    input logic                      err_valid,
     // Class and requester are checked, address and tile are the log's
     /* verilator lint_off UNUSEDSIGNAL */
-    input err_report_t             err_report,
+    input err_report_t               err_report,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    core_valid
+    input logic                      core_valid,
+    input logic          [TileW-1:0] tile_id,
+    input logic                      inc_read,
+    input logic                      follow_valid,
+    input logic                      follow_ready,
+    // Only the stamp flag and the response tile are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input queue_follow_t             follow_record
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Checks start at the first reset, as state is random before it. The flag's initial value
@@ -89,6 +97,16 @@ module scn_ni_in_checker
   a_report_source :
   assert property (err_valid |-> err_report.source[ErrSourceW-1-:2] == ReqNiIn);
 
+  // QUEUE STAMPS
+  // The table is read only for a record taken now that the queue's tile stamps for another tile
+  logic [TileW-1:0] offered_tile;
+
+  assign offered_tile = follow_record.value[TileBit-1:TileLsb];
+
+  a_stamp_read :
+  assert property (inc_read |-> follow_valid && follow_ready && follow_record.local_stamp
+      && (offered_tile != tile_id));
+
 endmodule
 
 bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
@@ -106,5 +124,10 @@ bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
     .rsp_ready    (bank_rsp.ready),
     .err_valid    (err.valid),
     .err_report   (err.report),
-    .core_valid   (core_reply.valid)
+    .core_valid   (core_reply.valid),
+    .tile_id      (tile_id_i),
+    .inc_read     (inc_read_o),
+    .follow_valid (follow.valid),
+    .follow_ready (follow.ready),
+    .follow_record(follow.record)
 );
