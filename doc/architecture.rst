@@ -85,7 +85,8 @@ Requesters and queues
 Four requesters feed the crossbar: core (0), network input (1), network output (2) and miss unit (3, cache
 build only). A requester has already looked up the region and checked permission, so the op it pushes
 carries everything the bank needs: whether to compare, the way of a locked access, the tag, the bank set and
-row, the region owner, strobes, data and a return tag. Each requester pushes at most one op per cycle into
+row, the region owner, strobes, data and a return tag. A core op also carries its access's domain and its
+beat's offset in the row, which only the error log reads. Each requester pushes at most one op per cycle into
 its queue for the op's bank; each queue holds four ops (BankQueueDepth).
 
 The core port issues bursts in the order of their address handshakes, AR and AW counted together and a
@@ -315,6 +316,12 @@ small engine issues the body write, or the row read followed by the delivery, th
 with the reply-class return tag, and sends the delivery on the reply output between whole replies of
 requests. Because every record of one queue sits in one bank's FIFO and the engine takes them in order,
 body writes and reads of one queue reach the body banks in the order of the queue's ops.
+
+A dequeue that the queue's tile stamps (a local core dequeue, or a remote core one whose response is not on
+its source tile) is marked in its record. The engine stamps it with the own incarnation for the own window.
+For another tile it reads the incarnation table in the cycle it takes the record and writes the answer
+into the entry one cycle later, before the op issues. This read has its own copy of the table in the
+register block, written together with the first, so it never waits for NI-out or the APB.
 
 
 Network interface

@@ -43,7 +43,7 @@ COUNT_MAX = 65535
 
 @dataclass(frozen=True)
 class Release:
-    """Units built in the RTL under test; absent ones give the outcomes of Parts not yet built."""
+    """Units built in the RTL under test; the model leaves out the rules of absent ones."""
 
     reconfig: bool = False
     miss: bool = False

@@ -27,7 +27,7 @@ SETS = int(os.environ.get("SCN_SETS", "128"))
 
 
 def release_from_env():
-    """Units of the release under test, as the specification's Parts not yet built leaves them."""
+    """Units of the release under test, from SCN_RELEASE."""
     built = set(filter(None, os.environ.get("SCN_RELEASE", "reconfig,network").split(",")))
     return Release(
         reconfig="reconfig" in built,

@@ -9,7 +9,7 @@ HERE = Path(__file__).resolve().parent
 BUILD_NAME = "cache_top"
 DEFINES = {"SCN_SETS": 128}
 MODULE = "dv.top.tb_cache_top"
-# Units built in this release; the others answer as the specification's Parts not yet built says
+# Units of the cache build that the tests exercise
 RELEASE = "reconfig,network,miss,queues"
 
 TESTS = [

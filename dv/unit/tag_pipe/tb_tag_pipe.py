@@ -142,6 +142,8 @@ class Op:
     strb: int = FULL_ROW
     data: int = 0
     rtag: int = 0
+    domain: int = None  # the access's domain; the owner's when None
+    offset: int = None  # the beat address in its row; the lowest enabled byte when None
     seq: int = 0
     retries: int = 0
     grant_cycle: int = 0
@@ -249,10 +251,9 @@ class TagModel:
         return exp
 
     def access_addr(self, op):
-        """Address of a core access: window bit, the tag bits it carries, set, bank, row and its lowest
-        enabled byte."""
-        low = (op.strb & -op.strb).bit_length() - 1 if op.strb else 0
-        return (not op.cached) << 39 | op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6 | op.row << 5 | low
+        """Address of a core access: window bit, the tag bits it carries, set, bank, row and the beat address
+        in the row."""
+        return (not op.cached) << 39 | op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6 | op.row << 5 | beat_offset(op)
 
     def decide(self, requester, op, answer, pending_adds, from_ram):
         exp = Expect(strb=op.strb, data=op.data)
@@ -536,17 +537,17 @@ class TagModel:
         else:
             response = (op.data >> 64) & MASK40
             side = (op.data >> 192) & MASK64
-            if core:
-                ok = response >> 39 and (response >> 32) & 0x7F == TILE
-                stamp = 0
-            else:
-                ok = response >> 39 and not (side >> 8) & 1
-                stamp = side & 0xFF
+            # A response in any tile window. The stamp is taken here for a local core dequeue and for a
+            # core remote one that answers to another tile than its source; otherwise it is the packet's.
+            ok = response >> 39 and (core or not (side >> 8) & 1)
+            core_packet = not core and (side >> 9) & 1
+            stamp_here = core or (core_packet and (response >> 32) & 0x7F != (side >> 10) & 0x7F)
+            stamp = 0 if stamp_here else side & 0xFF
             if not ok:
                 exp.resp = ERROR
                 return None
             follow.value = op.owner << 48 | stamp << 40 | (response & ~7)
-            follow.own_stamp = int(core)
+            follow.own_stamp = int(stamp_here)
             if count > 0:
                 follow.deliver = 1
                 follow.addr = entry_addr(head)
@@ -738,6 +739,8 @@ class Bench:
         dut.grant_bank_set_i.value = op.bank_set
         dut.grant_row_i.value = op.row
         dut.grant_owner_i.value = op.owner
+        dut.grant_domain_i.value = access_domain(op)
+        dut.grant_offset_i.value = beat_offset(op)
         dut.grant_strb_i.value = op.strb
         dut.grant_data_i.value = op.data
         dut.grant_rtag_i.value = op.rtag
@@ -874,7 +877,7 @@ class Bench:
             assert int(dut.dp_scrub_o.value) == 0, "scrub flag on a queue op"
             exp = self.model.decide(op.requester, op, answer, adds, self.from_ram(op))
             exp.requester = op.requester
-            exp.owner = op.owner
+            exp.owner = access_domain(op) if op.requester == CORE else op.owner
             tag = f"op seq {op.seq} {op}"
             assert nack == int(exp.nack), f"nack {nack}, expected {exp.nack}: {tag}"
             assert slot_claim == int(exp.slot_claim), f"slot claim {slot_claim}: {tag}"
@@ -1083,6 +1086,10 @@ class Bench:
             locked = self.model.lines[bank_set][op.way][0] in (SCRATCHPAD, COMMAND, COUNTER, QUEUE)
             if requester == MISS and op.op != B_MAINT and locked:
                 op.op = B_MAINT
+        if requester == CORE and rng.random() < 0.3:
+            # a privileged access of another domain, its beat address at or below its first strobe
+            op.domain = rng.randrange(16)
+            op.offset = rng.randint(0, beat_offset(op))
         return op
 
 
@@ -1115,6 +1122,16 @@ def dequeue(bank_set, way, response, requester=CORE, side=0):
     data = response << 64 | side << 192
     rtag = 1 << QUEUE_TAG_BIT if requester == NI_IN else 0
     return Op(requester=requester, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF00, data=data, rtag=rtag)
+
+
+def access_domain(op):
+    return op.owner if op.domain is None else op.domain
+
+
+def beat_offset(op):
+    if op.offset is not None:
+        return op.offset
+    return (op.strb & -op.strb).bit_length() - 1 if op.strb else 0
 
 
 def own_address(offset):
@@ -1542,6 +1559,28 @@ async def queue_replies_and_plain_words(dut):
 
 
 @cocotb.test()
+async def queue_dequeues_stamped_here(dut):
+    """A local core dequeue may answer to another tile, and a core remote dequeue is carried out: both are
+    stamped at this tile unless a core remote dequeue answers to its own source tile, whose stamp it
+    carries. A core remote dequeue with an ack address still breaks the line rule."""
+    bank_set, way = 52, 3
+    bench = await queue_setup(dut, 26, bank_set, way, 0)
+    peer = 1 << 39 | 0x21 << 32 | 0x2000
+    third = 1 << 39 | 0x44 << 32 | 0x3008
+    core_side = 1 << 9 | 0x21 << 10
+    bench.push(dequeue(bank_set, way, peer, requester=CORE))
+    bench.push(dequeue(bank_set, way, peer + 8, requester=NI_IN, side=core_side | 0x6B))
+    bench.push(dequeue(bank_set, way, third, requester=NI_IN, side=core_side | 0x6C))
+    bench.push(dequeue(bank_set, way, own_address(0x100), requester=NI_IN, side=core_side | 0x6D))
+    bench.push(dequeue(bank_set, way, peer + 16, requester=NI_IN, side=core_side | 1 << 8 | 0x6E))
+    await bench.drain()
+    stamps = [(follow.own_stamp, (follow.value >> 40) & 0xFF, follow.value & MASK40) for follow in bench.follows]
+    assert stamps == [(1, 0, peer), (0, 0x6B, peer + 8), (1, 0, third), (1, 0, own_address(0x100))]
+    assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -4
+    assert bench.stats.resps.get(ERROR, 0) == 1
+
+
+@cocotb.test()
 async def queue_failure_keeps_stamp(dut):
     """Protocol model counterexample, reply to a third tile: reads from other tiles fill the ring with
     parked reads, then a network dequeue whose response address lies on a third tile, stamped from the
@@ -1698,6 +1737,18 @@ async def refusals_logged(dut):
         (ERR_LOCAL, line + 8),
         (ERR_LOCAL, alias + 16),
     ]
+
+    # A privileged access of another domain is logged with its own domain and at its beat address, which
+    # may lie below its first strobe (the monitor checks the source of every report)
+    unaligned = Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xF000, domain=11, offset=9)
+    unaligned.tag = own
+    unaligned.owner = 6
+    bench.push(unaligned)
+    bench.push(Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0x0C, domain=12, offset=1,
+                  tag=own, owner=6))
+    await bench.drain()
+    assert bench.stats.reports[4:] == [(ERR_LOCAL, line + 9), (ERR_LOCAL, line + 1)]
+    del bench.stats.reports[4:]
 
     # Leaving QUEUE with a read parked
     bench.push(dequeue(bank_set, way, own_address(0x40)))
