@@ -343,6 +343,15 @@ they always sink. A reply lands only on SCRATCHPAD or COUNTER lines and is other
 incarnation is not the tile's own are dropped before any bank op. A poisoned or malformed packet is drained
 to its tail, and each packet makes at most one error report.
 
+NI-in has one bank port, and each cycle it takes at most one op into it. Follow-on queue ops go first,
+then request rows, and reply ops (RDATA rows and counter adds) take the slot when neither is offered. We
+give requests the slot because a streamed WRITE that waits behind the ACK add of an earlier packet backs
+up its whole link. To keep replies sinking, a reply op that has lost 10 slots in a row while it was offered
+takes the next free slot ahead of everything else. A reply op therefore waits at most 10 slots in which the
+port has room, and the bound checker asserts this. The region lookup is shared in the same way. An RDATA's
+ack lookup goes first, and the two heads take turns, but a head asks for the lookup only while the stage
+behind it is free, so a reply head that cannot move yet never takes the lookup from a request head that can.
+
 Network output
 --------------
 

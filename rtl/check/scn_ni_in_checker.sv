@@ -14,6 +14,9 @@ module scn_ni_in_checker
     input logic        [BankW-1:0] bank,
     input bank_req_t               bank_req,
     input logic                    rsp_ready,
+    input logic                    slot_free,
+    input logic                    reply_op_valid,
+    input logic                    reply_op_taken,
     input logic                    err_valid,
     // Class and requester are checked, address and tile are the log's
     /* verilator lint_off UNUSEDSIGNAL */
@@ -74,6 +77,30 @@ module scn_ni_in_checker
   a_reply_head_first :
   assert property (out_valid |-> out_flit.head == !out_in_packet_q);
 
+  // REPLY STARVATION BOUND
+  localparam logic [NiInReplyWaitW:0] LostMax = (NiInReplyWaitW + 1)'(NiInReplyWaitMax);
+
+  logic [NiInReplyWaitW:0] reply_lost_q;  // slots lost in a row by an offered reply op
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reply_lost_q <= '0;
+    end else if (reply_op_taken) begin
+      reply_lost_q <= '0;
+    end else if (slot_free && reply_op_valid && reply_lost_q <= LostMax) begin
+      reply_lost_q <= reply_lost_q + 1'b1;
+    end
+  end
+
+  a_reply_bound :
+  assert property (reply_lost_q <= LostMax);
+
+  a_reply_overdue_taken :
+  assert property (slot_free && reply_op_valid && reply_lost_q == LostMax |-> reply_op_taken);
+
+  a_reply_taken_offered :
+  assert property (reply_op_taken |-> reply_op_valid && slot_free);
+
   // OPS AND REPORTS
   a_locked_ops :
   assert property (bank_valid |-> !bank_req.cached
@@ -92,19 +119,22 @@ module scn_ni_in_checker
 endmodule
 
 bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .request_ready(request_in.ready),
-    .reply_ready  (reply_in.ready),
-    .out_valid    (reply_out.valid),
-    .out_ready    (reply_out.ready),
-    .out_flit     (reply_out.flit),
-    .bank_valid   (bank_req.valid),
-    .bank_ready   (bank_req.ready),
-    .bank         (bank_req.bank),
-    .bank_req     (bank_req.req),
-    .rsp_ready    (bank_rsp.ready),
-    .err_valid    (err.valid),
-    .err_report   (err.report),
-    .core_valid   (core_reply.valid)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .request_ready (request_in.ready),
+    .reply_ready   (reply_in.ready),
+    .out_valid     (reply_out.valid),
+    .out_ready     (reply_out.ready),
+    .out_flit      (reply_out.flit),
+    .bank_valid    (bank_req.valid),
+    .bank_ready    (bank_req.ready),
+    .bank          (bank_req.bank),
+    .bank_req      (bank_req.req),
+    .rsp_ready     (bank_rsp.ready),
+    .slot_free     (port_take),
+    .reply_op_valid(reply_op_valid),
+    .reply_op_taken(reply_op_taken),
+    .err_valid     (err.valid),
+    .err_report    (err.report),
+    .core_valid    (core_reply.valid)
 );

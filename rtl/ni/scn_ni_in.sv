@@ -56,33 +56,38 @@ module scn_ni_in
   end
 
   // BANK PORT
-  logic                  request_op_valid;
-  logic      [BankW-1:0] request_op_bank;
-  bank_req_t             request_op;
-  logic                  request_op_taken;
-  logic                  reply_op_valid;
-  logic      [BankW-1:0] reply_op_bank;
-  bank_req_t             reply_op;
-  logic                  reply_op_taken;
-  logic                  follow_op_valid;
-  logic      [BankW-1:0] follow_op_bank;
-  bank_req_t             follow_op;
-  logic                  follow_op_taken;
-  logic                  local_op_valid;  // request class or follow-on
-  logic                  bank_turn_q;  // 1: the reply side wins a conflict
-  logic                  port_take;
-  logic                  port_pop;
-  logic      [      1:0] port_count_q;
-  logic      [BankW-1:0] port_bank_q                                       [2];
-  bank_req_t             port_req_q                                        [2];
-  logic      [BankW-1:0] take_bank;
-  bank_req_t             take_req;
+  logic                           request_op_valid;
+  logic      [         BankW-1:0] request_op_bank;
+  bank_req_t                      request_op;
+  logic                           request_op_taken;
+  logic                           reply_op_valid;
+  logic      [         BankW-1:0] reply_op_bank;
+  bank_req_t                      reply_op;
+  logic                           reply_op_taken;
+  logic                           follow_op_valid;
+  logic      [         BankW-1:0] follow_op_bank;
+  bank_req_t                      follow_op;
+  logic                           follow_op_taken;
+  logic                           local_op_valid;  // request class or follow-on
+  logic                           reply_overdue;
+  logic                           port_take;
+  logic                           port_pop;
+  logic      [               1:0] port_count_q;
+  logic      [         BankW-1:0] port_bank_q                                          [2];
+  bank_req_t                      port_req_q                                           [2];
+  logic      [         BankW-1:0] take_bank;
+  bank_req_t                      take_req;
 
   // Two entries, so taking an op never waits on the crossbar's ready in the same cycle. Follow-on
   // ops go before requests, which may be waiting for the entries they free.
+  // Request rows keep the slot so a streamed packet is never refused behind its own ack add. A
+  // reply op still gets the slot after losing NiInReplyWaitMax slots, so replies always sink.
+  logic      [NiInReplyWaitW-1:0] reply_wait_q;  // slots the offered reply op has lost
+
   assign port_take = port_count_q != 2'd2;
   assign local_op_valid = request_op_valid || follow_op_valid;
-  assign reply_op_taken = port_take && reply_op_valid && (!local_op_valid || bank_turn_q);
+  assign reply_overdue = reply_wait_q == NiInReplyWaitW'(NiInReplyWaitMax);
+  assign reply_op_taken = port_take && reply_op_valid && (!local_op_valid || reply_overdue);
   assign follow_op_taken = port_take && follow_op_valid && !reply_op_taken;
   assign request_op_taken = port_take && request_op_valid && !reply_op_taken && !follow_op_valid;
 
@@ -103,12 +108,14 @@ module scn_ni_in
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       port_count_q <= '0;
-      bank_turn_q  <= 1'b1;
+      reply_wait_q <= '0;
     end else begin
       port_count_q <= port_count_q + 2'(reply_op_taken || follow_op_taken || request_op_taken)
           - 2'(port_pop);
-      if (port_take && local_op_valid && reply_op_valid) begin
-        bank_turn_q <= !reply_op_taken;
+      if (reply_op_taken) begin
+        reply_wait_q <= '0;
+      end else if (port_take && reply_op_valid) begin
+        reply_wait_q <= reply_wait_q + NiInReplyWaitW'(1);
       end
     end
   end

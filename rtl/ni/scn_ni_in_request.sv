@@ -64,7 +64,7 @@ module scn_ni_in_request
 
   assign in_header = noc_header_t'(flit_i.data);
   assign in_lookup = flit_valid_i && !in_packet_q && flit_i.head;
-  assign lookup_request_o = in_lookup;
+  assign lookup_request_o = in_lookup && c_free;
   assign lookup_addr_o = in_header.target;
 
   // Nothing is taken while in reset

@@ -176,6 +176,10 @@ package scn_pkg;
   localparam int unsigned NiInFollowTagBit = 5;
   localparam int unsigned NiInQueueTagBit = 3;
 
+  // NI-in bank port: slots a reply op may lose to request-class and follow-on ops in a row
+  localparam int unsigned NiInReplyWaitMax = 10;
+  localparam int unsigned NiInReplyWaitW = $clog2(NiInReplyWaitMax + 1);
+
   // REGION TABLE
   typedef enum logic [1:0] {
     KindCacheable    = 2'd0,
