@@ -1970,3 +1970,10 @@ Figures
 The acknowledgment landing in the counter is not visible at the ports. At the ports we take the cycle of
 the first core read of the source counter that returns zero, with such reads issued every two cycles, and
 count from the AW handshake of the last argument store. The figure seen this way is at most two cycles late.
+
+The RDMA figure is 64 KiB divided by the cycles from the first data flit of the source tile's first WRITE
+to the last flit of its last WRITE, both taken as they leave the source tile on the network. The DRAM
+figure is 64 KiB divided by the cycles from the first R beat of a DRAM transfer burst to the last one at
+the memory port, so the first burst's memory latency is not in it. For the DRAM transfer we also report
+64 KiB divided by the cycles from the firing store to the first read of the counter that returns zero,
+which the target does not bound.

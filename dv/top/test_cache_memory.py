@@ -36,9 +36,9 @@ TESTS = [
 KNOWN_ISSUES = {
     "ResetMidMiss": "nothing is outstanding on the memory port when the test's reset comes, so the cut "
     "burst and the discarded responses are not reached; the test stops there",
-    "DramToScratchpad64KiB": "streams 25.6 bytes per cycle against the target of 28: the loopback WRITEs "
-    "wait at NI-in, whose one bank-op slot a cycle goes to the ACK add of an earlier packet, and the first 16 "
-    "bursts return in any order while the reader takes them in order",
+    "DramToScratchpad64KiB": "streams 27.3 bytes per cycle against the target of 28 (24.2 from the fire to "
+    "the counter read at zero): the loopback carries nine flits per 256-byte packet, which caps the path at "
+    "28.4, and the first 16 bursts return in any order while the reader takes them in order",
 }
 
 

@@ -101,7 +101,7 @@ The test command used by CI is `bash .ci/run`.
 | bank throughput, three agents, 50,000 cycles, scrubbers on at their reset interval | at least 85% completed | 87.2% | crossbar `bank_throughput`, `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
-| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | not measured at the top level (see known issues); 28.3 B/cycle at the NI-out unit | NI-out `test_ni_out_dma`, `make test` |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 27.3 B/cycle at the memory port, 24.2 from the fire (see known issues); 28.3 B/cycle at the NI-out unit | cache top `DramToScratchpad64KiB`, NI-out `test_ni_out_dma`, `make test` |
 | cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,076,498 in all; region table 34,818; five units past the limit | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port | `make synth` |
 
@@ -121,8 +121,10 @@ may be up to two cycles late.
 - Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
   its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
   (53,767) and the core port (42,977). `make pnr` has not routed a unit yet.
-- The DRAM streaming target is not measured at the top level. `DramToScratchpad64KiB` fails and is kept as an
-  expected failure: the DRAM read bursts seen at the memory port start 8 KiB past the source's first byte.
+- The DRAM streaming target is missed at the top level. `DramToScratchpad64KiB` streams 27.3 bytes per cycle
+  at the memory port and is kept as an expected failure. Each 256-byte packet loops back as nine flits, which
+  caps the path at 28.4, and the reader drains the first 16 bursts in issue order although they return in any
+  order.
 - `DramTransferReset` fails and is kept as an expected failure: a DRAM transfer cut by a tile reset leaves
   destination bytes that differ from what the model expects. The cause is not found yet.
 - `ResetMidMiss` fails and is kept as an expected failure: nothing is outstanding on the memory port when the
