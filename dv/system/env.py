@@ -1,4 +1,4 @@
-"""pyuvm environment of four cache-build tiles joined by the network model."""
+"""pyuvm environment of four tiles joined by the network model, tiles 2 and 3 of either build."""
 
 import logging
 import os
@@ -27,6 +27,8 @@ MEMORY_LATENCY = 150
 SETS = int(os.environ.get("SCN_SETS", "128"))
 WAY_BYTES = SETS * 64
 WAY_LOG2 = WAY_BYTES.bit_length() - 1
+# tiles of the spm build, as the bench was built
+SPM_TILES = {int(tile) for tile in os.environ.get("SCN_SPM_TILES", "").split(",") if tile}
 
 # STATUS fields
 STATUS_INIT_DONE = 1 << 0
@@ -165,6 +167,7 @@ class TileAgent(pyuvm.uvm_component):
     def build_phase(self):
         self.dut = cocotb.top
         self.tile = self.config_tile
+        self.spm = self.tile in SPM_TILES
         self.axi = None
         self.apb = None
         self.ram = None
@@ -188,7 +191,8 @@ class TileAgent(pyuvm.uvm_component):
         self.axi = AxiMaster(AxiBus.from_prefix(dut, prefix + "s_axi"), dut.clk_i, rst, reset_active_level=False)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix + "apb"), dut.clk_i, timeout_max=20000,
                              seednum=seed)
-        self.ram = SlowRam(AxiBus.from_prefix(dut, prefix + "m_axi"), dut.clk_i, rst, 2**39)
+        if not self.spm:
+            self.ram = SlowRam(AxiBus.from_prefix(dut, prefix + "m_axi"), dut.clk_i, rst, 2**39)
         self.apb.log.setLevel(logging.WARNING)
 
     # REGISTERS
@@ -213,10 +217,17 @@ class TileAgent(pyuvm.uvm_component):
         await self.write_reg(reg.ART_COMMIT, 1)
 
     async def scratchpad(self, index, offset, size_log2, way, owner, remote=(1, 1)):
-        """A scratchpad region locked by a cache-to-scratchpad reconfiguration; its lines read zero."""
+        """A scratchpad region locked by a cache-to-scratchpad reconfiguration, or in the spm build committed
+        over lines that are scratchpad from reset; its lines read zero."""
         base = window(self.tile) + offset
         await self.program(index, base, control_word(KIND_SCRATCHPAD, size_log2, way, owner, remote=remote))
         status = await self.read_reg(reg.STATUS)
+        if self.spm:
+            if not status & STATUS_SPM_BUILD:
+                raise AssertionError(f"tile {self.tile}: STATUS {status:#x} has no SPM_BUILD in a mixed build")
+            await self.commit(index)
+            self.reference.lock(base, 1 << size_log2)
+            return base
         if not status & STATUS_RECONF_PRESENT:
             raise AssertionError(
                 f"tile {self.tile}: STATUS {status:#x} has no RECONF_PRESENT, and the cache build locks "

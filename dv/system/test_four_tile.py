@@ -8,6 +8,10 @@ from dv.common.sim import RTL, check, file_list
 HERE = Path(__file__).resolve().parent
 BUILD_NAME = "four_tile"
 DEFINES = {"SCN_SETS": 128}
+# tiles 2 and 3 of the spm build
+MIXED_BUILD_NAME = "four_tile_mixed"
+MIXED_DEFINES = {**DEFINES, "SCN_SPM_UPPER_TILES": 1}
+MIXED_SPM_TILES = "2,3"
 MODULE = "dv.system.tb_four_tile"
 NETWORK_MODULE = "dv.system.tb_network_paths"
 RANDOM_MODULE = "dv.system.tb_random"
@@ -44,36 +48,42 @@ def known(name):
     return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
 
 
-def sources():
-    missing = [name for name in ("cache.f", "models.f") if not (RTL / name).exists()]
+def sources(mixed=False):
+    needed = ("cache.f", "models.f", "spm.f") if mixed else ("cache.f", "models.f")
+    missing = [name for name in needed if not (RTL / name).exists()]
     if missing:
         pytest.fail(f"four-tile build needs rtl/{' and rtl/'.join(missing)}, which the repository does not have yet")
     listed = file_list("cache")
-    for extra in ("models", "sim"):
+    for extra in ("spm", "models", "sim") if mixed else ("models", "sim"):
         if (RTL / f"{extra}.f").exists():
             listed += [path for path in file_list(extra) if path not in listed]
     return listed + [HERE / "four_tile_tb.sv"]
 
 
-def run(tests, seed=1, module=MODULE):
+def run(tests, seed=1, module=MODULE, mixed=False):
     check(
         TOPLEVEL,
-        sources(),
+        sources(mixed),
         module,
         HERE,
-        BUILD_NAME,
+        MIXED_BUILD_NAME if mixed else BUILD_NAME,
         seed=seed,
         testcase=tests,
-        defines=DEFINES,
+        defines=MIXED_DEFINES if mixed else DEFINES,
         # diagnosis: SCN_ERROR_LIMIT lets a run go on past failing assertions to show their effect
         plusargs=[f"+verilator+error+limit+{os.environ['SCN_ERROR_LIMIT']}"] if "SCN_ERROR_LIMIT" in os.environ else [],
-        extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"])},
+        extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"]),
+                   "SCN_SPM_TILES": MIXED_SPM_TILES if mixed else ""},
         ports_only=True,
     )
 
 
 def test_four_tile():
     run(["Smoke", "ResetOneTileInTraffic"])
+
+
+def test_four_tile_mixed_smoke():
+    run(["Smoke", "ResetOneTileInTraffic"], mixed=True)
 
 
 def test_four_tile_link():
