@@ -540,8 +540,10 @@ Miss unit and reconfiguration (cache build)
 Top-level tests
 ===============
 
-Top-level tests run four tiles of the cache build, and the spm build once it lands, over the network model
-(``dv/system``). Single-tile tests of the cache top and of the spm top (``dv/top``) check core-port traffic
+Top-level tests run four tiles over the network model (``dv/system``), either all of the cache build or
+with tiles 2 and 3 of the spm build. The bench takes the choice as a parameter set per Verilator build, and
+in the mixed build the spm tiles reach DRAM through the memory tile model that the network carries at tile
+8. Single-tile tests of the cache top and of the spm top (``dv/top``) check core-port traffic
 against the model. Behind the memory port of the cache top we place the isolator that the specification puts on the memory side
 and a memory that answers after 150 cycles, in any order across IDs, with random backpressure on every
 channel. It is not reset with the tile. A monitor checks each handshake of the port against the memory port
@@ -618,22 +620,39 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        The order of the agents is free, so the check is that one order of the matched pairs keeps every
        agent's items and every agent's reads in program order, and that each item and read is matched once
      - random
-     - exists, ``dv/top/tb_queue_top.py`` ``QueueOrderMixed``
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueOrderMixed``; across four tiles with a reordering network,
+       the queue tile's core, two remote cores and 8-byte transfers from the other tiles,
+       ``dv/system/tb_queue_system.py`` ``QueueOrderOnSpmTile``, ``QueueOrderOnCacheTile``
    * - TOP-QUEUE-FULL
      - fill a 512-entry queue, fail one more enqueue from the core and from a peer, drain it; park 512 reads,
        fail one more dequeue from each, then match them; nothing logged
      - directed
-     - exists, ``dv/top/tb_queue_top.py`` ``QueueFull``
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueFull``; across four tiles on an 8-entry queue of an spm tile,
+       refused from the core, a remote core and a transfer (failure ACK, sticky error), with deliveries to
+       all four tiles, ``dv/system/tb_queue_system.py`` ``QueueFullAcrossTiles``
    * - TOP-QUEUE-WRAP
      - reads arriving before any write while the body wraps, at every size code, from local and network
        readers and writers, deliveries to local slots and to peers
      - random
-     - exists, ``dv/top/tb_queue_top.py`` ``QueueWrap``
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueWrap``; across four tiles with transfer dequeues and remote
+       core enqueues, ``dv/system/tb_queue_system.py`` ``QueueWrapSmallAcrossTiles`` (size codes 0 to 3) and
+       ``QueueWrapLargeAcrossTiles`` (codes 4 to 6, slow)
    * - TOP-REPLY-QUEUE
      - an RDATA and a queue delivery aimed at a queue or command word are dropped, logged and credit nothing;
        a delivery with a stale incarnation lands nowhere
      - directed
-     - exists, ``dv/top/tb_queue_top.py`` ``ReplyToQueueWord``
+     - exists, ``dv/top/tb_queue_top.py`` ``ReplyToQueueWord``; across four tiles (a delivery to another
+       tile's queue word, a pull's RDATA into a command word, a delivery to a tile that took a new
+       incarnation while its read was parked),
+       ``dv/system/tb_queue_system.py`` ``QueueRepliesMisdirected``
+   * - TOP-QUEUE-ELSEWHERE
+     - local core dequeues answering to another tile, core remote dequeues answering to their own tile and
+       to a third tile, parked and met by items, with each stamp the Queue section gives; a core remote
+       dequeue answering outside the tile windows refused; a dequeue carried by a transfer answering to a
+       third tile
+     - directed
+     - exists, ``dv/system/tb_queue_system.py`` ``QueueDequeuesAnsweringElsewhere``,
+       ``QueueTransferDequeueToThirdTile``
    * - TOP-QUEUE-WORDS
      - descriptor writes: exactly one whole enqueue or dequeue word, else SLVERR from the core and a failure
        ACK to a peer; other words plain data; a dequeue packet with an ack address, and a response address
@@ -721,7 +740,32 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
    * - TOP-SMOKE
      - region tables over APB and scratchpad traffic on all four tiles at once
      - directed
-     - exists, ``dv/system/tb_four_tile.py`` ``Smoke``
+     - exists, ``dv/system/tb_four_tile.py`` ``Smoke``, on both four-tile builds
+   * - TOP-MIXED-RDMA
+     - command-buffer transfers between cache and spm tiles, all in flight at once: pushes cache to spm, spm
+       to cache and spm to spm, pulls each way, a push to a third tile with its ACK on another and a pull
+       into a third tile; acknowledgments of two transfers into one counter; every counter reaches zero and
+       notifies once
+     - directed
+     - exists, ``dv/system/tb_mixed.py`` ``MixedTransfers``
+   * - TOP-MIXED-DRAM
+     - core loads and stores of both spm tiles to DRAM through the memory tile, of every size from one byte
+       to 256, while the cache tiles run local traffic and a transfer
+     - directed
+     - exists, ``dv/system/tb_mixed.py`` ``SpmDramWithFourTiles``
+   * - TOP-MIXED-DRAM-SOURCE
+     - a DRAM-source transfer of a cache tile through its memory port into an spm tile, DRAM-source
+       transfers of an spm tile through the memory tile into a cache tile and into itself, and an spm
+       tile's transfer to DRAM acknowledged by the memory tile
+     - directed
+     - exists, ``dv/system/tb_mixed.py`` ``DramSourceTransfers``
+   * - TOP-MIXED-RESET
+     - reset of an spm tile among four with its core traffic, a push and remote loads in flight; a load and
+       a store presented during the walk are taken in the first cycle the core port opens; the tile back in
+       service with a new incarnation
+     - directed
+     - exists, ``dv/system/tb_mixed.py`` ``SpmTileResetInTraffic``; ``dv/system/tb_four_tile.py``
+       ``ResetOneTileInTraffic`` on the mixed build
    * - TOP-SPM-UP
      - spm build bring-up: registers and credits after reset, all 512 KiB read zero after the walk, 26 lines
        of every way SCRATCHPAD at the alias, one line of every way made each event line and back

@@ -9,8 +9,9 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, First, Lock, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus, AxiMaster, AxiRam
+from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.memory import Memory
 
 from dv.model import registers as reg
 from dv.net.link import LinkPins, NetworkDriver
@@ -74,26 +75,40 @@ def unpause(channel):
 
 
 class SlowRamRead(AxiRamRead):
-    latency = MEMORY_LATENCY
+    """Each burst's data starts the memory latency after the burst is taken up; bursts are served in order."""
 
-    async def _read(self, address, length):
-        await ClockCycles(self.clock, self.latency)
-        return await super()._read(address, length)
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        receive = self.ar_channel.recv
+
+        async def delayed():
+            burst = await receive()
+            await ClockCycles(self.clock, MEMORY_LATENCY)
+            return burst
+
+        self.ar_channel.recv = delayed
 
 
 class SlowRamWrite(AxiRamWrite):
-    latency = MEMORY_LATENCY
+    """Each burst's write response leaves the memory latency after its last beat, in order."""
 
-    async def _write(self, address, data):
-        await ClockCycles(self.clock, self.latency)
-        return await super()._write(address, data)
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        send = self.b_channel.send
+
+        async def delayed(response):
+            await ClockCycles(self.clock, MEMORY_LATENCY)
+            await send(response)
+
+        self.b_channel.send = delayed
 
 
-class SlowRam(AxiRam):
-    """cocotbext-axi RAM answering each burst after the memory latency."""
+class SlowRam(Memory):
+    """cocotbext-axi RAM behind the memory latency. AxiRam itself is not used, because it would start a second
+    pair of interfaces on the same bus and answer every burst twice."""
 
     def __init__(self, bus, clock, reset, size):
-        super().__init__(bus, clock, reset, reset_active_level=False, size=size)
+        super().__init__(size)
         self.read_if = SlowRamRead(bus.read, clock, reset, reset_active_level=False, mem=self.mem)
         self.write_if = SlowRamWrite(bus.write, clock, reset, reset_active_level=False, mem=self.mem)
 

@@ -15,6 +15,8 @@ MIXED_SPM_TILES = "2,3"
 MODULE = "dv.system.tb_four_tile"
 NETWORK_MODULE = "dv.system.tb_network_paths"
 RANDOM_MODULE = "dv.system.tb_random"
+MIXED_MODULE = "dv.system.tb_mixed"
+QUEUE_MODULE = "dv.system.tb_queue_system"
 # other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
 RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
 SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
@@ -38,8 +40,30 @@ NETWORK_TESTS = [
     "LinkFramingErrors",
 ]
 
+# on the bench with tiles 2 and 3 of the spm build
+MIXED_TESTS = [
+    "MixedTransfers",
+    "SpmDramWithFourTiles",
+    "DramSourceTransfers",
+    "SpmTileResetInTraffic",
+]
+QUEUE_TESTS = [
+    "QueueOrderOnSpmTile",
+    "QueueOrderOnCacheTile",
+    "QueueFullAcrossTiles",
+    "QueueWrapSmallAcrossTiles",
+    "QueueTransferDequeueToThirdTile",
+    "QueueDequeuesAnsweringElsewhere",
+    "QueueRepliesMisdirected",
+]
+
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "QueueDequeuesAnsweringElsewhere": "local core dequeues answering to another tile and core remote dequeues "
+    "are not built yet: the first answer SLVERR and the second get a failure ACK",
+    "QueueTransferDequeueToThirdTile": "a dequeue carried by a transfer is stamped with the sending tile's own "
+    "incarnation, not its table entry for the response tile, so a delivery to a third tile is dropped as stale",
+}
 
 
 def known(name):
@@ -106,6 +130,21 @@ def test_four_tile_remote_write_latency():
 @pytest.mark.parametrize("name", [known(name) for name in NETWORK_TESTS])
 def test_four_tile_network(name):
     run([name], module=NETWORK_MODULE)
+
+
+@pytest.mark.parametrize("name", [known(name) for name in MIXED_TESTS])
+def test_four_tile_mixed(name):
+    run([name], module=MIXED_MODULE, mixed=True)
+
+
+@pytest.mark.parametrize("name", [known(name) for name in QUEUE_TESTS])
+def test_four_tile_queue(name):
+    run([name], module=QUEUE_MODULE, mixed=True)
+
+
+@pytest.mark.slow
+def test_four_tile_queue_wrap_large():
+    run(["QueueWrapLargeAcrossTiles"], module=QUEUE_MODULE, mixed=True)
 
 
 @pytest.mark.parametrize("seed", RANDOM_SEEDS)
