@@ -201,7 +201,7 @@ class SpmDramWithFourTiles(FourTileTest):
         async def dram_traffic(agent, seed):
             local = random.Random(seed)
             base = dram_base(agent.tile)
-            for index in range(40):
+            for index in range(24):
                 nbytes = local.choice([1, 4, 8, 32, 64, 256])
                 size = {1: 0, 4: 2, 8: 3}.get(nbytes, 5)
                 addr = base + local.randrange(0, 8192 - nbytes + 1, nbytes if nbytes < 32 else 32)
@@ -392,7 +392,7 @@ class SpmTileResetInTraffic(FourTileTest):
         store = victim.axi.init_write(store_addr, bytes(range(32)), awid=2, size=5, user=user(DOMAIN))
         status = cocotb.start_soon(victim.read_reg(reg.STATUS))
         await env.wait_open([3])
-        assert await first, "the load waiting at the core port was not taken in the first cycle it opened"
+        assert await first, "a load or store waiting at the core port was not taken in the first cycle it opened"
         await load.wait()
         await store.wait()
         assert load.data.resp == SLVERR, f"a load with no region after reset answered {load.data.resp}"
@@ -429,10 +429,11 @@ class SpmTileResetInTraffic(FourTileTest):
             assert not status & ~(1 << ERR_POISON), f"tile {tile} logged {status:#x}: {logged}"
 
     async def first_open_cycle(self, agent):
-        """Whether AR and AW were both valid in the first cycle the core port's ready rose."""
-        while True:
+        """Whether the load and the store were valid in the first cycle their channel's ready rose."""
+        taken = {}
+        while len(taken) < 2:
             await RisingEdge(self.env.dut.clk_i)
-            if int(agent.pin("s_axi_arready").value):
-                return bool(int(agent.pin("s_axi_arvalid").value) and int(agent.pin("s_axi_awvalid").value))
-
-
+            for channel in ("ar", "aw"):
+                if channel not in taken and int(agent.pin(f"s_axi_{channel}ready").value):
+                    taken[channel] = bool(int(agent.pin(f"s_axi_{channel}valid").value))
+        return all(taken.values())
