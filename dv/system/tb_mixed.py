@@ -30,7 +30,6 @@ from .software import (
 from .tb_four_tile import check_region, everywhere, local_traffic
 from .tb_network_paths import random_bytes, settle, system_setup
 
-CACHE_TILES = (0, 1)
 SPM_PAIR = (2, 3)
 INCARNATIONS = {0: 0x10, 1: 0x11, 2: 0x12, 3: 0x13}
 DRAM_INDEX = 4
