@@ -1,4 +1,4 @@
-"""pyuvm environment of four cache-build tiles joined by the network model."""
+"""pyuvm environment of four tiles joined by the network model, tiles 2 and 3 of either build."""
 
 import logging
 import os
@@ -9,8 +9,9 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, First, Lock, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiBus, AxiMaster, AxiRam
+from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.memory import Memory
 
 from dv.model import registers as reg
 from dv.net.link import LinkPins, NetworkDriver
@@ -27,6 +28,8 @@ MEMORY_LATENCY = 150
 SETS = int(os.environ.get("SCN_SETS", "128"))
 WAY_BYTES = SETS * 64
 WAY_LOG2 = WAY_BYTES.bit_length() - 1
+# tiles of the spm build, as the bench was built
+SPM_TILES = {int(tile) for tile in os.environ.get("SCN_SPM_TILES", "").split(",") if tile}
 
 # STATUS fields
 STATUS_INIT_DONE = 1 << 0
@@ -72,26 +75,40 @@ def unpause(channel):
 
 
 class SlowRamRead(AxiRamRead):
-    latency = MEMORY_LATENCY
+    """Each burst's data starts the memory latency after the burst is taken up; bursts are served in order."""
 
-    async def _read(self, address, length):
-        await ClockCycles(self.clock, self.latency)
-        return await super()._read(address, length)
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        receive = self.ar_channel.recv
+
+        async def delayed():
+            burst = await receive()
+            await ClockCycles(self.clock, MEMORY_LATENCY)
+            return burst
+
+        self.ar_channel.recv = delayed
 
 
 class SlowRamWrite(AxiRamWrite):
-    latency = MEMORY_LATENCY
+    """Each burst's write response leaves the memory latency after its last beat, in order."""
 
-    async def _write(self, address, data):
-        await ClockCycles(self.clock, self.latency)
-        return await super()._write(address, data)
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        send = self.b_channel.send
+
+        async def delayed(response):
+            await ClockCycles(self.clock, MEMORY_LATENCY)
+            await send(response)
+
+        self.b_channel.send = delayed
 
 
-class SlowRam(AxiRam):
-    """cocotbext-axi RAM answering each burst after the memory latency."""
+class SlowRam(Memory):
+    """cocotbext-axi RAM behind the memory latency. AxiRam itself is not used, because it would start a second
+    pair of interfaces on the same bus and answer every burst twice."""
 
     def __init__(self, bus, clock, reset, size):
-        super().__init__(bus, clock, reset, reset_active_level=False, size=size)
+        super().__init__(size)
         self.read_if = SlowRamRead(bus.read, clock, reset, reset_active_level=False, mem=self.mem)
         self.write_if = SlowRamWrite(bus.write, clock, reset, reset_active_level=False, mem=self.mem)
 
@@ -165,6 +182,7 @@ class TileAgent(pyuvm.uvm_component):
     def build_phase(self):
         self.dut = cocotb.top
         self.tile = self.config_tile
+        self.spm = self.tile in SPM_TILES
         self.axi = None
         self.apb = None
         self.ram = None
@@ -188,7 +206,8 @@ class TileAgent(pyuvm.uvm_component):
         self.axi = AxiMaster(AxiBus.from_prefix(dut, prefix + "s_axi"), dut.clk_i, rst, reset_active_level=False)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, prefix + "apb"), dut.clk_i, timeout_max=20000,
                              seednum=seed)
-        self.ram = SlowRam(AxiBus.from_prefix(dut, prefix + "m_axi"), dut.clk_i, dut.mem_rst_ni, 2**39)
+        if not self.spm:
+            self.ram = SlowRam(AxiBus.from_prefix(dut, prefix + "m_axi"), dut.clk_i, dut.mem_rst_ni, 2**39)
         self.apb.log.setLevel(logging.WARNING)
 
     # REGISTERS
@@ -213,10 +232,17 @@ class TileAgent(pyuvm.uvm_component):
         await self.write_reg(reg.ART_COMMIT, 1)
 
     async def scratchpad(self, index, offset, size_log2, way, owner, remote=(1, 1)):
-        """A scratchpad region locked by a cache-to-scratchpad reconfiguration; its lines read zero."""
+        """A scratchpad region locked by a cache-to-scratchpad reconfiguration, or in the spm build committed
+        over lines that are scratchpad from reset; its lines read zero."""
         base = window(self.tile) + offset
         await self.program(index, base, control_word(KIND_SCRATCHPAD, size_log2, way, owner, remote=remote))
         status = await self.read_reg(reg.STATUS)
+        if self.spm:
+            if not status & STATUS_SPM_BUILD:
+                raise AssertionError(f"tile {self.tile}: STATUS {status:#x} has no SPM_BUILD in a mixed build")
+            await self.commit(index)
+            self.reference.lock(base, 1 << size_log2)
+            return base
         if not status & STATUS_RECONF_PRESENT:
             raise AssertionError(
                 f"tile {self.tile}: STATUS {status:#x} has no RECONF_PRESENT, and the cache build locks "

@@ -4,11 +4,9 @@ import pytest
 
 from dv.common.sim import check
 
-from .test_four_tile import DEFINES, TOPLEVEL, sources
+from .test_four_tile import BUILD_NAME, DEFINES, TOPLEVEL, sources
 
 HERE = Path(__file__).resolve().parent
-# The four-tile build with the RAM macro models' arrays public, so that stored bits can be flipped
-BUILD_NAME = "four_tile_ecc"
 MODULE = "dv.system.tb_ecc_system"
 
 TESTS = [
@@ -31,7 +29,7 @@ def known(name):
 def run(tests, seed=1):
     check(
         TOPLEVEL,
-        sources() + [HERE / "ram_access.sv"],
+        sources(),
         MODULE,
         HERE,
         BUILD_NAME,

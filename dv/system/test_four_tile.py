@@ -8,9 +8,15 @@ from dv.common.sim import RTL, check, file_list
 HERE = Path(__file__).resolve().parent
 BUILD_NAME = "four_tile"
 DEFINES = {"SCN_SETS": 128}
+# tiles 2 and 3 of the spm build
+MIXED_BUILD_NAME = "four_tile_mixed"
+MIXED_DEFINES = {**DEFINES, "SCN_SPM_UPPER_TILES": 1}
+MIXED_SPM_TILES = "2,3"
 MODULE = "dv.system.tb_four_tile"
 NETWORK_MODULE = "dv.system.tb_network_paths"
 RANDOM_MODULE = "dv.system.tb_random"
+MIXED_MODULE = "dv.system.tb_mixed"
+QUEUE_MODULE = "dv.system.tb_queue_system"
 # other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
 RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
 SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
@@ -34,8 +40,30 @@ NETWORK_TESTS = [
     "LinkFramingErrors",
 ]
 
+# on the bench with tiles 2 and 3 of the spm build
+MIXED_TESTS = [
+    "MixedTransfers",
+    "SpmDramWithFourTiles",
+    "DramSourceTransfers",
+    "SpmTileResetInTraffic",
+]
+QUEUE_TESTS = [
+    "QueueOrderOnSpmTile",
+    "QueueOrderOnCacheTile",
+    "QueueFullAcrossTiles",
+    "QueueWrapSmallAcrossTiles",
+    "QueueTransferDequeueToThirdTile",
+    "QueueDequeuesAnsweringElsewhere",
+    "QueueRepliesMisdirected",
+]
+
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "QueueDequeuesAnsweringElsewhere": "local core dequeues answering to another tile and core remote dequeues "
+    "are not built yet: the first answer SLVERR and the second get a failure ACK",
+    "QueueTransferDequeueToThirdTile": "a dequeue carried by a transfer is stamped with the sending tile's own "
+    "incarnation, not its table entry for the response tile, so a delivery to a third tile is dropped as stale",
+}
 
 
 def known(name):
@@ -44,36 +72,43 @@ def known(name):
     return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
 
 
-def sources():
-    missing = [name for name in ("cache.f", "models.f") if not (RTL / name).exists()]
+def sources(mixed=False):
+    needed = ("cache.f", "models.f", "spm.f") if mixed else ("cache.f", "models.f")
+    missing = [name for name in needed if not (RTL / name).exists()]
     if missing:
         pytest.fail(f"four-tile build needs rtl/{' and rtl/'.join(missing)}, which the repository does not have yet")
     listed = file_list("cache")
-    for extra in ("models", "sim"):
+    for extra in ("spm", "models", "sim") if mixed else ("models", "sim"):
         if (RTL / f"{extra}.f").exists():
             listed += [path for path in file_list(extra) if path not in listed]
-    return listed + [HERE / "four_tile_tb.sv"]
+    # the RAM models' arrays are public so that the ECC tests can flip stored bits
+    return listed + [HERE / "four_tile_tb.sv", HERE / "ram_access.sv"]
 
 
-def run(tests, seed=1, module=MODULE):
+def run(tests, seed=1, module=MODULE, mixed=False):
     check(
         TOPLEVEL,
-        sources(),
+        sources(mixed),
         module,
         HERE,
-        BUILD_NAME,
+        MIXED_BUILD_NAME if mixed else BUILD_NAME,
         seed=seed,
         testcase=tests,
-        defines=DEFINES,
+        defines=MIXED_DEFINES if mixed else DEFINES,
         # diagnosis: SCN_ERROR_LIMIT lets a run go on past failing assertions to show their effect
         plusargs=[f"+verilator+error+limit+{os.environ['SCN_ERROR_LIMIT']}"] if "SCN_ERROR_LIMIT" in os.environ else [],
-        extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"])},
+        extra_env={"SCN_SEED": str(seed), "SCN_SETS": str(DEFINES["SCN_SETS"]),
+                   "SCN_SPM_TILES": MIXED_SPM_TILES if mixed else ""},
         ports_only=True,
     )
 
 
 def test_four_tile():
     run(["Smoke", "ResetOneTileInTraffic"])
+
+
+def test_four_tile_mixed_smoke():
+    run(["Smoke", "ResetOneTileInTraffic"], mixed=True)
 
 
 def test_four_tile_link():
@@ -96,6 +131,21 @@ def test_four_tile_remote_write_latency():
 @pytest.mark.parametrize("name", [known(name) for name in NETWORK_TESTS])
 def test_four_tile_network(name):
     run([name], module=NETWORK_MODULE)
+
+
+@pytest.mark.parametrize("name", [known(name) for name in MIXED_TESTS])
+def test_four_tile_mixed(name):
+    run([name], module=MIXED_MODULE, mixed=True)
+
+
+@pytest.mark.parametrize("name", [known(name) for name in QUEUE_TESTS])
+def test_four_tile_queue(name):
+    run([name], module=QUEUE_MODULE, mixed=True)
+
+
+@pytest.mark.slow
+def test_four_tile_queue_wrap_large():
+    run(["QueueWrapLargeAcrossTiles"], module=QUEUE_MODULE, mixed=True)
 
 
 @pytest.mark.parametrize("seed", RANDOM_SEEDS)
