@@ -1087,16 +1087,16 @@ the own ``INCARNATION`` stands for the table's own entry:
      - Stamp
    * - local core
      - the queue's tile's table entry for the response tile
-   * - packet without the core flag
-     - the header's, from the sender's table
-   * - remote core, response on its own source tile
+   * - packet, response on its source tile
      - the header's, which is the source tile's own ``INCARNATION``
-   * - remote core, response on another tile
+   * - packet, response on another tile
      - the queue's tile's table entry for the response tile
 
-A remote core dequeue's header carries the stamp for its ACK, so the queue's tile stamps the delivery
-unless both go to the source tile. Software that names a third tile in a remote core dequeue therefore
-keeps the queue's tile's table entry for that tile current.
+A packet's stamp suits a reply to its source tile only: a remote core dequeue's header carries the stamp
+for its ACK, and a WRITE without an ack address carries its source tile's stamp because the sender cannot
+tell that it lands on a dequeue word. The queue's tile therefore stamps every delivery that goes elsewhere,
+and software that names a third tile in a dequeue keeps the queue's tile's table entry for that tile
+current.
 
 
 Network
@@ -1255,7 +1255,7 @@ Each tile has an incarnation (``INCARNATION``) that software advances after rese
 of 128 entries (``INC_TABLE_*``) with the incarnation software believes every tile has. A request is stamped
 with the incarnation of the tile that will receive its reply: the own ``INCARNATION`` when that tile is the
 sender itself, else the sender's table entry for it. A request that expects no reply (a notification, or a
-WRITE without an ack address that is not a dequeue) carries its source tile's stamp. Replies carry the
+WRITE without an ack address) carries its source tile's stamp. Replies carry the
 stamp of the request they answer. A queue delivery carries its dequeue's stamp, which a parked read keeps
 in its entry, and the Queue section says where a dequeue's stamp is taken.
 

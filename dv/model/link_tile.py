@@ -375,9 +375,9 @@ class LinkTileModel(QueueTileModel):
             self._ack(header, failure=not done)
             return
         response = value & ADDR_MASK
-        # a core remote dequeue's stamp is for its ACK; the delivery is stamped here unless it goes back too
+        # a packet's stamp suits a reply to its source tile; any other delivery is stamped here
         stamp = header.incarnation
-        if header.core and tile_of(response) != header.source_tile:
+        if tile_of(response) != header.source_tile:
             stamp = self.stamp_for(tile_of(response))
         self.dequeue_read(line_addr, region.way, response, header.domain, stamp)
         self._ack(header)

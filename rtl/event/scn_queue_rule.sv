@@ -48,7 +48,6 @@ module scn_queue_rule
   logic         [PaddrW-1:0] response;
   logic         [ TileW-1:0] response_tile;
   queue_side_t               side;
-  logic                      core_packet;
   logic                      response_ok;
   logic                      local_stamp;
   queue_entry_t              entry;
@@ -57,13 +56,12 @@ module scn_queue_rule
   assign response = req_i.data[QueueDequeueWord*WordW+:PaddrW];
   assign response_tile = response[TileBit-1:TileLsb];
   assign side = queue_side_t'(req_i.data[QueueSideSlot*WordW+:WordW]);
-  assign core_packet = (requester_i == ReqNiIn) && side.core;
   assign response_ok = response[TileBit] && !((requester_i == ReqNiIn) && side.ack_used);
 
-  // A core remote dequeue carries its source's own stamp, which is right only for a response on that
-  // tile, so any other response is stamped here like a local core dequeue.
+  // A packet's stamp suits a reply to its source tile only, because the sender cannot tell that its WRITE
+  // lands on a dequeue word, so a response on any other tile is stamped here like a local core dequeue.
   assign local_stamp = (requester_i == ReqCore)
-      || (core_packet && (response_tile != side.source_tile));
+      || ((requester_i == ReqNiIn) && (response_tile != side.source_tile));
 
   assign entry = '{
           unused: '0,
@@ -177,6 +175,6 @@ module scn_queue_rule
       };
 
   logic unused;
-  assign unused = ^{side.unused, meta_i.unused};
+  assign unused = ^{side.unused, side.core, meta_i.unused};
 
 endmodule
