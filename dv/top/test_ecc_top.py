@@ -25,8 +25,6 @@ KNOWN_ISSUES = {
     "EccCachedScrub": "while core traffic runs, the scrubber counts and logs a correctable flip more than once and "
     "an uncorrectable word about ten times in one pass and a part (14 flips counted 15 times, the bad word 10 "
     "times); with no traffic the counts are exact",
-    "EccPacketWrite": "a peer's WRITE over an uncorrectable word is logged with the own tile in its source, "
-    "0x853 for a WRITE from tile 9, where the specification names the packet's source tile (0x893)",
 }
 
 

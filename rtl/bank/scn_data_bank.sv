@@ -301,11 +301,16 @@ module scn_data_bank
     end
   end
 
+  // A packet's op names its source tile, every other op the own tile.
+  logic [TileW-1:0] err_tile;
+
+  assign err_tile = (d1_op.requester == ReqNiIn) ? d1_op.tile : tile_id_i;
+
   always_ff @(posedge clk_i) begin
     err_report_q.cls <= (|found_uncorrectable) ? ErrEccUncorrected : ErrEccCorrected;
     err_report_q.addr <= PaddrW'({err_way, err_set, d1_op.row, err_word, ByteSelW'(0)});
     err_report_q.source <= d1_scrub ? ScrubSource
-        : ErrSourceW'({d1_op.requester, tile_id_i, d1_op.owner});
+        : ErrSourceW'({d1_op.requester, err_tile, d1_op.owner});
   end
 
   assign err.valid = err_valid_q;

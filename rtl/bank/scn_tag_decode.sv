@@ -661,7 +661,8 @@ module scn_tag_decode
           strb: strb,
           data: data,
           slot: counter_meta.slot,
-          owner: req_i.owner
+          owner: req_i.owner,
+          tile: req_i.tile
       };
 
 endmodule

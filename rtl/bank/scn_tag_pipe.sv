@@ -359,7 +359,10 @@ module scn_tag_pipe
   // refusal. A locked op meets only its own way's entry, a cached op every entry it compares.
   err_class_e              t2_error_class;
   logic       [PaddrW-1:0] t2_error_addr;
+  logic       [ TileW-1:0] t2_error_tile;
   logic                    t2_meets_poison;
+
+  assign t2_error_tile   = (t2_requester == ReqNiIn) ? t2_req.tile : tile_id_i;
 
   assign t2_meets_poison = t2_uncorrectable && (t2_req.cached || t2_poison[t2_way]);
 
@@ -430,7 +433,7 @@ module scn_tag_pipe
       d1_report_data <= '{
           cls: t2_error_class,
           addr: t2_error_addr,
-          source: t2_scrub ? ScrubSource : {t2_requester, tile_id_i, t2_req.owner}
+          source: t2_scrub ? ScrubSource : {t2_requester, t2_error_tile, t2_req.owner}
       };
     end
     d2_add_slot <= d1_add_slot;

@@ -68,6 +68,7 @@ module scn_ni_in_follow
   assign op_valid_o = (state_q == FollowIssue);
   assign op_bank_o = record_q.addr[BankLsb+:BankW];
   assign op_req_o = '{
+          tile: tile_id_i,
           op: record_q.deliver ? BopRead : BopWrite,
           uncached: 1'b0,
           cached: 1'b0,

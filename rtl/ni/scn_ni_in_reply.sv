@@ -487,6 +487,7 @@ module scn_ni_in_reply
   end
 
   assign op_req_o = '{
+          tile: op_add ? add_tile : core_tile_q,
           uncached: 1'b0,
           op: op_add ? BopAckAdd : BopWrite,
           cached: 1'b0,

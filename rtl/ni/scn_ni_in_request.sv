@@ -195,6 +195,7 @@ module scn_ni_in_request
   logic [  RowBytes-1:0] ctx_last_strb_q;
   logic [      WayW-1:0] ctx_way_q;
   logic [   DomainW-1:0] ctx_domain_q;
+  logic [     TileW-1:0] ctx_tile_q;
   logic                  ctx_slot_q;
   logic                  ctx_queue_q;
   logic                  follow_held_q;
@@ -319,6 +320,7 @@ module scn_ni_in_request
   // Bank op of the current row
   assign op_bank_o = op_row[BankLsb-RowOffsetW+:BankW];
   assign op_req_o = '{
+          tile: ctx_tile_q,
           uncached: 1'b0,
           op: read_active_q ? BopRead : BopWrite,
           cached: 1'b0,
@@ -373,6 +375,7 @@ module scn_ni_in_request
       ctx_last_strb_q  <= last_strb;
       ctx_way_q        <= c_region.way;
       ctx_domain_q     <= c_header.domain;
+      ctx_tile_q       <= c_header.source_tile;
       ctx_slot_q       <= slot_pick;
       ctx_queue_q      <= c_queue && c_land;
     end else if (c_data && c_done) begin

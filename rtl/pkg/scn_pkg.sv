@@ -229,6 +229,7 @@ package scn_pkg;
   } bank_op_e;
 
   typedef struct packed {
+    logic [TileW-1:0]    tile;      // source tile of a network-input op, for its error reports
     logic                uncached;  // non-cacheable DRAM beat, served by the miss unit
     bank_op_e            op;
     logic                cached;    // compare tags, else use the region's way
@@ -343,6 +344,7 @@ package scn_pkg;
     logic [RowW-1:0]         data;
     logic [CounterSlotW-1:0] slot;
     logic [DomainW-1:0]      owner;
+    logic [TileW-1:0]        tile;
   } data_op_t;
 
   // EVENT UNIT

@@ -90,6 +90,7 @@ module data_bank_tb
   assign pipe.op.data = op_data;
   assign pipe.op.slot = op_slot;
   assign pipe.op.owner = op_owner;
+  assign pipe.op.tile = tile_id_i;
   assign pipe.meta = tag_payload_t'(op_meta);
   assign pipe.scrub = op_scrub;
 

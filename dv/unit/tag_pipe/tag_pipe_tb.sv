@@ -140,6 +140,7 @@ module tag_pipe_tb
   assign port.grant = grant_i;
   assign port.grant_requester = requester_e'(grant_requester_i);
   assign port.grant_req = '{
+          tile: tile_id_i,
           uncached: 1'b0,
           op: bank_op_e'(grant_op_i),
           cached: grant_cached_i,

@@ -6,7 +6,7 @@ from collections import deque
 # bank_req_t, least significant field first
 RTAG_LSB, DATA_LSB, STRB_LSB, OWNER_LSB = 0, 8, 264, 296
 ROW_LSB, BANK_SET_LSB, TAG_LSB, WAY_LSB, CACHED_LSB, OP_LSB = 300, 301, 307, 331, 335, 336
-REQ_W = 340  # uncached flag on top
+REQ_W = 347  # uncached flag, then the source tile, on top
 # bank_rsp_t
 RSP_DATA_LSB, RSP_RESP_LSB, RSP_RTAG_LSB, RSP_REQUESTER_LSB = 0, 256, 258, 266
 RSP_W = 268
