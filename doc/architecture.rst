@@ -279,7 +279,9 @@ way, row}. It asks the bank's arbiter for a slot at most once per interval, and 
 in a cycle in which no queue has a head, the bank is ready and the slot rule lets its row be read. A
 granted check enters X like an op: the tag RAM reads its set, T1 corrects it with the same bypass as any
 op, and T2 sends the data bank a merge of no bytes, flagged as a scrub check, for a valid line with a good
-tag entry (otherwise a data op none). The check of row 0 of a line also judges the line's tag entry: a
+tag entry (otherwise a data op none). A way that a miss took while it was INVALID counts as not valid
+until its refill ends, because its rows still hold stale RAM contents. T2 knows it as an EVICTING way
+whose tag is that of a valid cacheable MSHR of the set. The check of row 0 of a line also judges the line's tag entry: a
 correctable entry is written back by the check's own tag write in D1, and a bad entry is reported at the
 RAM location of the line.
 

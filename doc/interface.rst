@@ -1914,7 +1914,9 @@ Every bank has a scrubber that checks one data row at a time, in the order {set,
 bank pipeline. It takes only cycles in which no request waits for its bank, so it never delays a request
 by more than the ordering rules of the bank already allow, and it needs no output space. A check rereads
 the row after every write ahead of it, so it never writes back data older than a write in flight. A row is
-checked only when its line is valid (any state but INVALID) and its tag entry is good. The check of row 0
+checked only when its line is valid (any state but INVALID) and its tag entry is good. A way that was
+INVALID when a miss took it is EVICTING under the new tag until its refill ends. Its rows are not checked
+in that time, because they hold stale data until the refill writes them. The check of row 0
 of a line also judges the line's tag entry. A correctable word is written back corrected, and a
 correctable entry is written back with the rest of its set, which also corrects any other correctable
 entry of the set without a report of its own. An uncorrectable word or entry stays uncorrectable: the

@@ -317,6 +317,7 @@ module scn_tag_pipe
   // Only rows of valid lines are checked, because the cache build keeps stale rows of invalid lines.
   // The check of row 0 also judges the way's tag entry, so each entry is reported once a pass.
   line_state_e scrub_state;
+  logic        scrub_refill;
   logic        scrub_live;
   logic        scrub_entry_visit;
   logic        scrub_entry_corrected;
@@ -324,7 +325,21 @@ module scn_tag_pipe
   data_op_t    scrub_op;
 
   assign scrub_state = t2_payload[t2_req.way].state;
-  assign scrub_live = (scrub_state != StInvalid) && !t2_poison[t2_req.way];
+
+  // A way that was empty when a miss took it is EVICTING under the new tag, and its rows hold
+  // whatever the RAM held until the refill writes them, so they are left unchecked.
+  always_comb begin
+    scrub_refill = 1'b0;
+    for (int m = 0; m < MshrsPerBank; m++) begin
+      if (miss.view[m].valid && !miss.view[m].uncached && (miss.view[m].bank_set == t2_req.bank_set)
+          && (miss.view[m].tag == t2_payload[t2_req.way].tag)) begin
+        scrub_refill = 1'b1;
+      end
+    end
+  end
+
+  assign scrub_live = (scrub_state != StInvalid) && !((scrub_state == StEvicting) && scrub_refill)
+      && !t2_poison[t2_req.way];
   assign scrub_entry_visit = t2_scrub && !t2_req.row;
   assign scrub_entry_corrected = scrub_entry_visit && !t2_bypass && t2_corrected_ways[t2_req.way];
   assign scrub_entry_poisoned = scrub_entry_visit && t2_poison[t2_req.way];
