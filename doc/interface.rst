@@ -1538,7 +1538,8 @@ Outcomes
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
-       reconfiguration walk, maintenance by set and way, or a reset rewrites the entry
+       reconfiguration walk, which locks or unlocks the line, or a reset rewrites the entry. A clean or invalidate
+       command leaves it alone
      - ECC_UNCORRECTED
    * - data word or tag entry with one flipped bit found by the scrubber
      - rewritten corrected; the line's state, metadata, counter value and pending fires are kept
