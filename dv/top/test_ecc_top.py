@@ -21,11 +21,7 @@ TESTS = {
 }
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "EccCachedScrub": "while core traffic runs, the scrubber counts and logs a correctable flip more than once and "
-    "an uncorrectable word about ten times in one pass and a part (14 flips counted 15 times, the bad word 10 "
-    "times); with no traffic the counts are exact",
-}
+KNOWN_ISSUES = {}
 
 
 # One simulation per test, so that an assertion stopping one run leaves the others standing
