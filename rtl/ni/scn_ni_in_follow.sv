@@ -85,6 +85,7 @@ module scn_ni_in_follow
   assign op_valid_o = (state_q == FollowIssue);
   assign op_bank_o = record_q.addr[BankLsb+:BankW];
   assign op_req_o = '{
+          tile: tile_id_i,
           domain: record_q.owner,
           offset: '0,
           op: record_q.deliver ? BopRead : BopWrite,

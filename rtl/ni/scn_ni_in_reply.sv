@@ -487,6 +487,7 @@ module scn_ni_in_reply
   end
 
   assign op_req_o = '{
+          tile: op_add ? add_tile : core_tile_q,
           domain: op_add ? add_domain : ctx_domain_q,
           offset: '0,
           uncached: 1'b0,

@@ -242,6 +242,7 @@ package scn_pkg;
   } bank_op_e;
 
   typedef struct packed {
+    logic [TileW-1:0]      tile;      // source tile of a network-input op, for its error reports
     logic [DomainW-1:0]    domain;    // core: the access's domain, for the error log
     logic [RowOffsetW-1:0] offset;    // core: the beat address in its row, for the error log
     logic                  uncached;  // non-cacheable DRAM beat, served by the miss unit
@@ -358,6 +359,7 @@ package scn_pkg;
     logic [RowW-1:0]         data;
     logic [CounterSlotW-1:0] slot;
     logic [DomainW-1:0]      owner;
+    logic [TileW-1:0]        tile;
   } data_op_t;
 
   // EVENT UNIT

@@ -144,6 +144,7 @@ module tag_pipe_tb
   assign port.grant = grant_i;
   assign port.grant_requester = requester_e'(grant_requester_i);
   assign port.grant_req = '{
+          tile: tile_id_i,
           domain: grant_domain_i,
           offset: grant_offset_i,
           uncached: 1'b0,
