@@ -758,7 +758,14 @@ agents may share it byte by byte), so the model knows the order of the ops on ev
 start-up and after a reset. Command and counter lines come from the event region, and every notification
 address is an 8-byte slot of a mailbox zone. The seed also draws the network latency (2 to 16 cycles),
 the extra delay per packet that reorders each class (up to 24 cycles), the chance that the network's input
-from a tile stalls, which holds back credits (up to 0.3), and pauses on the core port's R and B channels.
+from a tile stalls, which holds back credits (up to 0.3), pauses on the core port's R and B channels, and
+the backpressure of the memory side on all five channels of each memory port (up to 0.3). The memory side
+answers every burst 150 cycles after its address or last data beat, in any order across IDs.
+
+Each tile also owns DRAM space behind its own memory port: 64 cached zones of 256 bytes, one way's span
+apart, so that all of them fall in sets 0 to 3 and evict each other, and a non-cacheable area of 16 KiB
+whose first kilobyte is the source of DRAM transfers and whose other zones are their destinations. Both are
+written into memory at start-up and after a reset of the tile, when its cache holds nothing.
 
 .. list-table::
    :header-rows: 1
@@ -792,8 +799,24 @@ from a tile stalls, which holds back credits (up to 0.3), and pauses on the core
    * - commit
      - a commit of the data region's own entry while its zones carry traffic, or a flip of a probe region's
        write permission followed by a store and a load
-   * - cached, dram, queue
-     - no generator yet; the mix refuses a nonzero weight for them
+   * - cached
+     - core loads and stores of every size and alignment on one to four cached zones, so that lines miss,
+       merge and are evicted dirty; then, in three operations of ten, a clean of each of their lines by
+       address, with or without invalidate, after which memory must hold the line as the model has it
+   * - dram
+     - a transfer from the DRAM source area into a zone of the own or another tile (ack on either), or from
+       the own scratchpad into the DRAM area with the ack on the own tile, checked in memory byte by byte
+       including the rest of its zones
+   * - queue
+     - a queue of 8 or 16 entries on the own tile with an enqueue stream and a dequeue stream running at
+       once, each from the own core, another tile's core (enqueues only) and commands of other tiles that
+       send 8-byte WRITEs; each stream waits for its last op to take effect, and neither has more ops than
+       the body has entries, so the k-th dequeue must receive the k-th item; the descriptor must then read
+       count 0 and the expected head
+   * - walk
+     - a lock of a random way 5 to 15 over sets 0 to 15 while the cached zones carry traffic, the new lines
+       read zero, are written and read back after up to 2,000 cycles, then the unlock, after which the
+       region faults
 
 At random times one tile is reset as software would do it: requests to it stop and drain, its own
 operations are cut in mid-flight, and after the walk it gets its regions back, a new incarnation, and its
@@ -801,11 +824,15 @@ entry in every other tile's table. Zones and mailbox slots that its cut operatio
 out of the compare.
 
 Checks: every load and every transfer's bytes against the model; per transfer, every byte landed once and
-the acknowledgments total its size; exactly one notification per counter crossing; at the end a quiet
-network with every credit home and no flit sent for 300 cycles, a compare of every tile's data and probe
-regions, and the error counts of local and remote access faults, timeouts and refused commands against the
-operations that made them. Queues and cache lines are not in the traffic yet, so the queue and victim
-invariants are not exercised by this test.
+the acknowledgments total its size; exactly one notification per counter crossing; every queue delivery
+that crosses the link matched to its item in FIFO order by the queue scoreboard; locked lines unchanged
+under cached traffic; the memory port's protocol. At the end we require a quiet network with every credit
+home and no flit sent for 300 cycles, no memory transaction open and no walk or maintenance busy, a compare
+of every tile's data and probe regions, every cached zone read through the core, then every written cached
+line cleaned and invalidated and all cached zones and the DRAM area compared in memory, and the error counts
+of local and remote access faults, timeouts and refused commands against the operations that made them.
+MSHRs, parked reads and transfer slots are not visible at the ports, so quiescence is judged from the
+network, the memory port, the walk and maintenance status and the queue descriptors.
 
 
 Requirements corner cases

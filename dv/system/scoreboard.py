@@ -259,27 +259,42 @@ class QueueScoreboard:
         self.expected = Counter()  # (response address, item)
         self.seen = Counter()
         self.watched = set()
+        self.forgotten = set()
 
     def declare(self, addr, entries):
         self.queues[line_of(addr)] = {"items": [], "reads": [], "entries": entries}
 
     def enqueue(self, addr, item):
+        """Returns the (response address, item) of a delivery that crosses the link, else None."""
         queue = self.queues[line_of(addr)]
         if queue["reads"]:
-            self._match(queue["reads"].pop(0), item)
-        else:
-            queue["items"].append(item & MASK64)
+            return self._match(addr, queue["reads"].pop(0), item)
+        queue["items"].append(item & MASK64)
+        return None
 
     def dequeue(self, addr, response):
         queue = self.queues[line_of(addr)]
         if queue["items"]:
-            self._match(response, queue["items"].pop(0))
-        else:
-            queue["reads"].append(response)
+            return self._match(addr, response, queue["items"].pop(0))
+        queue["reads"].append(response)
+        return None
 
-    def _match(self, response, item):
-        self.expected[(response, item & MASK64)] += 1
-        self.watched.add(response)
+    def _match(self, addr, response, item):
+        # a delivery to the queue's own tile loops back inside it and is not seen here
+        if tile_of(response) == tile_of(addr):
+            return None
+        key = (response & ~0x7, item & MASK64)
+        self.expected[key] += 1
+        self.forgotten.discard(key)
+        self.watched.add(key[0])
+        return key
+
+    def forget(self, keys):
+        """Deliveries of an operation cut by a reset of the queue's tile."""
+        for key in keys:
+            self.expected.pop(key, None)
+            self.seen.pop(key, None)
+            self.forgotten.add(key)
 
     def delivered(self, packet):
         if packet.closed_by_reset:
@@ -287,7 +302,9 @@ class QueueScoreboard:
         header = packet.header
         if header.opcode == OP_RDATA and not header.core and header.nbytes == 8 and header.target in self.watched:
             data, _ = packet.payload()
-            self.seen[(header.target, int.from_bytes(data, "little"))] += 1
+            key = (header.target, int.from_bytes(data, "little"))
+            if key not in self.forgotten:
+                self.seen[key] += 1
 
     def problems(self, remote_only=True):
         problems = []

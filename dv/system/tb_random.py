@@ -5,9 +5,32 @@ import random
 
 import pyuvm
 
-from .env import FourTileTest
+from dv.top.memory import MemoryPortMonitor, MemorySide
+
+from . import env as four_tile
+from .env import MEMORY_LATENCY, NUM_TILES, FourTileTest
 from .tb_four_tile import bring_up
 from .traffic import SystemTraffic
+
+
+class TilePins:
+    """One tile's pins under the names of a single-tile top, for the memory side and its monitor."""
+
+    def __init__(self, dut, tile):
+        self._dut = dut
+        self._prefix = f"t{tile}_"
+        self._name = f"{dut._name}.t{tile}"
+        self._log = dut._log
+        self.clk_i = dut.clk_i
+
+    def __getattr__(self, name):
+        if name.startswith("_"):
+            raise AttributeError(name)
+        return getattr(self._dut, self._prefix + name)
+
+    def __dir__(self):
+        # the bus classes find signals by listing the entity
+        return [name[len(self._prefix) :] for name in dir(self._dut) if name.startswith(self._prefix)]
 
 
 class RandomSystem(FourTileTest):
@@ -27,13 +50,33 @@ class RandomSystem(FourTileTest):
         self.latency = rng.choice([2, 4, 8, 16])
         self.jitter = rng.choice([0, 4, 12, 24])
         self.stall = rng.choice([0.0, 0.1, 0.3])
+        self.memory_busy = rng.choice([0.0, 0.1, 0.3])
+        # The environment's RAM on each memory port has neither backpressure nor reordering; the memory side
+        # model takes the port instead, so that RAM is not built at all.
+        four_tile.SlowRam = lambda *args, **kwargs: None
 
     async def body(self):
         env = self.env
-        env.log.info("network latency %d, jitter %d, input stall %.1f", self.latency, self.jitter, self.stall)
+        # diagnosis: SCN_SYSTEM_MIX=queue=1,local=2 runs only the kinds named
+        if os.environ.get("SCN_SYSTEM_MIX"):
+            self.mix = {kind: float(weight) for kind, weight in
+                        (item.split("=") for item in os.environ["SCN_SYSTEM_MIX"].split(","))}
+            self.resets = int(os.environ.get("SCN_SYSTEM_RESETS", self.resets))
+        env.log.info("network latency %d, jitter %d, input stall %.1f, memory busy %.1f", self.latency,
+                     self.jitter, self.stall, self.memory_busy)
+        memories, monitors = {}, {}
+        spm_tiles = sorted(getattr(four_tile, "SPM_TILES", ()))
+        for tile in range(NUM_TILES):
+            if tile in spm_tiles:
+                continue
+            pins = TilePins(env.dut, tile)
+            memories[tile] = MemorySide(pins, latency=MEMORY_LATENCY, busy=self.memory_busy, seed=env.seed * 4 + tile,
+                                        log=env.log)
+            monitors[tile] = MemoryPortMonitor(pins, log=env.log)
         await bring_up(env)
         traffic = SystemTraffic(env, env.seed, mix=self.mix, operations=self.operations, workers=self.workers,
-                                resets=self.resets, reset_gap=self.reset_gap)
+                                resets=self.resets, reset_gap=self.reset_gap, memories=memories,
+                                monitors=monitors, spm_tiles=spm_tiles)
         await traffic.run()
         await traffic.final_checks()
 
@@ -42,7 +85,7 @@ class RandomSystem(FourTileTest):
 class RandomSystemShort(RandomSystem):
     operations = 20
     reset_gap = (800, 3000)
-    watchdog_cycles = 80000
+    watchdog_cycles = 120000
 
 
 @pyuvm.test()

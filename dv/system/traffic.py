@@ -1,6 +1,7 @@
 """Random traffic of four tiles at once, drawn from a weighted mix of operation kinds, and the zone model that
 predicts every read."""
 
+import contextlib
 import random
 from dataclasses import dataclass, field
 
@@ -8,6 +9,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.model import registers as reg
+from dv.model.registers import COMMAND_BUSY as BUSY
+from dv.model.registers import COMMAND_DONE as DONE
 from dv.model.params import (
     ERR_COMMAND_REFUSED,
     ERR_LOCAL_ACCESS,
@@ -15,15 +18,27 @@ from dv.model.params import (
     ERR_STALE_REPLY,
     ERR_TIMEOUT,
 )
-from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, window
+from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, tile_of, window
 
-from .env import ALIAS, KIND_SCRATCHPAD, NUM_TILES, WAY_BYTES, WatchdogExpired, control_word, unpause
+from .env import (
+    ALIAS,
+    KIND_NONCACHEABLE,
+    KIND_SCRATCHPAD,
+    MEMORY_TILE,
+    NUM_TILES,
+    WAY_BYTES,
+    WatchdogExpired,
+    control_word,
+    unpause,
+)
+from .scoreboard import SpmReference
 from .software import (
     DOMAIN,
     GUARDED_OFFSET,
     OKAY,
     SLVERR,
     ST_COMMAND,
+    ST_SCRATCHPAD,
     counter,
     event_line,
     line_state,
@@ -48,6 +63,30 @@ PROBE_WAY = 4
 PROBE_OFFSET = GUARDED_OFFSET + 0x800
 PROBE_LOG2 = 10
 
+# DRAM space of every tile: cached zones one way's span apart, so that all of them share sets 0 to 3 and
+# evict each other, and a non-cacheable area whose first kilobyte is the source of DRAM transfers
+KIND_CACHEABLE = 0
+CACHED_INDEX = 4
+CACHED_LOG2 = 22
+CACHED_ZONES = 64
+DMA_INDEX = 5
+DMA_LOG2 = 14
+DMA_SOURCE_BYTES = SOURCE_ZONES * ZONE
+DMA_POOL = range(DMA_SOURCE_BYTES // ZONE, (1 << DMA_LOG2) // ZONE)
+
+# Region that reconfiguration walks lock and unlock over the sets of the cached zones
+WALK_INDEX = 6
+WALK_OFFSET = 3 * WAY_BYTES
+WALK_LOG2 = 10
+WALK_WAYS = range(5, 16)
+
+# Queue sizes and maintenance commands
+QUEUE_CODES = (0, 0, 1)
+ST_QUEUE = 7
+MAINT_START = 1 << 0
+MAINT_CLEAN = 1 << 1
+MAINT_INVALIDATE = 1 << 2
+
 # Operation kinds and their default weights
 DEFAULT_MIX = {
     "local": 6,
@@ -63,10 +102,14 @@ DEFAULT_MIX = {
     "remote_fault": 1,
     "timeout": 0.4,
     "commit": 1,
+    "cached": 3,
+    "dram": 2,
+    "queue": 0,
+    "walk": 0.7,
 }
 
-# Kinds whose paths are built elsewhere; a mix that names them fails until their generators are added here
-PENDING_KINDS = ("cached", "dram", "queue")
+# Kinds that need a memory port, and so run on cache-build tiles only
+MEMORY_PORT_KINDS = ("cached", "walk")
 
 
 class Cut(Exception):
@@ -84,6 +127,8 @@ class Op:
     cut: bool = False
     may_log: list = field(default_factory=list)  # (tile, class) an interrupted op may have logged
     subtasks: list = field(default_factory=list)
+    areas: list = field(default_factory=list)  # (tile, area, zone) of DRAM space
+    queue_keys: list = field(default_factory=list)  # deliveries the queue scoreboard expects from the op
 
 
 @dataclass
@@ -98,11 +143,25 @@ class TileState:
     slack: dict = field(default_factory=dict)  # error class -> extra count an interrupted op may add
     incarnation: int = 0
     probe_writable: bool = True
+    memory: object = None  # memory side of a cache-build tile, or the memory tile of an spm tile
+    spm: bool = False
+    free_cached: set = field(default_factory=set)
+    free_dma: set = field(default_factory=set)
+    cached_written: set = field(default_factory=set)
+    dram: SpmReference = None  # cached zones as the core sees them
+    dma: SpmReference = None  # non-cacheable area as memory holds it
+    walking: bool = False
 
     def renew(self):
         self.free_zones = set(POOL)
         self.lost_zones = set()
         self.free_lines = set(range(EVENT_LINES))
+        self.free_cached = set(range(CACHED_ZONES))
+        self.free_dma = set(DMA_POOL)
+        self.cached_written = set()
+        self.dram = SpmReference(self.tile)
+        self.dma = SpmReference(self.tile)
+        self.walking = False
         self.free_slots = set(range(SLOTS)) - self.lost_slots  # lost slots stay lost across a reset
         self.expected = {}
         self.slack = {}
@@ -115,6 +174,22 @@ def zone_addr(tile, zone):
 
 def slot_addr(tile, slot):
     return zone_addr(tile, MAILBOX_ZONE) + 8 * slot
+
+
+def cached_base(tile):
+    return (0x100 + tile) << CACHED_LOG2
+
+
+def cached_addr(tile, zone):
+    return cached_base(tile) + WAY_BYTES * zone
+
+
+def dma_base(tile):
+    return 0x2000_0000 + (tile << 20)
+
+
+def dma_addr(tile, zone):
+    return dma_base(tile) + ZONE * zone
 
 
 # LEDGER OF TRANSFERS
@@ -184,15 +259,14 @@ class SystemTraffic:
     """
 
     def __init__(self, env, seed, mix=None, operations=40, workers=3, resets=1, reset_gap=(3000, 9000),
-                 remote_timeout=2500, busy=0.2):
+                 remote_timeout=2500, busy=0.2, memories=None, monitors=None, spm_tiles=()):
         self.env = env
         self.rng = random.Random(seed)
         self.seed = seed
-        self.mix = dict(DEFAULT_MIX if mix is None else mix)
+        self.mix = {kind: 0 for kind in DEFAULT_MIX} if mix else {}
+        self.mix.update(DEFAULT_MIX if mix is None else mix)
         for kind in self.mix:
-            if kind in PENDING_KINDS and self.mix[kind]:
-                raise NotImplementedError(f"traffic kind {kind} has no generator yet")
-            if kind not in DEFAULT_MIX and kind not in PENDING_KINDS:
+            if kind not in DEFAULT_MIX:
                 raise ValueError(f"unknown traffic kind {kind}")
         self.operations = operations
         self.workers = workers
@@ -201,6 +275,12 @@ class SystemTraffic:
         self.remote_timeout = remote_timeout
         self.busy = busy
         self.tiles = [TileState(tile) for tile in range(NUM_TILES)]
+        for tile, memory in (memories or {}).items():
+            self.tiles[tile].memory = memory
+        for tile in spm_tiles:
+            self.tiles[tile].memory = env.memory_tile
+            self.tiles[tile].spm = True
+        self.monitors = monitors or {}
         self.ledger = TransferLedger()
         self.blocked = set()
         self.involving = [0] * NUM_TILES
@@ -233,6 +313,40 @@ class SystemTraffic:
         data = bytes(rng.randrange(256) for _ in range(SOURCE_ZONES * ZONE))
         assert await agent.write(window(tile), data) == OKAY
         agent.reference.write(window(tile), data)
+        if state.memory is not None:
+            await self.setup_dram(tile, rng)
+
+    async def setup_dram(self, tile, rng):
+        """Cacheable and non-cacheable DRAM regions, with contents written into memory behind the port; an spm
+        tile has the non-cacheable one only, in the memory tile."""
+        agent = self.agent(tile)
+        state = self.tiles[tile]
+        if state.spm:
+            await agent.write_reg(reg.MEMORY_TILE, MEMORY_TILE)
+            await agent.program(DMA_INDEX, dma_base(tile), control_word(KIND_NONCACHEABLE, DMA_LOG2, 0, DOMAIN))
+            await agent.commit(DMA_INDEX)
+            data = bytes(rng.randrange(256) for _ in range(1 << DMA_LOG2))
+            state.memory.write(dma_base(tile), data)
+            state.dma.write(dma_base(tile), data)
+            return
+        for _ in range(20000):
+            if state.memory.idle() and not state.memory.isolating():
+                break
+            await RisingEdge(self.env.dut.clk_i)
+        else:
+            raise WatchdogExpired(f"memory side of tile {tile} still busy after its reset")
+        await agent.program(CACHED_INDEX, cached_base(tile), control_word(KIND_CACHEABLE, CACHED_LOG2, 0, DOMAIN))
+        await agent.commit(CACHED_INDEX)
+        await agent.program(DMA_INDEX, dma_base(tile), control_word(KIND_NONCACHEABLE, DMA_LOG2, 0, DOMAIN))
+        await agent.commit(DMA_INDEX)
+        # after a reset the cache holds nothing, so memory may change behind it
+        for zone in range(CACHED_ZONES):
+            data = bytes(rng.randrange(256) for _ in range(ZONE))
+            state.memory.write(cached_addr(tile, zone), data)
+            state.dram.write(cached_addr(tile, zone), data)
+        data = bytes(rng.randrange(256) for _ in range(1 << DMA_LOG2))
+        state.memory.write(dma_base(tile), data)
+        state.dma.write(dma_base(tile), data)
 
     async def publish(self, tile):
         """Tile's own INCARNATION and table, and its entry in every other tile's table."""
@@ -257,26 +371,37 @@ class SystemTraffic:
 
     # RESOURCES
 
-    def take_zones(self, op, tile, count=1):
-        free = self.tiles[tile].free_zones
-        starts = [zone for zone in sorted(free) if all(zone + step in free for step in range(count))]
+    def consecutive(self, free, count):
+        """count consecutive numbers taken from the set free, or None."""
+        starts = [first for first in sorted(free) if all(first + step in free for step in range(count))]
         if not starts:
             return None
         first = self.rng.choice(starts)
-        zones = list(range(first, first + count))
-        for zone in zones:
-            free.discard(zone)
-            op.zones.append((tile, zone))
+        free.difference_update(range(first, first + count))
+        return list(range(first, first + count))
+
+    def take_zones(self, op, tile, count=1):
+        zones = self.consecutive(self.tiles[tile].free_zones, count)
+        op.zones += [(tile, zone) for zone in zones or []]
         return zones
 
     def take_line(self, op, tile):
-        free = self.tiles[tile].free_lines
-        if not free:
+        lines = self.take_lines(op, tile, 1)
+        return None if lines is None else lines[0]
+
+    def take_lines(self, op, tile, count):
+        """count consecutive event lines of tile."""
+        indices = self.consecutive(self.tiles[tile].free_lines, count)
+        if indices is None:
             return None
-        index = self.rng.choice(sorted(free))
-        free.discard(index)
-        op.lines.append((tile, index))
-        return event_line(tile, index)
+        op.lines += [(tile, index) for index in indices]
+        return [event_line(tile, index) for index in indices]
+
+    def take_area(self, op, tile, area, count=1):
+        """count consecutive zones of a DRAM area of tile ("cached" or "dma")."""
+        zones = self.consecutive(getattr(self.tiles[tile], f"free_{area}"), count)
+        op.areas += [(tile, area, zone) for zone in zones or []]
+        return zones
 
     def take_slot(self, op, tile):
         free = self.tiles[tile].free_slots
@@ -296,6 +421,8 @@ class SystemTraffic:
             self.tiles[tile].free_lines.add(index)
         for tile, slot in op.slots:
             self.tiles[tile].free_slots.add(slot)
+        for tile, area, zone in op.areas:
+            getattr(self.tiles[tile], f"free_{area}").add(zone)
 
     def expect_error(self, tile, cls, count=1):
         expected = self.tiles[tile].expected
@@ -311,7 +438,8 @@ class SystemTraffic:
             self.tasks[tile].append(cocotb.start_soon(self.worker(tile, key, rng)))
 
     async def worker(self, tile, key, rng):
-        kinds = [kind for kind, weight in self.mix.items() if weight]
+        kinds = [kind for kind, weight in self.mix.items()
+                 if weight and (not self.tiles[tile].spm or kind not in MEMORY_PORT_KINDS)]
         weights = [self.mix[kind] for kind in kinds]
         while self.remaining[key] > 0:
             kind = rng.choices(kinds, weights)[0]
@@ -367,25 +495,27 @@ class SystemTraffic:
         await self.core_ops(op, rng, op.origin, base, rng.randrange(3, 9), ZONE, "")
         return True
 
-    async def core_ops(self, op, rng, target, base, count, longest, label, room=(0, ZONE), origin=None):
+    async def core_ops(self, op, rng, target, base, count, longest, label, room=(0, ZONE), origin=None,
+                       model=None):
         """Core loads and stores of the origin (or another tile's core) in the bytes room of one zone of
-        target, each checked against the model."""
+        target, each checked against the model (the target's scratchpad unless given)."""
         origin = op.origin if origin is None else origin
-        agent, owner = self.agent(origin), self.agent(target)
+        agent = self.agent(origin)
+        model = self.agent(target).reference if model is None else model
         for _ in range(count):
             offset, nbytes = _span(rng, *room, limit=longest)
             ident = rng.randrange(8)
-            size = rng.choice([None, None, 3, 2, 0]) if nbytes <= 8 and not label else None
+            size = rng.choice([None, None, 3, 2, 0]) if nbytes <= 8 and origin == target else None
             where = f"tile {origin} {label}{{}} {base + offset:#x}+{nbytes}"
             if rng.random() < 0.5:
                 data = bytes(rng.randrange(256) for _ in range(nbytes))
                 resp = await agent.write(base + offset, data, ident=ident, **_size(size))
                 self.check(resp == OKAY, where.format("store") + f" answered {resp}")
-                owner.reference.write(base + offset, data)
+                model.write(base + offset, data)
             else:
                 data, resp = await agent.read(base + offset, nbytes, ident=ident, **_size(size))
                 self.check(resp == OKAY, where.format("load") + f" answered {resp}")
-                expected = owner.reference.read(base + offset, nbytes)
+                expected = model.read(base + offset, nbytes)
                 self.check(bytes(data) == expected,
                            where.format("load") + f": {bytes(data).hex()} expected {expected.hex()}")
 
@@ -526,14 +656,16 @@ class SystemTraffic:
         source, dest = rng.sample(others, 2)
         return await self.transfer(op, rng, source, dest, dest, others)
 
-    async def transfer(self, op, rng, source, dest, ack, others, place=None):
-        """place: (address, most bytes) inside a zone the op already holds, else the op takes zones."""
+    async def transfer(self, op, rng, source, dest, ack, others, place=None, dram=None):
+        """place: (address, most bytes) inside a zone the op already holds, else the op takes zones. dram:
+        "source" reads the origin's DRAM source area, "dest" writes zones of the origin's DRAM area."""
         if not self.involve(op, source, dest, ack):
             return False
         if place is None:
             size = rng.choice([rng.randrange(1, 65), rng.randrange(1, 257), rng.randrange(1, MAX_TRANSFER + 1)])
             dest_offset = rng.randrange(ZONE)
-            zones = self.take_zones(op, dest, -(-(dest_offset + size) // ZONE))
+            count = -(-(dest_offset + size) // ZONE)
+            zones = self.take_area(op, dest, "dma", count) if dram == "dest" else self.take_zones(op, dest, count)
         else:
             size = rng.randrange(1, place[1] + 1)
             zones = [None]
@@ -545,9 +677,19 @@ class SystemTraffic:
         targets = self.notification_targets(op, rng, others, ack)
         if targets is None:
             return False
-        source_addr = window(source) + source_offset
-        dest_addr = place[0] if place else zone_addr(dest, zones[0]) + dest_offset
-        data = self.agent(source).reference.read(source_addr, size)
+        origin_state = self.tiles[op.origin]
+        if dram == "source":
+            source_addr = dma_base(source) + source_offset
+            data = origin_state.dma.read(source_addr, size)
+        else:
+            source_addr = window(source) + source_offset
+            data = self.agent(source).reference.read(source_addr, size)
+        if place:
+            dest_addr = place[0]
+        elif dram == "dest":
+            dest_addr = dma_addr(dest, zones[0]) + dest_offset
+        else:
+            dest_addr = zone_addr(dest, zones[0]) + dest_offset
         extra = rng.choice([0, 0, rng.randrange(1, 4096)])
         word = rng.randrange(1, 1 << 64)
         ack_agent = self.agent(ack)
@@ -557,6 +699,7 @@ class SystemTraffic:
         order = rng.sample(range(4), 4)
         words = [size, source_addr, dest_addr, ack_line]
         ident = rng.randrange(8)
+        what = f"{op.kind} from tile {op.origin}: {size} bytes {source_addr:#x} -> {dest_addr:#x}"
         try:
             for index in order:
                 resp = await self.agent(op.origin).store_word(command_line + 8 * index, words[index], ident=ident)
@@ -565,24 +708,42 @@ class SystemTraffic:
                 await ClockCycles(self.env.dut.clk_i, rng.randrange(0, 200))
                 resp = await ack_agent.store_word(ack_line, extra, ident=rng.randrange(8))
                 self.check(resp == OKAY, f"tile {ack} counter add answered {resp}")
-            await self.wait_zero(ack_agent, ack_line, f"{op.kind} {source}->{dest} of {size} bytes ack on {ack}")
+            await self.wait_zero(ack_agent, ack_line, f"{what}, ack on {ack}")
             await self.all_notified(op, ack, targets, word)
             landed, resp = await self.agent(dest).read(dest_addr, size)
-            self.check(resp == OKAY and bytes(landed) == data,
-                       f"{op.kind} from tile {op.origin}: {size} bytes {source_addr:#x} -> {dest_addr:#x} differ")
-            self.agent(dest).reference.write(dest_addr, data)
+            self.check(resp == OKAY and bytes(landed) == data, f"{what} differ")
+            if dram == "dest":
+                self.landed_in_memory(op, dest, zones, dest_addr, data, what)
+            else:
+                self.agent(dest).reference.write(dest_addr, data)
             _, meta = await line_state(ack_agent, ack_line)
-            self.check(not meta & (1 << 6), f"{op.kind} from tile {op.origin}: counter sticky error set")
+            self.check(not meta & (1 << 6), f"{what}: counter sticky error set")
         finally:
             self.ledger.finish(entry)
-        visible = source != dest
-        if visible:
+        # bytes that stay in the own tile or go to its memory port never cross the link
+        if dram and origin_state.spm:
+            sender, dest_tile, pulled = MEMORY_TILE, MEMORY_TILE if dram == "dest" else dest, True
+        else:
+            sender = op.origin if dram == "source" else source
+            dest_tile = op.origin if dram == "dest" else dest
+            pulled = dram is None and source != op.origin
+        if sender != dest_tile:
             once = all(count == 1 for count in entry.landed)
-            self.check(once, f"{op.kind} {source}->{dest} of {size} bytes: landings per byte "
-                       f"{sorted(set(entry.landed))}")
-        if visible and (ack != dest or op.kind in ("pull", "third")):
-            self.check(entry.acked == size, f"{op.kind} {source}->{dest} of {size} bytes: {entry.acked} bytes acked")
+            self.check(once, f"{what}: landings per byte {sorted(set(entry.landed))}")
+            if ack != dest_tile or pulled:
+                self.check(entry.acked == size, f"{what}: {entry.acked} bytes acked")
         return True
+
+    def landed_in_memory(self, op, tile, zones, dest_addr, data, what):
+        """Memory holds the transfer's bytes at the destination, and the rest of its zones unchanged."""
+        state = self.tiles[tile]
+        state.dma.write(dest_addr, data)
+        low, high = dma_addr(tile, zones[0]), dma_addr(tile, zones[-1] + 1)
+        held = bytes(state.memory.read(low, high - low))
+        expected = state.dma.read(low, high - low)
+        if held != expected:
+            first = next(index for index in range(high - low) if held[index] != expected[index])
+            self.fail(f"{what}: memory differs from byte {low + first:#x} on")
 
     async def wait_zero(self, agent, line, what, limit=40000):
         for _ in range(limit // 64):
@@ -591,6 +752,257 @@ class SystemTraffic:
                 return
             await ClockCycles(self.env.dut.clk_i, 64)
         raise WatchdogExpired(f"{what}: counter {line:#x} reads {value:#x} after {limit} cycles")
+
+    # CACHED TRAFFIC
+
+    async def op_cached(self, op, rng, others):
+        """Core loads and stores on one to four cached zones of the own DRAM space, which share their sets
+        with every other cached zone; then maybe a clean of their lines, after which memory holds them."""
+        state = self.tiles[op.origin]
+        zones = []
+        for _ in range(rng.randrange(1, 5)):
+            taken = self.take_area(op, op.origin, "cached")
+            if taken is None:
+                break
+            zones += taken
+        if not zones:
+            return False
+        for zone in zones:
+            base = cached_addr(op.origin, zone)
+            state.cached_written.add(zone)
+            await self.core_ops(op, rng, op.origin, base, rng.randrange(2, 7), ZONE, "cached ", model=state.dram)
+        if rng.random() < 0.3:
+            for zone in zones:
+                for line in range(ZONE // 64):
+                    await self.maintain(op.origin, cached_addr(op.origin, zone) + 64 * line, rng.random() < 0.5)
+        return True
+
+    async def maintain(self, tile, line, invalidate, limit=4000):
+        """Clean (and maybe invalidate) by address; memory then holds the line as the model has it."""
+        agent = self.agent(tile)
+        state = self.tiles[tile]
+        async with agent.sequence_lock:
+            await agent.write_reg(reg.MAINT_ADDR_LO, line & 0xFFFF_FFFF)
+            await agent.write_reg(reg.MAINT_ADDR_HI, line >> 32)
+            await agent.write_reg(reg.MAINT_CONTROL, MAINT_START | MAINT_CLEAN | (MAINT_INVALIDATE * invalidate))
+            for _ in range(limit // 8):
+                status = await agent.read_reg(reg.MAINT_STATUS)
+                if not status & BUSY:
+                    break
+            self.check(status == DONE, f"tile {tile} clean of {line:#x} ended with MAINT_STATUS {status:#x}")
+        # a line evicted just before the clean may still have its write-back in flight
+        expected = state.dram.read(line, 64)
+        for _ in range(limit // 16):
+            if bytes(state.memory.read(line, 64)) == expected:
+                return
+            await ClockCycles(self.env.dut.clk_i, 16)
+        self.fail(f"tile {tile} cleaned line {line:#x}: memory holds {bytes(state.memory.read(line, 64)).hex()}, "
+                  f"expected {expected.hex()}")
+
+    # DRAM TRANSFERS
+
+    async def op_dram(self, op, rng, others):
+        """A transfer from the own DRAM source area into a zone of the own or another tile, or from the own
+        scratchpad into the own DRAM area with the ack on the own tile."""
+        if self.tiles[op.origin].memory is None:
+            return False
+        if rng.random() < 0.5:
+            dest = rng.choice(others + [op.origin])
+            # data read from the memory tile credits the ack counter where it lands
+            ack = dest if self.tiles[op.origin].spm else rng.choice([dest, op.origin])
+            return await self.transfer(op, rng, op.origin, dest, ack, others, dram="source")
+        return await self.transfer(op, rng, op.origin, op.origin, op.origin, others, dram="dest")
+
+    # QUEUES
+
+    async def op_queue(self, op, rng, others):
+        """A queue on the origin with a stream of enqueues and a stream of dequeues running at once.
+
+        Each stream issues its next op only once the last one has taken effect, and neither has more ops
+        than the body has entries, so the queue never fills and the k-th dequeue gets the k-th item. Enqueues
+        come from the own core, from another tile's core and as packets from another tile's command; dequeues
+        from the own core and as packets.
+        """
+        origin = op.origin
+        code = rng.choice(QUEUE_CODES)
+        entries = 8 << code
+        lines = self.take_lines(op, origin, 1 + entries * 8 // 64)
+        if lines is None:
+            return False
+        senders = [tile for tile in others if rng.random() < 0.6 and self.involve(op, tile)]
+        count = rng.randrange(1, min(entries, 8) + 1)
+        items = [rng.randrange(1, 1 << 64) for _ in range(count)]
+        enqueues = [rng.choice(["local"] + [(tile, way) for tile in senders for way in ("core", "packet")])
+                    for _ in range(count)]
+        dequeues = [rng.choice(["local"] + senders) for _ in range(count)]
+        # one command line and source slot per sender and stream, reused op after op
+        streams = {}
+        for key in {(how, "enqueue") for how in enqueues if how != "local"} | {
+                (how, "dequeue") for how in dequeues if how != "local"}:
+            sender = key[0][0] if key[1] == "enqueue" else key[0]
+            resources = (self.take_slot(op, sender), self.take_line(op, sender),
+                         self.take_line(op, sender) if key[1] == "enqueue" else 0)
+            if None in resources:
+                return False
+            streams[key] = resources
+        responses = []
+        for how in dequeues:
+            home = origin if how == "local" else rng.choice(senders + [origin])
+            slot = self.take_slot(op, home)
+            if slot is None:
+                return False
+            responses.append((home, slot))
+        agent = self.agent(origin)
+        descriptor = lines[0]
+        failure = rng.randrange(1 << 64)
+        for body in lines[1:]:
+            await make_state(agent, body, ST_SCRATCHPAD)
+        await make_state(agent, descriptor, ST_QUEUE | code << 3)
+        assert await agent.store_word(descriptor + 16, failure) == OKAY
+        self.env.queues.declare(descriptor, entries)
+        what = f"queue {descriptor:#x} of {entries} entries"
+        self.log("%s: enqueues %s, dequeues %s to %s", what, enqueues, dequeues,
+                 [hex(slot) for _, slot in responses])
+        for (sender, _), (slot, command_line, _) in streams.items():
+            await make_state(self.agent(sender if isinstance(sender, int) else sender[0]), command_line, ST_COMMAND)
+
+        async def enqueue_stream():
+            for item, how in zip(items, enqueues):
+                key = self.env.queues.enqueue(descriptor, item)
+                if key:
+                    op.queue_keys.append(key)
+                if how == "local":
+                    resp = await agent.store_word(descriptor, item, ident=rng.randrange(8))
+                    self.check(resp == OKAY, f"{what}: local enqueue answered {resp}")
+                elif how[1] == "core":
+                    async with self.toward(origin):
+                        resp = await self.agent(how[0]).store_word(descriptor, item, ident=rng.randrange(8))
+                    self.check(resp == OKAY, f"{what}: remote enqueue from tile {how[0]} answered {resp}")
+                else:
+                    await self.queue_packet(how[0], streams[(how, "enqueue")], descriptor, item, what)
+
+        async def dequeue_stream():
+            for (home, slot), how in zip(responses, dequeues):
+                key = self.env.queues.dequeue(descriptor, slot)
+                if key:
+                    op.queue_keys.append(key)
+                if how == "local":
+                    resp = await agent.store_word(descriptor + 8, slot, ident=rng.randrange(8))
+                    self.check(resp == OKAY, f"{what}: local dequeue answered {resp}")
+                else:
+                    await self.queue_packet(how, streams[(how, "dequeue")], descriptor + 8, slot, what)
+
+        op.subtasks = [cocotb.start_soon(enqueue_stream()), cocotb.start_soon(dequeue_stream())]
+        for task in op.subtasks:
+            await task
+        for item, (home, slot) in zip(items, responses):
+            await self.delivered_to(home, slot, item, f"{what}: delivery")
+        state, meta = await line_state(agent, descriptor)
+        self.check(state == ST_QUEUE and meta == (count % entries) | code << 20,
+                   f"{what}: descriptor state {state} metadata {meta:#x} after {count} matches, expected head "
+                   f"{count % entries} and count 0")
+        return True
+
+    @contextlib.asynccontextmanager
+    async def toward(self, tile):
+        """Requests in flight to tile, which a reset of it waits for; none starts while it is blocked."""
+        while tile in self.blocked:
+            await ClockCycles(self.env.dut.clk_i, 64)
+        self.involving[tile] += 1
+        try:
+            yield
+        finally:
+            self.involving[tile] -= 1
+
+    async def queue_packet(self, sender, resources, word_addr, value, what):
+        """An 8-byte WRITE from a command of sender to a queue word, carrying value; waits until the queue
+        has taken it (its ACK when it has an ack counter, else its delivery to the queue's tile and then
+        time to pass its bank)."""
+        slot, command_line, ack_line = resources
+        agent = self.agent(sender)
+        data = value.to_bytes(8, "little")
+        assert await agent.write(slot, data, size=3) == OKAY
+        agent.reference.write(slot, data)
+        if ack_line:
+            await counter(agent, ack_line, -8)
+        network = self.env.network
+        before = len(network.packets)
+        async with self.toward(tile_of(word_addr)):
+            for index in self.rng.sample(range(4), 4):
+                resp = await agent.store_word(command_line + 8 * index, [8, slot, word_addr, ack_line][index])
+                self.check(resp == OKAY, f"{what}: argument {index} on tile {sender} answered {resp}")
+            if ack_line:
+                await self.wait_zero(agent, ack_line, f"{what}: enqueue packet from tile {sender}")
+                return
+            for _ in range(20000 // 16):
+                if any(packet.source == sender and packet.delivered and packet.flits[0].head
+                       and packet.header.opcode == OP_WRITE and packet.header.target == word_addr
+                       for packet in network.packets[before:]):
+                    break
+                await ClockCycles(self.env.dut.clk_i, 16)
+            else:
+                self.fail(f"{what}: dequeue packet from tile {sender} not delivered")
+            await ClockCycles(self.env.dut.clk_i, 200)
+
+    async def delivered_to(self, home, slot, item, what, limit=20000):
+        agent = self.agent(home)
+        for _ in range(limit // 64):
+            value, resp = await agent.load_word(slot)
+            if resp == OKAY and value == item:
+                agent.reference.write(slot, item.to_bytes(8, "little"))
+                return
+            await ClockCycles(self.env.dut.clk_i, 64)
+        self.fail(f"{what} of {item:#x} to {slot:#x} on tile {home} not seen in {limit} cycles (reads {value:#x})")
+
+    # RECONFIGURATION WALKS
+
+    async def op_walk(self, op, rng, others):
+        """Locks a way over the sets of the cached zones while they carry traffic, fills and checks the new
+        scratchpad lines, then unlocks them again."""
+        state = self.tiles[op.origin]
+        if state.walking:
+            return False
+        state.walking = True
+        try:
+            await self.walk(op, rng)
+        finally:
+            state.walking = False
+        return True
+
+    async def walk(self, op, rng):
+        agent = self.agent(op.origin)
+        way = rng.choice(WALK_WAYS)
+        base = window(op.origin) + WALK_OFFSET
+        size = 1 << WALK_LOG2
+        what = f"tile {op.origin} walk of way {way}"
+        control = control_word(KIND_SCRATCHPAD, WALK_LOG2, way, DOMAIN)
+        if not await self.reconfigure(agent, WALK_INDEX, control, base, unlock=False, what=what):
+            return
+        data, resp = await agent.read(base, size)
+        self.check(resp == OKAY and bytes(data) == bytes(size), f"{what}: locked lines do not read zero")
+        data = bytes(rng.randrange(256) for _ in range(size))
+        resp = await agent.write(base, data)
+        self.check(resp == OKAY, f"{what}: store to the locked lines answered {resp}")
+        await ClockCycles(self.env.dut.clk_i, rng.randrange(200, 2000))
+        # locked lines are never victims of the cached traffic in their sets
+        got, resp = await agent.read(base, size)
+        self.check(resp == OKAY and bytes(got) == data, f"{what}: locked lines changed under cached traffic")
+        await self.reconfigure(agent, WALK_INDEX, control, base, unlock=True, what=what)
+        resp = await agent.write(base, bytes(8), size=3)
+        self.check(resp == SLVERR, f"{what}: store after the unlock answered {resp}")
+        self.expect_error(op.origin, ERR_LOCAL_ACCESS)
+
+    async def reconfigure(self, agent, index, control, base, unlock, what, limit=40000):
+        async with agent.sequence_lock:
+            if not unlock:
+                await agent.program(index, base, control)
+            await agent.write_reg(reg.RECONF_CONTROL, index << 8 | int(unlock) << 1 | 1)
+            for _ in range(limit // 8):
+                status = await agent.read_reg(reg.RECONF_STATUS)
+                if not status & BUSY:
+                    break
+        self.check(status == DONE, f"{what}: {'unlock' if unlock else 'lock'} ended with RECONF_STATUS {status:#x}")
+        return status == DONE
 
     # ERRORS
 
@@ -742,6 +1154,7 @@ class SystemTraffic:
             for tile, cls in op.may_log:
                 slack = self.tiles[tile].slack
                 slack[cls] = slack.get(cls, 0) + 1
+            self.env.queues.forget(op.queue_keys)
             for tile in op.involved:
                 self.involving[tile] -= 1
             op.involved = set()
@@ -807,8 +1220,13 @@ class SystemTraffic:
         self.check(env.network.flits_sent() == sent, "flits left a quiet system")
         for problem in env.network.leftovers():
             self.fail(f"quiescence: {problem}")
-        self.log("final checks: compare of every tile's data region")
+        await _gather([self.quiescence(tile) for tile in range(NUM_TILES)])
+        self.log("final checks: compare of every tile's data region and DRAM space")
         await _gather([self.compare_tile(tile) for tile in range(NUM_TILES)])
+        await _gather([self.compare_dram(tile) for tile in range(NUM_TILES) if self.tiles[tile].memory])
+        for tile, monitor in self.monitors.items():
+            for cycle, text in monitor.violations[:4]:
+                self.fail(f"tile {tile} memory port, cycle {cycle}: {text}")
         self.log("final checks: error counts")
         for tile in range(NUM_TILES):
             await self.compare_errors(tile)
@@ -844,6 +1262,47 @@ class SystemTraffic:
         probe = base + PROBE_OFFSET
         got, resp = await agent.read(probe, 1024)
         self.check(resp == OKAY and bytes(got) == agent.reference.read(probe, 1024), f"tile {tile} probe region")
+
+    async def quiescence(self, tile):
+        """Nothing left on the memory port, and no walk or maintenance running."""
+        agent = self.agent(tile)
+        state = self.tiles[tile]
+        if state.memory is None or state.spm:
+            return
+        monitor = self.monitors.get(tile)
+        self.check(state.memory.idle(), f"quiescence: tile {tile} has memory transactions open")
+        self.check(monitor is None or monitor.idle(), f"quiescence: tile {tile} memory port not idle")
+        status = await agent.read_reg(reg.RECONF_STATUS)
+        self.check(not status & BUSY, f"quiescence: tile {tile} RECONF_STATUS {status:#x}")
+        status = await agent.read_reg(reg.MAINT_STATUS)
+        self.check(not status & BUSY, f"quiescence: tile {tile} MAINT_STATUS {status:#x}")
+
+    async def compare_dram(self, tile):
+        """Cached zones read through the core, then cleaned, so memory holds all of them; the non-cacheable
+        area in memory."""
+        agent = self.agent(tile)
+        state = self.tiles[tile]
+        for zone in range(0 if state.spm else CACHED_ZONES):
+            addr = cached_addr(tile, zone)
+            got, resp = await agent.read(addr, ZONE, ident=tile)
+            expected = state.dram.read(addr, ZONE)
+            if resp != OKAY or bytes(got) != expected:
+                self.fail(f"tile {tile} cached zone {zone} at {addr:#x} reads {bytes(got)[:16].hex()}... (resp "
+                          f"{resp}), expected {expected[:16].hex()}...")
+        for zone in sorted(state.cached_written):
+            for line in range(ZONE // 64):
+                await self.maintain(tile, cached_addr(tile, zone) + 64 * line, invalidate=True)
+        for zone in range(0 if state.spm else CACHED_ZONES):
+            addr = cached_addr(tile, zone)
+            self.check(bytes(state.memory.read(addr, ZONE)) == state.dram.read(addr, ZONE),
+                       f"tile {tile} cached zone {zone}: memory differs after the final clean")
+        size = 1 << DMA_LOG2
+        held = bytes(state.memory.read(dma_base(tile), size))
+        expected = state.dma.read(dma_base(tile), size)
+        if held != expected:
+            first = next(index for index in range(size) if held[index] != expected[index])
+            self.fail(f"tile {tile} DRAM area differs from the model from {dma_base(tile) + first:#x} on")
+        self.log("tile %d DRAM space compared, %d cached zones cleaned", tile, len(state.cached_written))
 
     async def compare_errors(self, tile):
         agent = self.agent(tile)
