@@ -712,8 +712,9 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - random
      - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``, and
        its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; on four
-       tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds) and ``RandomSystemLong`` (slow),
-       without cached, DRAM and queue traffic
+       tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds on four cache tiles, two seeds
+       on two cache and two spm tiles), ``RandomSystemLong`` (slow) and ``RandomQueueFar`` (two seeds,
+       expected to fail, see Known issues in the README)
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed
@@ -812,11 +813,19 @@ written into memory at start-up and after a reset of the tile, when its cache ho
        once, each from the own core, another tile's core (enqueues only) and commands of other tiles that
        send 8-byte WRITEs; each stream waits for its last op to take effect, and neither has more ops than
        the body has entries, so the k-th dequeue must receive the k-th item; the descriptor must then read
-       count 0 and the expected head
+       count 0 and the expected head. A dequeue packet names a slot on its own sender for its delivery
+   * - queue_far
+     - as queue, but a dequeue packet may name a slot on the queue's tile or on a third tile; it runs in
+       ``RandomQueueFar`` only
    * - walk
      - a lock of a random way 5 to 15 over sets 0 to 15 while the cached zones carry traffic, the new lines
        read zero, are written and read back after up to 2,000 cycles, then the unlock, after which the
        region faults
+
+In the run with two spm tiles (tiles 2 and 3) the spm tiles run every kind but cached and walk, and
+their DRAM transfers reach the memory tile model on the network: a DRAM source sends READs there, whose
+RDATAs credit the ack counter on the destination tile, and a DRAM destination sends WRITEs acknowledged
+after the memory tile has stored them.
 
 At random times one tile is reset as software would do it: requests to it stop and drain, its own
 operations are cut in mid-flight, and after the walk it gets its regions back, a new incarnation, and its

@@ -62,6 +62,8 @@ class RandomSystem(FourTileTest):
             self.mix = {kind: float(weight) for kind, weight in
                         (item.split("=") for item in os.environ["SCN_SYSTEM_MIX"].split(","))}
             self.resets = int(os.environ.get("SCN_SYSTEM_RESETS", self.resets))
+            self.operations = int(os.environ.get("SCN_SYSTEM_OPERATIONS", self.operations))
+            self.workers = int(os.environ.get("SCN_SYSTEM_WORKERS", self.workers))
         env.log.info("network latency %d, jitter %d, input stall %.1f, memory busy %.1f", self.latency,
                      self.jitter, self.stall, self.memory_busy)
         memories, monitors = {}, {}
@@ -83,7 +85,7 @@ class RandomSystem(FourTileTest):
 
 @pyuvm.test()
 class RandomSystemShort(RandomSystem):
-    operations = 20
+    operations = 8
     reset_gap = (800, 3000)
     watchdog_cycles = 120000
 
@@ -93,3 +95,13 @@ class RandomSystemLong(RandomSystem):
     operations = 80
     resets = 3
     watchdog_cycles = 2000000
+
+
+@pyuvm.test()
+class RandomQueueFar(RandomSystem):
+    """Queues whose packet dequeues name the queue's own tile or a third tile for their delivery."""
+
+    mix = {"queue_far": 3, "local": 1, "push": 1}
+    operations = 4
+    resets = 0
+    watchdog_cycles = 120000

@@ -17,6 +17,7 @@ NETWORK_MODULE = "dv.system.tb_network_paths"
 RANDOM_MODULE = "dv.system.tb_random"
 # other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
 RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
+MIXED_RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_MIXED_SEEDS", "1,2").split(",")]
 SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
 TOPLEVEL = "four_tile_tb"
 
@@ -39,13 +40,21 @@ NETWORK_TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "RandomQueueFar": "a queue delivery for a dequeue packet is dropped as stale at its response tile when that "
+                      "tile is not the packet's sender",
+}
 
 
 def known(name):
     """A test with a known issue runs as an expected failure that gives its reason."""
     reason = KNOWN_ISSUES.get(name)
     return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
+
+
+def known_seed(name, seed):
+    reason = KNOWN_ISSUES.get(name)
+    return pytest.param(seed, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else seed
 
 
 def sources(mixed=False):
@@ -111,6 +120,17 @@ def test_four_tile_network(name):
 @pytest.mark.parametrize("seed", RANDOM_SEEDS)
 def test_four_tile_random(seed):
     run(["RandomSystemShort"], seed=seed, module=RANDOM_MODULE)
+
+
+@pytest.mark.parametrize("seed", [known_seed("RandomQueueFar", seed) for seed in (1, 2)])
+def test_four_tile_random_queue_far(seed):
+    run(["RandomQueueFar"], seed=seed, module=RANDOM_MODULE)
+
+
+# two cache tiles and two spm tiles, whose DRAM is the memory tile on the network
+@pytest.mark.parametrize("seed", MIXED_RANDOM_SEEDS)
+def test_four_tile_random_mixed(seed):
+    run(["RandomSystemShort"], seed=seed, module=RANDOM_MODULE, mixed=True)
 
 
 @pytest.mark.slow

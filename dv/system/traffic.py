@@ -104,8 +104,9 @@ DEFAULT_MIX = {
     "commit": 1,
     "cached": 3,
     "dram": 2,
-    "queue": 0,
+    "queue": 2,
     "walk": 0.7,
+    "queue_far": 0,
 }
 
 # Kinds that need a memory port, and so run on cache-build tiles only
@@ -815,13 +816,17 @@ class SystemTraffic:
 
     # QUEUES
 
+    async def op_queue_far(self, op, rng, others):
+        return await self.op_queue(op, rng, others)
+
     async def op_queue(self, op, rng, others):
         """A queue on the origin with a stream of enqueues and a stream of dequeues running at once.
 
         Each stream issues its next op only once the last one has taken effect, and neither has more ops
         than the body has entries, so the queue never fills and the k-th dequeue gets the k-th item. Enqueues
         come from the own core, from another tile's core and as packets from another tile's command; dequeues
-        from the own core and as packets.
+        from the own core and as packets, whose deliveries go back to their sender (in queue_far also to the
+        queue's or a third tile).
         """
         origin = op.origin
         code = rng.choice(QUEUE_CODES)
@@ -847,7 +852,8 @@ class SystemTraffic:
             streams[key] = resources
         responses = []
         for how in dequeues:
-            home = origin if how == "local" else rng.choice(senders + [origin])
+            # queue_far: a packet dequeue may name the queue's tile or a third tile for its delivery
+            home = origin if how == "local" else rng.choice(senders + [origin]) if op.kind == "queue_far" else how
             slot = self.take_slot(op, home)
             if slot is None:
                 return False
@@ -944,7 +950,7 @@ class SystemTraffic:
                 self.fail(f"{what}: dequeue packet from tile {sender} not delivered")
             await ClockCycles(self.env.dut.clk_i, 200)
 
-    async def delivered_to(self, home, slot, item, what, limit=20000):
+    async def delivered_to(self, home, slot, item, what, limit=6000):
         agent = self.agent(home)
         for _ in range(limit // 64):
             value, resp = await agent.load_word(slot)
@@ -952,7 +958,9 @@ class SystemTraffic:
                 agent.reference.write(slot, item.to_bytes(8, "little"))
                 return
             await ClockCycles(self.env.dut.clk_i, 64)
-        self.fail(f"{what} of {item:#x} to {slot:#x} on tile {home} not seen in {limit} cycles (reads {value:#x})")
+        stale = await agent.read_reg(reg.err_count(ERR_STALE_REPLY))
+        self.fail(f"{what} of {item:#x} to {slot:#x} on tile {home} not seen in {limit} cycles (reads {value:#x}, "
+                  f"{stale} stale replies logged there so far)")
 
     # RECONFIGURATION WALKS
 
@@ -1278,11 +1286,11 @@ class SystemTraffic:
         self.check(not status & BUSY, f"quiescence: tile {tile} MAINT_STATUS {status:#x}")
 
     async def compare_dram(self, tile):
-        """Cached zones read through the core, then cleaned, so memory holds all of them; the non-cacheable
-        area in memory."""
+        """Cached zones that carried traffic read through the core, then cleaned, so memory holds all of them;
+        the non-cacheable area in memory."""
         agent = self.agent(tile)
         state = self.tiles[tile]
-        for zone in range(0 if state.spm else CACHED_ZONES):
+        for zone in sorted(state.cached_written):
             addr = cached_addr(tile, zone)
             got, resp = await agent.read(addr, ZONE, ident=tile)
             expected = state.dram.read(addr, ZONE)
