@@ -22,6 +22,7 @@ from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, tile_of, window
 
 from .env import (
     ALIAS,
+    KIND_CACHEABLE,
     KIND_NONCACHEABLE,
     KIND_SCRATCHPAD,
     MEMORY_TILE,
@@ -65,7 +66,6 @@ PROBE_LOG2 = 10
 
 # DRAM space of every tile: cached zones one way's span apart, so that all of them share sets 0 to 3 and
 # evict each other, and a non-cacheable area whose first kilobyte is the source of DRAM transfers
-KIND_CACHEABLE = 0
 CACHED_INDEX = 4
 CACHED_LOG2 = 22
 CACHED_ZONES = 64
