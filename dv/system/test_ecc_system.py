@@ -14,11 +14,7 @@ TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "EccRdmaBetweenTiles": "tile 1 logs the uncorrectable word that a READ from tile 0 meets with its own tile "
-    "in the source (0x813), where the specification names the packet's source tile (0x803); every other "
-    "check of the test passes before this last one",
-}
+KNOWN_ISSUES = {}
 
 
 def known(name):

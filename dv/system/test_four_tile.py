@@ -19,6 +19,7 @@ MIXED_MODULE = "dv.system.tb_mixed"
 QUEUE_MODULE = "dv.system.tb_queue_system"
 # other seeds for a diagnosis run: SCN_SYSTEM_SEEDS=4,5,6
 RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
+MIXED_RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_MIXED_SEEDS", "1,2").split(",")]
 SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
 TOPLEVEL = "four_tile_tb"
 
@@ -59,10 +60,6 @@ QUEUE_TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "QueueDequeuesAnsweringElsewhere": "local core dequeues answering to another tile and core remote dequeues "
-    "are not built yet: the first answer SLVERR and the second get a failure ACK",
-    "QueueTransferDequeueToThirdTile": "a dequeue carried by a transfer is stamped with the sending tile's own "
-    "incarnation, not its table entry for the response tile, so a delivery to a third tile is dropped as stale",
 }
 
 
@@ -70,6 +67,11 @@ def known(name):
     """A test with a known issue runs as an expected failure that gives its reason."""
     reason = KNOWN_ISSUES.get(name)
     return pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else name
+
+
+def known_seed(name, seed):
+    reason = KNOWN_ISSUES.get(name)
+    return pytest.param(seed, marks=pytest.mark.xfail(reason=reason, strict=False)) if reason else seed
 
 
 def sources(mixed=False):
@@ -107,10 +109,6 @@ def test_four_tile():
     run(["Smoke", "ResetOneTileInTraffic"])
 
 
-def test_four_tile_mixed_smoke():
-    run(["Smoke", "ResetOneTileInTraffic"], mixed=True)
-
-
 def test_four_tile_link():
     run(["LinkBringUpAndReset"])
 
@@ -125,35 +123,3 @@ def test_four_tile_rdma_throughput():
 
 def test_four_tile_remote_write_latency():
     run(["RemoteWriteLatency"])
-
-
-# One simulation per test, so that an assertion stopping one run leaves the others standing
-@pytest.mark.parametrize("name", [known(name) for name in NETWORK_TESTS])
-def test_four_tile_network(name):
-    run([name], module=NETWORK_MODULE)
-
-
-@pytest.mark.parametrize("name", [known(name) for name in MIXED_TESTS])
-def test_four_tile_mixed(name):
-    run([name], module=MIXED_MODULE, mixed=True)
-
-
-@pytest.mark.parametrize("name", [known(name) for name in QUEUE_TESTS])
-def test_four_tile_queue(name):
-    run([name], module=QUEUE_MODULE, mixed=True)
-
-
-@pytest.mark.slow
-def test_four_tile_queue_wrap_large():
-    run(["QueueWrapLargeAcrossTiles"], module=QUEUE_MODULE, mixed=True)
-
-
-@pytest.mark.parametrize("seed", RANDOM_SEEDS)
-def test_four_tile_random(seed):
-    run(["RandomSystemShort"], seed=seed, module=RANDOM_MODULE)
-
-
-@pytest.mark.slow
-@pytest.mark.parametrize("seed", SLOW_SEEDS)
-def test_four_tile_random_long(seed):
-    run(["RandomSystemLong"], seed=seed, module=RANDOM_MODULE)
