@@ -206,9 +206,155 @@ contain.
        check bits that stay uncorrectable, unless the op overwrites all eight bytes. It is logged.
      - data bank ``test_ecc_double``; ``scn_pipe`` model
    * - R24
-     - Stores miss on a line and merge into its MSHR, each answered OKAY. The refill then gets DECERR, the
-       line is not installed and the MSHR is freed, so the acknowledged bytes are gone.
+     - Maintenance by address looks only at the tags of its set. A store to a missing line merges into its MSHR
+       and answers OKAY; a clean of the line finds no way with its tag and reports DONE; a DRAM transfer from
+       the line then reads memory's old data. A dirty line evicted and still waiting for its write response, or
+       a line whose refill is out and then invalidated, meets the same gap.
+     - data corruption
+     - A maintenance op by address also compares its line with the bank's two MSHRs and its write-back line in
+       T2. On a match it is answered error and the maintenance engine sends it again until the fill is done or
+       the write-back has its response, so DONE reflects the line as the fill left it.
+     - miss unit ``MaintenanceMeetsMiss`` (three cases, writes answered 300 cycles after their data); it failed
+       before the fix
+   * - R25
+     - T2 decides merges against a registered view of the MSHRs while the miss unit closes an MSHR on its own.
+       A store that merges in the closing cycle could be lost or left CLEAN, and a load that joins then could
+       never be answered.
+     - data corruption, hang
+     - Not a fault of the design: T2 reads the MSHR registers directly, a claim is written at the end of its
+       cycle, the open flag falls one cycle after the last beat, and the fill reads the buffer only once the
+       MSHR is closed. The interface states that a beat decided before the close merges or waits and one
+       decided after it is retried.
+     - miss unit ``MergeAroundClose`` (ops in every cycle from 14 before to 7 after the last beat); checker
+       ``a_fill_closed``
+   * - R26
+     - The documents did not say which of the two fill ops makes the line valid. If the first did, a replayed
+       load of row 1 granted between them would return the victim's row 1.
+     - data corruption
+     - Not a fault of the design: the fill of row 0 writes data only, and the fill of row 1 follows it through
+       the same queue and alone writes the state. The interface says so.
+     - miss unit ``LoadAroundFill`` (loads of row 1 in every cycle around the fill)
+   * - R27
+     - A DIRTY line holding an uncorrectable word is evicted and written back with all strobes, so memory takes
+       the bad word as data and a later refill returns it with OKAY.
+     - data corruption
+     - A row whose copy-out read is uncorrectable is written with no strobes, so memory keeps its older copy of
+       that row, and the bank reports the word. The rule works per row, so the good dirty words of that row are
+       lost too (a known issue).
+     - miss unit ``PoisonedWriteBack``; it failed before the fix
+   * - R28
+     - Stores miss on a line and merge into its MSHR, each answered OKAY. The refill then gets an error
+       response, the line is not installed and the MSHR is freed, so the acknowledged bytes are gone.
      - data corruption
      - A refill that fails with merged stores writes them to memory under their byte mask as one line write
-       with the bank's store ID, and the MSHR stays busy until its response.
+       with the bank's store ID, and the MSHR stays busy until its response. A write that also fails loses
+       them, and only the error log shows it.
      - MS-8, cache top ``RefillErrorKeepsStores``, ``CachedRandomShort``
+   * - R29
+     - A lock walk meets a DIRTY line, writes it back and is refused; a core store replayed in the meantime
+       makes the line DIRTY again before the walk retries, for as long as the core keeps storing, so the lock
+       never ends.
+     - hang
+     - The write-back started by a lock op leaves the line INVALID. Allocation into the way is blocked, so the
+       next store misses into another way and the retried lock op locks.
+     - miss unit ``LockWhileStoring`` (stores every 8 cycles; the lock ends within 400 cycles); it failed
+       before the fix
+   * - R30
+     - Software recovers from an aborted lock by committing the entry and unlocking it, but an unlock op was
+       specified only for locked lines, and the architecture still said there was no abort.
+     - data corruption
+     - Not a fault of the design: an unlock op leaves a line that is not locked as it is, and the abort lifts
+       the allocation block. The architecture now describes the abort and the interface states what the unlock
+       does to other lines.
+     - miss unit ``UnlockAfterAbort``, ``RandomEvictions``; reconfiguration ``abort_stuck_walk``
+   * - R31
+     - The interface and the models said beats to other lines go on while a core beat is retried, but the
+       design holds every younger core beat of the bank, for about 150 cycles when the beat waits for an MSHR.
+     - minor
+     - The documents take the design's rule: a retried core beat holds every younger core beat of its bank. The
+       models note says the model releases only the nacked line's ops.
+     - miss unit ``RetryHoldsBank``
+   * - R32
+     - A 64 KiB DRAM transfer into the own scratchpad loops every 256-byte packet back as nine flits, and its
+       ACK add competes for NI-in's one bank port, so the path's ceiling is 28.44 bytes per cycle and the
+       figure falls below 28.
+     - target missed
+     - Request rows now win NI-in's bank port, and a reply op takes it after losing 10 slots, which raised the
+       figure from 25.6 to 27.3 bytes per cycle. The proposed fix, writing own-tile rows from NI-out's stream
+       buffer through its own bank port, is not built, and the target is a known issue.
+     - cache top ``DramToScratchpad64KiB`` (expected failure, 27.3 bytes per cycle)
+   * - R33
+     - The streaming figures did not say over which cycles a rate is taken, so buffered bytes could count as
+       delivered.
+     - minor
+     - The Figures section states the window of each streaming figure, and the DRAM test also reports the rate
+       from the fire to the counter read at zero.
+     - four-tile ``Rdma64KiB``, cache top ``DramToScratchpad64KiB``
+   * - R34
+     - A DRAM-space READ sent to a tile was malformed by one rule, served by another and denied by a third, so
+       an spm tile's counter might never reach zero.
+     - hang
+     - The memory tile is a memory-system node outside the block. A tile of either build answers a request for
+       DRAM space as a denied access with a failure reply, and drops and logs a reply for DRAM space.
+     - NI-in ``stale_poison_and_malformed``; spm top ``SpmDramThroughMemoryTile`` with the testbench's memory
+       tile
+   * - R35
+     - A cache tile acting as memory tile would serve DRAM READs through NI-in's two read buffers at about 3
+       bytes per cycle, with no memory IDs left for them.
+     - target missed
+     - Resolved with R34: the memory tile is outside the block, so its rate is the memory tile's. The spm
+       build's stream through the testbench's memory tile is measured and reported, with no target.
+     - spm top ``SpmDramToScratchpad64KiB`` (23.3 bytes per cycle)
+   * - R36
+     - With the reply output held, a queue holds an item and a delivery record waits; a core enqueue leaves a
+       body write behind it; the core then makes the line SCRATCHPAD and writes its own data, and the late body
+       write or delivery read meets the core's data.
+     - data corruption
+     - Proposed: a store or walk op that takes a line out of QUEUE is retried while a follow-on record of that
+       line is pending. Not built, and listed as a known issue.
+     - not yet written
+   * - R37
+     - The interface said both that a full queue is not logged and that refused core beats are logged, and did
+       not give a core dequeue's answer at a queue full of parked reads, nor which failure value is sent.
+     - minor
+     - The interface states that a full queue is not logged, that a core dequeue at a queue full of parked
+       reads answers OKAY, and that the failure value is word 2 as the dequeue finds it.
+     - reference model; not yet written at the top level
+   * - R38
+     - Moving the isolator into the tile left the documents saying the opposite and did not say what
+       ``mem_rst_ni`` alone does.
+     - hang
+     - The port table states that ``mem_rst_ni`` is asserted with the system reset together with ``rst_ni`` and
+       stays high through a reset of the tile alone; the memory port and reset sections and R21 were rewritten.
+     - MS-5, cache top ``ResetMidMiss``; isolator ``RandomResets``
+   * - R39
+     - The isolator could accept a W beat before its address; a tile reset in that cycle would leave a beat
+       with no burst to complete, which memory pairs with the next write.
+     - data corruption
+     - The isolator takes a write beat from the tile only while it holds the address of an unfinished burst,
+       and the checker asserts the WLAST count.
+     - isolator ``RandomResets``, ``ResetWithAddressHeld``
+   * - R40
+     - A core remote dequeue needs two replies, the ACK to the core's tile and the delivery to the response
+       tile, but the header has one incarnation field; a dequeue carried by a transfer has the same problem,
+       because the sender cannot tell that its WRITE lands on a dequeue word.
+     - data corruption, hang
+     - A packet's stamp is used for a delivery only when the response is on the packet's source tile; any other
+       delivery is stamped from the queue tile's incarnation table through a second read port. A remote core
+       dequeue gets its ACK once it has taken effect.
+     - four-tile ``QueueDequeuesAnsweringElsewhere``, ``QueueTransferDequeueToThirdTile``, ``RandomQueueFar``
+   * - R41
+     - The plan did not say when a dequeue stamped at the queue's tile reads its stamp. Read when the delivery
+       is sent, it carries the new incarnation of a response tile that was reset and refreshed in the table
+       after the dequeue, so the delivery lands in that tile's new state.
+     - data corruption
+     - The interface now states that such a stamp is read when the delivery is sent. Reading it when the
+       dequeue takes effect and keeping it in the follow-on record or parked entry is not built, and the case
+       is listed as a known issue.
+     - not yet written
+   * - R42
+     - The scrubber reports with source 0x1fff, a value that a miss-unit report of domain 15 on tile 127 can
+       also carry.
+     - minor
+     - Proposed: a scrubber bit in ``ERR_SOURCE``. Not built, and listed as a known issue.
+     - not yet written

@@ -1096,7 +1096,8 @@ A packet's stamp suits a reply to its source tile only: a remote core dequeue's 
 for its ACK, and a WRITE without an ack address carries its source tile's stamp because the sender cannot
 tell that it lands on a dequeue word. The queue's tile therefore stamps every delivery that goes elsewhere,
 and software that names a third tile in a dequeue keeps the queue's tile's table entry for that tile
-current.
+current. A stamp that the queue's tile takes is read from its table when the delivery is sent, so a parked
+read takes the table entry of the time it is answered.
 
 
 Network
