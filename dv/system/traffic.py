@@ -331,7 +331,9 @@ class SystemTraffic:
             state.dma.write(dma_base(tile), data)
             return
         for _ in range(20000):
-            if state.memory.idle() and not state.memory.isolating():
+            # the tile's isolator drains what was open at its reset before it lets a new address pass
+            monitor = self.monitors.get(tile)
+            if state.memory.idle() and (monitor is None or not monitor.draining):
                 break
             await RisingEdge(self.env.dut.clk_i)
         else:

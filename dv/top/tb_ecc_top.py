@@ -438,35 +438,36 @@ class EccCounterUnderScrub(RdmaTest):
 class EccCachedModel(CachedTileModel):
     """The cached model with the outcomes of uncorrectable data words and tag entries of cached lines.
 
-    A bad word lives in one row of the way that holds its line until the line leaves the cache. What a write
-    back carries for it is not specified, so the model takes memory's bytes for that word afterwards.
+    A bad word lives in one row of the way that holds its line until the line leaves the cache. A write back
+    sends that row with no strobe, so memory keeps the row as it was before the line was written back.
     """
 
     def __init__(self, *args, **kwargs):
         self.bad_words = {}  # row address -> (way, set of words)
+        self.old_rows = {}  # row address -> memory's row before the write back
         self.bad_entries = set()  # line addresses
         super().__init__(*args, **kwargs)
 
     def poison_word(self, addr, way, word):
         row = addr - addr % ROW_BYTES
+        self.old_rows.setdefault(row, bytes(self.memory_view(row, ROW_BYTES)))
         self.bad_words.setdefault(row, (way, set()))[1].add(word)
 
     def poison_entry(self, line):
         self.bad_entries.add(line)
 
     def written_back(self, line):
-        """The line's dirty copy reached memory: its bad words hold whatever the write back carried."""
+        """The line's dirty copy reached memory, except the rows with a bad word, which memory keeps."""
         for row in (line, line + ROW_BYTES):
             if row in self.bad_words:
-                for word in self.bad_words[row][1]:
-                    addr = row + WORD_BYTES * word
-                    self._dram_store(addr, self.memory_view(addr, WORD_BYTES))
+                self._dram_store(row, self.old_rows[row])
 
     def evicted(self, line):
         """The line left the cache: a refill brings memory's bytes with good check bits."""
         self.written_back(line)
         for row in (line, line + ROW_BYTES):
             self.bad_words.pop(row, None)
+            self.old_rows.pop(row, None)
 
     def _row_fault(self, addr, domain, log):
         way, words = self.bad_words[addr - addr % ROW_BYTES]
@@ -497,6 +498,7 @@ class EccCachedModel(CachedTileModel):
         super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
         if not words:
             del self.bad_words[row]
+            self.old_rows.pop(row, None)
             return OKAY
         self._row_fault(addr, domain, True)
         return SLVERR

@@ -10,7 +10,6 @@ from dv.model.params import (
     ERR_LOCAL_ACCESS,
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
-    ERR_STALE_REPLY,
     OKAY,
     SLVERR,
     ST_COMMAND,
@@ -435,13 +434,19 @@ class ReplyToQueueWord(QueueTest):
         await self.read(command, 64)
         await self.read(command | ALIAS, 8, size=3)
 
-        # a delivery with a stale incarnation lands nowhere
-        slot = SLOT_BASE + 0x80
-        env.send(*self.network_op(11, first, 1, slot, incarnation=INCARNATION ^ 0xFF))
+        # a delivery back to the dequeue packet's source carries the packet's stamp, stale or not, and one to
+        # another tile is stamped here, so a peer's stale stamp does not keep it from landing in the own window
+        far = tile_window(11) + 0x80
+        env.send(*self.network_op(11, first, 1, far, incarnation=INCARNATION ^ 0xFF))
         await env.poll_until_model(first | ALIAS, 8, size=3)
         await self.store_word(first, 0xD9)
         await ClockCycles(env.dut.clk_i, 40)
-        await self.check_error_log(ERR_STALE_REPLY, addr=slot)
+        await env.check_sent()
+        slot = SLOT_BASE + 0x80
+        env.send(*self.network_op(11, first, 1, slot, incarnation=INCARNATION ^ 0xFF))
+        await env.poll_until_model(first | ALIAS, 8, size=3)
+        await self.store_word(first, 0xDA)
+        await ClockCycles(env.dut.clk_i, 40)
         await self.read(slot, 8, size=3)
         await env.check_sent()
         await env.settle()

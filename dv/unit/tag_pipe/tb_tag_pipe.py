@@ -538,10 +538,9 @@ class TagModel:
             response = (op.data >> 64) & MASK40
             side = (op.data >> 192) & MASK64
             # A response in any tile window. The stamp is taken here for a local core dequeue and for a
-            # core remote one that answers to another tile than its source; otherwise it is the packet's.
+            # packet that answers to another tile than its source; otherwise it is the packet's.
             ok = response >> 39 and (core or not (side >> 8) & 1)
-            core_packet = not core and (side >> 9) & 1
-            stamp_here = core or (core_packet and (response >> 32) & 0x7F != (side >> 10) & 0x7F)
+            stamp_here = core or (response >> 32) & 0x7F != (side >> 10) & 0x7F
             stamp = 0 if stamp_here else side & 0xFF
             if not ok:
                 exp.resp = ERROR
@@ -1583,8 +1582,8 @@ async def queue_dequeues_stamped_here(dut):
 @cocotb.test()
 async def queue_failure_keeps_stamp(dut):
     """Protocol model counterexample, reply to a third tile: reads from other tiles fill the ring with
-    parked reads, then a network dequeue whose response address lies on a third tile, stamped from the
-    sender's table, gets the failure value with that stamp and its own domain."""
+    parked reads, then a network dequeue whose response address lies on a third tile gets the failure value
+    with its own domain, stamped at this tile because the response is not on the packet's source tile."""
     bank_set, way = 50, 2
     bench = await queue_setup(dut, 25, bank_set, way, 0)
     for n in range(8):
@@ -1596,8 +1595,8 @@ async def queue_failure_keeps_stamp(dut):
     bench.push(op)
     await bench.drain()
     failed = bench.follows[-1]
-    assert failed.deliver and failed.failure and not failed.own_stamp
-    assert failed.value == 9 << 48 | stamp << 40 | (third & ~7)
+    assert failed.deliver and failed.failure and failed.own_stamp
+    assert failed.value == 9 << 48 | (third & ~7)
     assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -8
 async def scrub_pass(bench, limit=20000):
     """Cycles until the scrubber has checked every row of the bank once more."""

@@ -55,9 +55,9 @@ through `sw/include/scn_regs.h`.
   refill, tree pseudo-LRU that skips locked, EVICTING and reconfiguration-blocked ways, an eight-line
   write-back buffer (one line per bank), non-cacheable DRAM loads and stores, and the 256-bit AXI4 master
   shared in round robin with NI-out's DRAM bursts. Clean, invalidate and both, by address or by set and
-  way, from the maintenance registers. The reconfiguration walk writes dirty lines back, waits out refills
-  of the way and can be aborted. A refill that fails writes the bytes of the stores merged into it to
-  memory under their strobes.
+  way, from the maintenance registers, retried while the line has a refill or write-back in flight. The
+  reconfiguration walk writes dirty lines back, waits out refills of the way and can be aborted. A refill
+  that fails writes the bytes of the stores merged into it to memory under their strobes.
 - Memory port isolation (cache build): `scn_mem_isolator`, on the port's own reset `mem_rst_ni`, keeps the
   AXI rules through a reset of the tile alone. It holds addresses and write data in slices the tile's reset
   does not clear, closes cut write bursts with zero-strobe beats and discards old responses before a new
@@ -65,18 +65,24 @@ through `sw/include/scn_regs.h`.
 - Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
   acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
-  reads in the body, used by the local core and by packets, with deliveries on the reply class. Core ops that
-  a line refuses are logged.
+  reads in the body, used by local and remote cores and by packets, with deliveries on the reply class to
+  any tile, stamped from a second read port of the incarnation table. Core ops that a line refuses are
+  logged with the access's domain at the beat address.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
-  words that stay uncorrectable under narrow stores. A patrol scrubber in every bank, set up in
-  `SCRUB_CONTROL`, checks data rows and tag entries in cycles in which no request waits for the bank,
-  rewrites what it corrects through the bank pipeline and counts what it finds.
+  words that stay uncorrectable under narrow stores, and write-backs that leave a row with a bad word
+  unwritten. A patrol scrubber in every bank, set up in `SCRUB_CONTROL`, checks data rows and tag entries in
+  cycles in which no request waits for the bank, rewrites what it corrects through the bank pipeline and
+  counts what it finds. Errors met by a packet are logged with the packet's source tile.
 - The network interface: credit link with own-tile loopback, NI-in executing WRITE, READ, ACK and RDATA with
   reply-space reservation, NI-out with 64 transfers, remote pull, DRAM sources and destinations (bursts
   through the memory port in the cache build, packets to the memory tile in the spm build), notifications
-  and core remote ops with timeouts. Four tiles joined by a reordering network model carry remote stores and
-  loads, command-buffer RDMA with acknowledgments landing in counters, and a random mix of that traffic with
-  faults, timeouts and tile resets.
+  and core remote ops with timeouts. NI-in gives its bank port to request rows first, and a reply op takes
+  it after at most 10 lost slots.
+- Four tiles joined by a reordering network model, all of the cache build or two cache and two spm tiles
+  with a memory tile model on the network, carry remote stores and loads, command-buffer RDMA in every
+  direction with acknowledgments landing in counters, DRAM transfers, queues with readers and writers on
+  several tiles, and a random mix of all of it with cached traffic, reconfiguration walks, faults,
+  timeouts and tile resets.
 
 ## Build and test
 
@@ -108,7 +114,8 @@ The test command used by CI is `bash .ci/run`.
 | bank throughput, three agents, 50,000 cycles, scrubbers on at their reset interval | at least 85% completed | 87.2% | crossbar `bank_throughput`, `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
-| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 27.3 B/cycle at the memory port, 24.2 from the fire (see known issues); 28.3 B/cycle at the NI-out unit | cache top `DramToScratchpad64KiB`, NI-out `test_ni_out_dma`, `make test` |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 27.3 B/cycle from the first to the last read beat, 24.2 from the fire to the counter at zero (missed, see known issues); 28.3 B/cycle at the NI-out unit | cache top `DramToScratchpad64KiB`, NI-out `test_ni_out_dma`, `make test` |
+| spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
 | cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,076,498 in all; region table 34,818; five units past the limit | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port | `make synth` |
 
@@ -117,43 +124,49 @@ may be up to two cycles late.
 
 ## Known issues
 
-- The full-size cache build misses 360 MHz before placement by 468 ps at the slow corner. The failing
-  endpoints lie in the core port (worst -468 ps) and NI-out (worst -334 ps): a core-port beat address through
-  the region table lookup and the core-port decode into the write tracker, the reorder buffer, or NI-out's
-  capture of a core remote op. The core port selects, looks up and issues a beat in one cycle, and the fix is
-  a pipeline stage there. Two attempts did not close it: a false path from the tile-number strap took 257 ps
-  off the worst path, and a priority-tree select in the region table gained 124 ps in a unit run but added
-  5,600 cells, so it was not kept. Before the miss unit, queues, scrubber and DRAM bursts were added the
-  worst slack was -372 ps.
+- The full-size cache build missed 360 MHz before placement by 468 ps at the slow corner in the last
+  `make synth` run, which was made before the memory-port isolator, the second incarnation-table port and
+  the wider bank requests of this version. The failing endpoints lie in the core port (worst -468 ps) and
+  NI-out (worst -334 ps): a core-port beat address through the region table lookup and the core-port decode
+  into the write tracker, the reorder buffer, or NI-out's capture of a core remote op. The core port
+  selects, looks up and issues a beat in one cycle, and the fix is a pipeline stage there. Two attempts did
+  not close it: a false path from the tile-number strap took 257 ps off the worst path, and a priority-tree
+  select in the region table gained 124 ps in a unit run but added 5,600 cells, so it was not kept.
 - Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
   its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
-  (53,767) and the core port (42,977). `make pnr` has not routed a unit yet.
-- The DRAM streaming target is missed at the top level. `DramToScratchpad64KiB` streams 27.3 bytes per cycle
-  at the memory port and is kept as an expected failure. Each 256-byte packet loops back as nine flits, which
-  caps the path at 28.4, and the reader drains the first 16 bursts in issue order although they return in any
-  order.
-- `DramTransferReset` fails and is kept as an expected failure: a DRAM transfer cut by a tile reset leaves
-  destination bytes that differ from what the model expects. The cause is not found yet.
-- MSHRs and write-back lines are split per bank (two and one), so a bank with both MSHRs busy nacks a miss
-  while other banks have free ones. Miss answers share the core port's remote return path and wait while
-  NI-out returns data, with no starvation bound.
+  (53,767) and the core port (42,977). `make pnr` has not yet finished a unit: the register block at 128
+  KiB met timing after global routing (worst slack +1.65 ps, no hold violations) and was still in detailed
+  routing with DRC violations left when this version was made.
+- The DRAM streaming target is missed. `DramToScratchpad64KiB` streams 27.3 bytes per cycle from the first
+  to the last read beat (24.2 from the fire to the counter at zero) and is kept as an expected failure. Each
+  256-byte packet loops back through the own link as nine flits, which caps the path at 28.4, and NI-out's
+  reader drains the first 16 bursts in issue order although they return in any order. Two attempts were
+  made (the measuring window and NI-in's bank-port priority); writing own-tile rows through NI-out's bank
+  port, which the review proposed (R32), is not built.
+- A write-back of a DIRTY line with an uncorrectable word leaves that whole 32-byte row unwritten, so good
+  dirty words of the same row are lost with it. The error is reported at the RAM location only.
+- The merged stores of a failed refill are lost when memory also answers their write with an error; only the
+  error log shows it.
+- MSHRs and write-back lines are split per bank (two and one), so a bank with both MSHRs busy retries a miss
+  while other banks have free ones. A retried core beat holds every younger core beat of its bank, whatever
+  its line, until it passes. Miss answers share the core port's remote return path and wait while NI-out
+  returns data, with no starvation bound.
 - DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
   transfers behind it, though not the others. The incarnation stamp of such a transfer is taken once.
-- A local core dequeue whose response address lies outside the own window answers SLVERR, because its
-  stamp would need a second read port on the incarnation table. Remote core ops may enqueue but not dequeue.
-- A core op that its line refuses is logged with the region owner's domain, not the access's domain, and at
-  its lowest enabled byte rather than the beat address. When the same op meets a tag ECC error, only the
-  ECC error is logged.
-- A nack drops every core op of its bank in T1 and X, not only those of its line, so a core op that keeps
-  being nacked also holds the core's other ops to that bank until it passes. While a bank's queues never
-  empty, its scrubber gets no slot, and the pass synchronisation then holds every bank's scrubber.
-- The scrubber makes one report per row and per tag set write, so the scrub counts can be low when two
-  faults meet in one row or set. Top-level ECC tests run on the cache build only, on scratchpad, command and
-  counter lines, and the RDMA source case only through the own-tile loopback. Cached and queue lines, two
-  tiles and the spm build have no ECC test yet.
-- The random four-tile test has no cached, DRAM or queue traffic and no spm tiles, queues are tested on one
-  tile with its link driven by a network model, and the spm build has single-tile tests only.
-  `CachedRandomLong` (`make test-slow`) has not been run against the miss unit.
+- A delivery stamped at the queue's tile reads its stamp when it is sent, so a delivery for a dequeue made
+  before its response tile was reset can land in that tile's new state once software has refreshed the
+  table (review row R41). A line may leave QUEUE while follow-on records of it are still pending, so a late
+  body write or delivery read can meet the core's new data (R36).
+- Data errors found by a privileged core access of another domain are logged with the region owner's domain.
+  The scrubber's error-log source (0x1fff) is a value that a miss-unit report can also carry (R42).
+- While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
+  bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
+  low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
+- The random four-tile run has no full queues, no malformed or poisoned packets (they are in the directed
+  network tests), no memory error responses, and no core DRAM loads or stores on spm tiles.
+  `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
+  version.
+- Remote core dequeues are not in the rumur message model.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
 - Of the 47 planted faults in `dv/mutants.tsv`, 24 are in control logic and 23 in data paths. M44 survives
@@ -165,11 +178,9 @@ may be up to two cycles late.
   Coverage makes the generated C++ of the cache top 13% larger and took 8% more time on three unit benches,
   and the proofs run beside lint and elaboration, so a CI run with coverage and formal is expected near 30
   minutes. It has not been run whole.
-- Coverage has been measured on the unit testbenches only: a whole `make test` with coverage did not finish
-  on the shared machine, so the top-level and four-tile runs are not in the figures and the figures of a
-  whole run are not known yet. Over the 27 unit runs, 99.4% of the lines (3,969 of 3,993) and 99.0% of the
-  branches (1,432 of 1,446) of the shipped RTL were hit; the tile body and the tops have no unit data.
-  Verilator places no point on continuous assignments, so they are outside both figures.
+- Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
+  outside the figures. A whole `make test` with coverage hit 99.5% of the lines (4,054 of 4,073) and 99.3%
+  of the branches (1,480 of 1,490) of the shipped RTL; the lines not hit are listed by `make coverage`.
 - Eight of the test plan's 16 cover points are missed: seven have no cover property yet (CV-2, CV-5, CV-7,
   CV-8, CV-10, CV-13, CV-16), and no test drives a crossbar head to the full starvation bound (CV-3). They
   stand in `dv/coverage_shortfalls.txt`.
