@@ -26,6 +26,9 @@ class TilePins:
     def __getattr__(self, name):
         if name.startswith("_"):
             raise AttributeError(name)
+        # the memory system's reset is one pin shared by the four tiles
+        if name == "mem_rst_ni":
+            return self._dut.mem_rst_ni
         return getattr(self._dut, self._prefix + name)
 
     def __dir__(self):

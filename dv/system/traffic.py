@@ -330,11 +330,18 @@ class SystemTraffic:
             state.memory.write(dma_base(tile), data)
             state.dma.write(dma_base(tile), data)
             return
+        # the tile's isolator drains what was open at its reset, and it may still offer an address it held
+        monitor = self.monitors.get(tile)
+        quiet = 0
         for _ in range(20000):
-            # the tile's isolator drains what was open at its reset before it lets a new address pass
-            monitor = self.monitors.get(tile)
-            if state.memory.idle() and (monitor is None or not monitor.draining):
-                break
+            offered = monitor is not None and any(
+                int(getattr(monitor.dut, f"m_axi_{channel}valid").value) for channel in ("aw", "w", "ar"))
+            if state.memory.idle() and (monitor is None or monitor.idle()) and not offered:
+                quiet += 1
+                if quiet == 8:
+                    break
+            else:
+                quiet = 0
             await RisingEdge(self.env.dut.clk_i)
         else:
             raise WatchdogExpired(f"memory side of tile {tile} still busy after its reset")
