@@ -27,7 +27,7 @@ lint-slang:
 # Every run of make test records coverage for make coverage, which costs about a tenth more time.
 test:
 	rm -rf $(BUILD_DIR)/coverage
-	SCN_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile -m "not slow" --durations=15 dv
+	SCN_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile --no-loadscope-reorder -m "not slow" --durations=15 dv
 
 test-slow:
 	$(PYTHON) -m pytest -q -m slow dv

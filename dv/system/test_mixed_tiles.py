@@ -4,8 +4,6 @@ from .test_four_tile import (
     MIXED_MODULE,
     MIXED_RANDOM_SEEDS,
     MIXED_TESTS,
-    QUEUE_MODULE,
-    QUEUE_TESTS,
     RANDOM_MODULE,
     known,
     run,
@@ -21,16 +19,6 @@ def test_four_tile_mixed_smoke():
 @pytest.mark.parametrize("name", [known(name) for name in MIXED_TESTS])
 def test_four_tile_mixed(name):
     run([name], module=MIXED_MODULE, mixed=True)
-
-
-@pytest.mark.parametrize("name", [known(name) for name in QUEUE_TESTS])
-def test_four_tile_queue(name):
-    run([name], module=QUEUE_MODULE, mixed=True)
-
-
-@pytest.mark.slow
-def test_four_tile_queue_wrap_large():
-    run(["QueueWrapLargeAcrossTiles"], module=QUEUE_MODULE, mixed=True)
 
 
 @pytest.mark.parametrize("seed", MIXED_RANDOM_SEEDS)

@@ -117,7 +117,9 @@ The test command used by CI is `bash .ci/run`.
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 27.3 B/cycle from the first to the last read beat, 24.2 from the fire to the counter at zero (missed, see known issues); 28.3 B/cycle at the NI-out unit | cache top `DramToScratchpad64KiB`, NI-out `test_ni_out_dma`, `make test` |
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
 | cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,076,498 in all; region table 34,818; five units past the limit | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port, before the changes of this version | `make synth` |
+| layout of the register block at 128 KiB, both corners | every net routed, no DRC violation, no negative setup or hold slack | 20,210 cells, routed with 0 DRC violations, worst setup slack +20 ps, no setup or hold violation, before the second incarnation-table port | `make pnr PNR_UNITS=scn_csr_pnr` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.5% of lines, 99.3% of branches; 8 of 16 cover points missed | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -134,9 +136,12 @@ may be up to two cycles late.
   select in the region table gained 124 ps in a unit run but added 5,600 cells, so it was not kept.
 - Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
   its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
-  (53,767) and the core port (42,977). `make pnr` has not yet finished a unit: the register block at 128
-  KiB met timing after global routing (worst slack +1.65 ps, no hold violations) and was still in detailed
-  routing with DRC violations left when this version was made.
+  (53,767) and the core port (42,977). `make pnr` has routed one unit, the register block, and that run was
+  made before its second incarnation-table read port was added. The bank's layout wrapper leaves the tag
+  pipe's miss interface unconnected, so slang refuses it, and the register block's wrapper leaves the
+  reconfiguration abort ports open. The region table and the bank have not been laid out, and the gate-level
+  checks of a synthesized netlist (one top-level test, and leaving reset from X in Icarus) have not been
+  run.
 - The DRAM streaming target is missed. `DramToScratchpad64KiB` streams 27.3 bytes per cycle from the first
   to the last read beat (24.2 from the fire to the counter at zero) and is kept as an expected failure. Each
   256-byte packet loops back through the own link as nine flits, which caps the path at 28.4, and NI-out's
