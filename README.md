@@ -177,12 +177,10 @@ may be up to two cycles late.
 - Of the 47 planted faults in `dv/mutants.tsv`, 24 are in control logic and 23 in data paths. M44 survives
   because it is equivalent (a one-bit pointer), shown with Yosys's equivalence passes rather than eqy, and is
   waived in `dv/mutants_waived.txt`.
-- A CI run took 28 minutes on eight cores while a synthesis run shared the machine: `make test` 18 minutes
-  (180 passed, 3 listed expected failures) and the planted faults about 8 (42 of 43 killed, one waived).
-  That is past the ten-minute aim of the per-landing checks, and a two-core machine will take longer.
-  Coverage makes the generated C++ of the cache top 13% larger and took 8% more time on three unit benches,
-  and the proofs run beside lint and elaboration, so a CI run with coverage and formal is expected near 30
-  minutes. It has not been run whole.
+- A CI run on a clean clone took 33 minutes on eight cores: lint, elaboration and the proofs 2 minutes,
+  `make test` 24 minutes (217 passed, 1 listed expected failure, with coverage), `make coverage` seconds and
+  the planted faults 7 minutes (46 of 47 killed, one waived). That is past the half-hour aim, and most of it
+  is the two four-tile builds; a two-core machine will take longer.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. A whole `make test` with coverage hit 99.5% of the lines (4,054 of 4,073) and 99.3%
   of the branches (1,480 of 1,490) of the shipped RTL; the lines not hit are listed by `make coverage`.
