@@ -41,9 +41,10 @@ class PortsOnlyVerilator(Verilator):
             [part for arg in command for part in (["--public-depth", "1"] if arg == "--public-flat-rw" else [arg])]
             for command in super()._build_command()
         ]
-        # The tiles stay classes of their own, so their code is compiled once for all instances, which
-        # takes about 40% off the C++ of the four-tile bench and its build time
+        # Modules stay classes of their own, which takes about 40% off the C++ of the four-tile bench, and
+        # blocks named by a hier_block configuration among the sources are compiled once for all instances
         commands[0].insert(1, "-fno-inline")
+        commands[0].insert(1, "--hierarchical")
         return commands
 
 
@@ -83,8 +84,11 @@ def run(
     ports_only=False,
 ):
     """Build once per build_name, run one cocotb module, return (tests, failures)."""
-    build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", "") + ("-coverage" if COVERAGE else ""))
-    build_args = VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else [])
+    # The multi-tile benches, built hierarchically, record no coverage: such a build with coverage crashed
+    # when the simulation ended.
+    covered = COVERAGE and not ports_only
+    build_dir = BUILD / (build_name + os.environ.get("SCN_BUILD_SUFFIX", "") + ("-coverage" if covered else ""))
+    build_args = VERILATOR_ARGS + (COVERAGE_ARGS if covered else [])
     runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
     # A finished build is reused while its sources and options are unchanged; make on an
     # existing tree was seen to trip over stale precompiled headers.
@@ -112,7 +116,7 @@ def run(
             )
             stamp.write_text(digest.hexdigest())
     run_name = "-".join([testcase] if isinstance(testcase, str) else (testcase or ["all"]))
-    if COVERAGE:
+    if covered:
         # One data file per run, merged by make coverage
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         plusargs = [*plusargs, f"+verilator+coverage+file+{COVERAGE_DIR / f'{build_dir.name}_{module}_{seed}_{run_name}.dat'}"]

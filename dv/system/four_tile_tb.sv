@@ -512,7 +512,7 @@ module four_tile_tb
   );
 
   // TILE 1
-  scn_cache_top u_tile1 (
+  four_tile_cache_slot u_tile1 (
       .clk_i         (clk_i),
       .rst_ni        (t1_rst_ni),
       .mem_rst_ni    (mem_rst_ni),
@@ -713,7 +713,7 @@ module four_tile_tb
     assign t2_m_axi_arvalid = '0;
     assign t2_m_axi_rready = '0;
   end else begin : g_tile2_cache
-    scn_cache_top u_tile2 (
+    four_tile_cache_slot u_tile2 (
         .clk_i         (clk_i),
         .rst_ni        (t2_rst_ni),
         .mem_rst_ni    (mem_rst_ni),
@@ -916,7 +916,7 @@ module four_tile_tb
     assign t3_m_axi_arvalid = '0;
     assign t3_m_axi_rready = '0;
   end else begin : g_tile3_cache
-    scn_cache_top u_tile3 (
+    four_tile_cache_slot u_tile3 (
         .clk_i         (clk_i),
         .rst_ni        (t3_rst_ni),
         .mem_rst_ni    (mem_rst_ni),

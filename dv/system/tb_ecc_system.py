@@ -16,7 +16,6 @@ from .software import (
     DOMAIN,
     ST_COMMAND,
     ST_COUNTER,
-    ST_SCRATCHPAD,
     clear_errors,
     command,
     counter,
@@ -52,7 +51,7 @@ class EccRdmaBetweenTiles(FourTileTest):
     """TOP-ECC-RDMA between tiles 0 and 1: a correctable word in a source row crosses corrected and is logged
     by tile 0; an uncorrectable word poisons exactly the data flit that holds its row, tile 1 logs the
     poisoned WRITE and answers a failure ACK, and tile 0's counter stops short of zero with its sticky error
-    set. A pull from a row of tile 1 with an uncorrectable word gets that flit poisoned and credits
+    set. Tile 1's pull from a row of tile 0 with an uncorrectable word gets that flit poisoned and credits
     nothing for its RDATA."""
 
     async def body(self):
@@ -134,48 +133,48 @@ class EccRdmaBetweenTiles(FourTileTest):
         assert status == 1 << ERR_POISON and logged[ERR_POISON].count == 1, f"tile 1 ERR_STATUS {status:#x}"
         assert await read_back(receiver, dest + size, 256) == data[:256], "the clean packet did not land"
 
-        # A pull of the same bytes, now landed on tile 1, with an uncorrectable word in row 0x60: tile 1
-        # answers the READ with that row's flit poisoned, and tile 0 credits nothing for that RDATA
-        pulled = dest + 0x60
-        ram_remote = RamInjector(env.dut.u_tile1, SETS)
-        ram_remote.flip_word(pulled, DATA_WAY, 1, 2)
+        # Tile 1 pulls a fresh copy of the bytes from tile 0 with an uncorrectable word in its row 0x60: tile 0
+        # answers the READ with that row's flit poisoned, and tile 1 credits nothing for that RDATA. The bad
+        # word lies in tile 0, whose RAM models the flat tile of the bench exposes.
+        copy = source + 0x1000
+        await fill(sender, copy, data)
+        pulled = copy + 0x60
+        ram.flip_word(pulled, DATA_WAY, 1, 2)
         await ClockCycles(env.dut.clk_i, 1)
         await clear_errors(sender)
         await clear_errors(receiver)
-        await make_state(sender, lines[2], ST_COMMAND)
-        # entering COUNTER again clears the sticky error
-        await make_state(sender, lines[3], ST_SCRATCHPAD)
-        await counter(sender, lines[3], -size)
-        assert not (await line_state(sender, lines[3]))[1] & COUNTER_STICKY
+        pull_lines = [event_line(1, index) for index in range(2)]
+        await make_state(receiver, pull_lines[0], ST_COMMAND)
+        await counter(receiver, pull_lines[1], -size)
         mark = len(env.network.packets)
-        landing = source + 0x1000
-        await command(sender, lines[2], size, dest, landing, lines[3])
-        await wait_counter(env, sender, lines[3], -256, limit=8000)
+        landing = dest + 0x1000
+        await command(receiver, pull_lines[0], size, copy, landing, pull_lines[1])
+        await wait_counter(env, receiver, pull_lines[1], -256, limit=8000)
         await settle(env)
-        assert await counter_value(sender, lines[3]) == -256, "counter credited for a poisoned RDATA"
-        state, meta = await line_state(sender, lines[3])
+        assert await counter_value(receiver, pull_lines[1]) == -256, "counter credited for a poisoned RDATA"
+        state, meta = await line_state(receiver, pull_lines[1])
         assert state == ST_COUNTER and meta & COUNTER_STICKY, "sticky error not set after a poisoned RDATA"
         rdatas = sorted((packet for packet in env.network.packets[mark:]
-                         if not packet.injected and packet.source == 1 and packet.header.opcode == OP_RDATA),
+                         if not packet.injected and packet.source == 0 and packet.header.opcode == OP_RDATA),
                         key=lambda packet: packet.header.target)
         assert sum(packet.header.nbytes for packet in rdatas) == size, "pulled bytes sent"
         for packet in rdatas:
             offset = packet.header.target - landing
             poisoned = [index for index, flit in enumerate(packet.flits[1:]) if flit.poison]
-            expected = [(pulled - dest - offset) // FLIT_BYTES] if offset <= pulled - dest < offset + 256 else []
+            expected = [(pulled - copy - offset) // FLIT_BYTES] if offset <= pulled - copy < offset + 256 else []
             assert poisoned == expected, f"RDATA to {packet.header.target:#x}: data flits {poisoned} poisoned"
-        status, logged = await error_log(receiver)
-        assert status == 1 << ERR_ECC_UNCORRECTED, f"tile 1 ERR_STATUS {status:#x}"
-        entry = logged[ERR_ECC_UNCORRECTED]
-        assert (entry.count, entry.addr) == (1, ram_remote.ram_location(pulled, DATA_WAY, 1)), (
-            f"tile 1 logged the bad word {entry.count} times, first at {entry.addr:#x}")
-        pull_source = entry.source
         status, logged = await error_log(sender)
-        assert status == 1 << ERR_POISON and logged[ERR_POISON].count == 1, f"tile 0 ERR_STATUS {status:#x}"
-        assert await read_back(sender, landing + 256, 256) == data[256:], "the clean RDATA did not land"
+        assert status == 1 << ERR_ECC_UNCORRECTED, f"tile 0 ERR_STATUS {status:#x}"
+        entry = logged[ERR_ECC_UNCORRECTED]
+        assert (entry.count, entry.addr) == (1, ram.ram_location(pulled, DATA_WAY, 1)), (
+            f"tile 0 logged the bad word {entry.count} times, first at {entry.addr:#x}")
+        pull_source = entry.source
+        status, logged = await error_log(receiver)
+        assert status == 1 << ERR_POISON and logged[ERR_POISON].count == 1, f"tile 1 ERR_STATUS {status:#x}"
+        assert await read_back(receiver, landing + 256, 256) == data[256:], "the clean RDATA did not land"
         # the failure ACK is the expected outcome here
         env.acks.clear()
         # the end-of-test checks run here too, so that they are not skipped when the last check fails
         env.check()
         # the log's source of a packet's error names the packet's source tile
-        assert pull_source == source_word(REQ_NI_IN, 0, DOMAIN), f"tile 1 reported the READ's bad word by {pull_source:#x}"
+        assert pull_source == source_word(REQ_NI_IN, 1, DOMAIN), f"tile 0 reported the READ's bad word by {pull_source:#x}"

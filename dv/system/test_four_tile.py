@@ -84,7 +84,8 @@ def sources(mixed=False):
         if (RTL / f"{extra}.f").exists():
             listed += [path for path in file_list(extra) if path not in listed]
     # the RAM models' arrays are public so that the ECC tests can flip stored bits
-    return listed + [HERE / "four_tile_tb.sv", HERE / "ram_access.sv"]
+    return listed + [HERE / "four_tile_cache_slot.sv", HERE / "four_tile_tb.sv", HERE / "ram_access.sv",
+                     HERE / "hier_blocks.sv"]
 
 
 def run(tests, seed=1, module=MODULE, mixed=False):
