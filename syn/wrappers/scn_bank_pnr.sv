@@ -1,4 +1,4 @@
-// One bank, tag pipeline and data bank, with its crossbar, event and error interfaces as flat ports, a layout top.
+// One bank, tag pipeline and data bank, with its interfaces as flat ports, a layout top.
 module scn_bank_pnr
   import scn_pkg::*;
 (
@@ -20,17 +20,22 @@ module scn_bank_pnr
     input  logic       scrub_grant_i,
 
     // EVENT UNIT, TAG SIDE
-    output logic                    slot_claim_o,
-    input  logic                    slot_grant_i,
-    input  logic [CounterSlotW-1:0] slot_granted_i,
-    output logic [      PaddrW-1:0] slot_line_o,
-    input  logic                    slot_none_free_i,
-    output logic                    slot_free_o,
-    output logic [CounterSlotW-1:0] slot_freed_o,
-    output logic [CounterSlotW-1:0] busy_slot_o,
-    input  logic                    busy_i,
-    output logic                    xfer_claim_o,
-    input  logic                    xfer_grant_i,
+    output logic                             slot_claim_o,
+    input  logic                             slot_grant_i,
+    input  logic          [CounterSlotW-1:0] slot_granted_i,
+    output logic          [      PaddrW-1:0] slot_line_o,
+    input  logic                             slot_none_free_i,
+    output logic                             slot_free_o,
+    output logic          [CounterSlotW-1:0] slot_freed_o,
+    output logic          [CounterSlotW-1:0] busy_slot_o,
+    input  logic                             busy_i,
+    output logic                             xfer_claim_o,
+    input  logic                             xfer_grant_i,
+    output logic                             follow_claim_o,
+    input  logic                             follow_grant_i,
+    output logic                             follow_push_o,
+    output queue_follow_t                    follow_record_o,
+    output logic                             follow_release_o,
 
     // EVENT UNIT, DATA SIDE
     output logic                        add_d1_o,
@@ -49,6 +54,16 @@ module scn_bank_pnr
     output logic        data_err_valid_o,
     output err_report_t data_err_report_o,
 
+    // MISS UNIT
+    input  mshr_view_t  [MshrsPerBank-1:0] miss_view_i,
+    input  logic                           miss_wb_free_i,
+    input  logic        [        TagW-1:0] miss_wb_tag_i,
+    input  logic        [    BankSetW-1:0] miss_wb_set_i,
+    input  logic        [     NumWays-1:0] miss_blocked_ways_i,
+    output logic        [    BankSetW-1:0] miss_blocked_set_o,
+    output logic                           miss_claim_o,
+    output miss_claim_t                    miss_claim_info_o,
+
     // PATROL SCRUBBER
     input  logic                      scrub_enable_i,
     input  logic [ScrubIntervalW-1:0] scrub_interval_i,
@@ -64,6 +79,7 @@ module scn_bank_pnr
   scn_bank_port_if port ();
   scn_data_pipe_if data_pipe ();
   scn_event_if event_port ();
+  scn_miss_bank_if miss ();
   scn_bank_event_if bank_events ();
   scn_err_if tag_err ();
   scn_err_if data_err ();
@@ -107,6 +123,11 @@ module scn_bank_pnr
   assign event_port.busy           = busy_i;
   assign xfer_claim_o              = event_port.xfer_claim;
   assign event_port.xfer_grant     = xfer_grant_i;
+  assign follow_claim_o            = event_port.follow_claim;
+  assign event_port.follow_grant   = follow_grant_i;
+  assign follow_push_o             = event_port.follow_push;
+  assign follow_record_o           = event_port.follow_record;
+  assign follow_release_o          = event_port.follow_release;
 
   assign add_d1_o                  = bank_events.add_d1;
   assign add_d1_slot_o             = bank_events.add_d1_slot;
@@ -117,6 +138,16 @@ module scn_bank_pnr
   assign command_valid_o           = bank_events.command_valid;
   assign command_poison_o          = bank_events.command_poison;
   assign command_o                 = bank_events.command;
+
+  // MISS UNIT
+  assign miss.view                 = miss_view_i;
+  assign miss.wb_free              = miss_wb_free_i;
+  assign miss.wb_tag               = miss_wb_tag_i;
+  assign miss.wb_set               = miss_wb_set_i;
+  assign miss.blocked_ways         = miss_blocked_ways_i;
+  assign miss_blocked_set_o        = miss.blocked_set;
+  assign miss_claim_o              = miss.claim;
+  assign miss_claim_info_o         = miss.claim_info;
 
   // ERRORS
   assign tag_err_valid_o           = tag_err.valid;
@@ -135,6 +166,7 @@ module scn_bank_pnr
       .port        (port),
       .data_pipe   (data_pipe),
       .event_port  (event_port),
+      .miss        (miss),
       .err         (tag_err),
       .scrub       (scrub)
   );

@@ -33,6 +33,8 @@ module scn_csr_pnr
 
     // RECONFIGURATION
     output logic                  reconf_start_o,
+    output logic                  reconf_abort_o,
+    input  logic                  reconf_aborted_i,
     output logic                  reconf_unlock_o,
     output logic [RegionIdxW-1:0] reconf_index_o,
     input  logic                  reconf_busy_i,
@@ -109,7 +111,11 @@ module scn_csr_pnr
     assign err_reports[reporter].report = err_report_i[reporter];
   end
 
-  scn_csr u_csr (
+  scn_csr #(
+      .Spm          (1'b0),
+      .ReconfPresent(1'b1),
+      .MaintPresent (1'b1)
+  ) u_csr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .psel              (psel),
@@ -126,6 +132,8 @@ module scn_csr_pnr
       .init_done_i       (init_done_i),
       .art_config        (art_config),
       .reconf_start_o    (reconf_start_o),
+      .reconf_abort_o    (reconf_abort_o),
+      .reconf_aborted_i  (reconf_aborted_i),
       .reconf_unlock_o   (reconf_unlock_o),
       .reconf_index_o    (reconf_index_o),
       .reconf_busy_i     (reconf_busy_i),

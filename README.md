@@ -137,11 +137,10 @@ may be up to two cycles late.
 - Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
   its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
   (53,767) and the core port (42,977). `make pnr` has routed one unit, the register block, and that run was
-  made before its second incarnation-table read port was added. The bank's layout wrapper leaves the tag
-  pipe's miss interface unconnected, so slang refuses it, and the register block's wrapper leaves the
-  reconfiguration abort ports open. The region table and the bank have not been laid out, and the gate-level
-  checks of a synthesized netlist (one top-level test, and leaving reset from X in Icarus) have not been
-  run.
+  made before its second incarnation-table read port was added, and before its wrapper brought out the
+  reconfiguration abort ports and the maintenance registers of the cache build. The region table and the
+  bank have not been laid out (their wrappers elaborate with slang and Yosys), and the gate-level checks of
+  a synthesized netlist (one top-level test, and leaving reset from X in Icarus) have not been run.
 - The DRAM streaming target is missed. `DramToScratchpad64KiB` streams 27.3 bytes per cycle from the first
   to the last read beat (24.2 from the fire to the counter at zero) and is kept as an expected failure. Each
   256-byte packet loops back through the own link as nine flits, which caps the path at 28.4, and NI-out's
