@@ -211,9 +211,9 @@ Core hit timing
    * - Cycle
      - Work
    * - 0
-     - AR handshake
+     - AR handshake; the core port looks up the beat's region and registers beat and result
    * - 1
-     - region lookup and permission check; the op enters its bank queue
+     - permission check and decode; the op enters its bank queue
    * - 2
      - X
    * - 3
@@ -298,6 +298,38 @@ nothing changes no answer. Checks are never nacked and never dropped by a core n
 A bank that has checked its last row parks until every bank has, and the register block then starts the
 next pass in all of them. The register block counts the checks and the passes, and counts the reports of
 the checks, which the tag pipe and the data bank also send to the error log with source 0x1fff.
+
+
+Core port
+=========
+
+The core port takes a beat through two stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - lookup
+     - the next beat in burst order is chosen from the two address queues and the channel order, its
+       address goes to the region table, and beat and lookup result are registered
+   * - issue
+     - permission, kind and control alias checks, the bank op or remote op, the reorder buffer slot or
+       write tracker entry, and the issue to the crossbar or NI-out, or an answer at once (SLVERR, failed
+       exclusive)
+
+The stage keeps the region table off the paths into the reorder buffer, the write tracker and NI-out, which
+would not close at 360 MHz with the lookup, decode and issue in one cycle. An empty address queue shows the
+burst of the handshake cycle as its head, so an idle port looks up the first beat in the handshake cycle and
+the core hit timing of the bank pipeline holds. The lookup stage takes the next beat whenever it is empty or
+its beat issues, so beats still issue one per cycle.
+
+A beat keeps the result it was looked up with until it issues, and a table commit applies from the next beat
+the stage takes. Its bank request therefore stays valid until the crossbar takes it, as the crossbar asks,
+and the interface rule that an access past its lookup completes under the old entry holds. The lookup in the
+handshake cycle starts at the AXI address inputs, so that path carries the input delay of the ports in
+front of it.
 
 
 Event unit

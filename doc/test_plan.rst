@@ -311,6 +311,12 @@ Core port
        non-cacheable DRAM beats refused; a remote beat without a ready network output holds later beats
      - directed
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``remote_and_dram``, ``remote_waits_without_ni``
+   * - CP-7
+     - region table commits while a beat waits for its bank: its request stays valid and it completes
+       under the entry it matched, the next beat sees the new entry (removed: SLVERR, logged, no bank op;
+       moved: the new way), and commits during a burst change nothing for a region they leave alone
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``table_change_while_waiting``
    * - CP-SPM
      - spm build: cacheable and non-cacheable DRAM beats become remote ops, one a line, and DRAM without a
        region or permission answers SLVERR with a log entry

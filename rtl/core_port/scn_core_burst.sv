@@ -104,27 +104,69 @@ module scn_core_burst
   end
 
   // HEAD BEAT
-  logic [PageW-1:0] head_size_mask;
-  logic [PageW-1:0] next_low;
-  logic [PageW-1:0] head_low;
+  // An empty queue shows the burst of this cycle's handshake, so its first beat can be taken in
+  // the handshake cycle. The entry is still written and stays in the queue when the beat is not
+  // its last.
+  logic                empty;
+  logic [ CoreIdW-1:0] head_id;
+  logic [  PaddrW-1:0] head_addr;
+  logic [         7:0] head_left;
+  logic [         2:0] head_size;
+  logic                head_wrap;
+  logic [   PageW-1:0] head_window;
+  logic [AxiUserW-1:0] head_user;
+  logic                head_lock;
+  logic                head_first;
+  logic                head_bad;
+  logic [   PageW-1:0] head_size_mask;
+  logic [   PageW-1:0] next_low;
+  logic [   PageW-1:0] head_low;
 
-  assign beat_valid_o = (count_q != '0);
-  assign beat_id_o = id_q[head_q];
-  assign beat_addr_o = addr_q[head_q];
-  assign beat_size_o = size_q[head_q];
-  assign beat_user_o = user_q[head_q];
-  assign beat_lock_o = lock_q[head_q];
-  assign beat_first_o = first_q[head_q];
-  assign beat_last_o = (left_q[head_q] == '0);
-  assign beat_bad_o = bad_q[head_q];
+  assign empty = (count_q == '0);
 
-  assign head_low = addr_q[head_q][PageW-1:0];
-  assign head_size_mask = (PageW'(1) << size_q[head_q]) - PageW'(1);
+  always_comb begin
+    if (empty) begin
+      head_id     = ax_id_i;
+      head_addr   = ax_addr_i;
+      head_left   = ax_len_i;
+      head_size   = ax_size_i;
+      head_wrap   = (ax_burst_i == BurstWrap);
+      head_window = burst_bytes[PageW-1:0] - PageW'(1);
+      head_user   = ax_user_i;
+      head_lock   = ax_lock_i;
+      head_first  = 1'b1;
+      head_bad    = new_bad;
+    end else begin
+      head_id     = id_q[head_q];
+      head_addr   = addr_q[head_q];
+      head_left   = left_q[head_q];
+      head_size   = size_q[head_q];
+      head_wrap   = wrap_q[head_q];
+      head_window = window_q[head_q];
+      head_user   = user_q[head_q];
+      head_lock   = lock_q[head_q];
+      head_first  = first_q[head_q];
+      head_bad    = bad_q[head_q];
+    end
+  end
+
+  assign beat_valid_o = !empty || push;
+  assign beat_id_o = head_id;
+  assign beat_addr_o = head_addr;
+  assign beat_size_o = head_size;
+  assign beat_user_o = head_user;
+  assign beat_lock_o = head_lock;
+  assign beat_first_o = head_first;
+  assign beat_last_o = (head_left == '0);
+  assign beat_bad_o = head_bad;
+
+  assign head_low = head_addr[PageW-1:0];
+  assign head_size_mask = (PageW'(1) << head_size) - PageW'(1);
 
   // Byte lanes of the beat: its size block, from the start byte of an unaligned first beat
   always_comb begin
     logic [RowBytes-1:0] block;
-    unique case (size_q[head_q])
+    unique case (head_size)
       3'd0: block = RowBytes'(32'h0000_0001);
       3'd1: block = RowBytes'(32'h0000_0003);
       3'd2: block = RowBytes'(32'h0000_000f);
@@ -140,8 +182,8 @@ module scn_core_burst
   always_comb begin
     logic [PageW-1:0] stepped;
     stepped = (head_low & ~head_size_mask) + head_size_mask + PageW'(1);
-    if (wrap_q[head_q]) begin
-      next_low = (head_low & ~window_q[head_q]) | (stepped & window_q[head_q]);
+    if (head_wrap) begin
+      next_low = (head_low & ~head_window) | (stepped & head_window);
     end else begin
       next_low = stepped;
     end
@@ -166,12 +208,9 @@ module scn_core_burst
     end
   end
 
+  // A burst pushed into an empty queue is its own head, so the step of a beat taken in the
+  // handshake cycle overrides the pushed fields.
   always_ff @(posedge clk_i) begin
-    if (beat_issue_i && beat_valid_o && !beat_last_o) begin
-      addr_q[head_q][PageW-1:0] <= next_low;
-      left_q[head_q] <= left_q[head_q] - 8'd1;
-      first_q[head_q] <= 1'b0;
-    end
     if (push) begin
       id_q[tail_q] <= ax_id_i;
       addr_q[tail_q] <= ax_addr_i;
@@ -183,6 +222,11 @@ module scn_core_burst
       lock_q[tail_q] <= ax_lock_i;
       first_q[tail_q] <= 1'b1;
       bad_q[tail_q] <= new_bad;
+    end
+    if (beat_issue_i && beat_valid_o && !beat_last_o) begin
+      addr_q[head_q][PageW-1:0] <= next_low;
+      left_q[head_q] <= head_left - 8'd1;
+      first_q[head_q] <= 1'b0;
     end
   end
 

@@ -18,8 +18,7 @@ module scn_core_decode
     input logic [RowBytes-1:0] wstrb_i,
 
     // REGION LOOKUP
-    output logic        [PaddrW-1:0] lookup_addr_o,
-    input  region_hit_t              lookup_result_i,
+    input region_hit_t lookup_result_i,  // looked up with the alias bit cleared
 
     // OUTCOME
     output logic                     local_o,   // bank op
@@ -51,6 +50,7 @@ module scn_core_decode
   logic    [              OffsetW-1:0] region_mask;
   logic    [              OffsetW-1:0] queue_end;
   logic                                queue_fits;
+  logic    [               PaddrW-1:0] region_addr;
 
   assign region = lookup_result_i.region;
 
@@ -66,9 +66,9 @@ module scn_core_decode
   assign alias_access = own_window && addr_i[AliasBit];
 
   always_comb begin
-    lookup_addr_o = addr_i;
+    region_addr = addr_i;
     if (alias_access) begin
-      lookup_addr_o[AliasBit] = 1'b0;
+      region_addr[AliasBit] = 1'b0;
     end
   end
 
@@ -102,7 +102,7 @@ module scn_core_decode
   assign new_state = alias_word[StateW-1:0];
   assign size_code = alias_word[StateW+:QueueSizeCodeW];
   assign region_mask = (OffsetW'(1) << region.size_log2) - OffsetW'(1);
-  assign queue_end = ({1'b0, lookup_addr_o} & region_mask & ~OffsetW'(LineBytes - 1))
+  assign queue_end = ({1'b0, region_addr} & region_mask & ~OffsetW'(LineBytes - 1))
       + OffsetW'(LineBytes) + (OffsetW'(LineBytes) << size_code);
   assign queue_fits = (queue_end <= region_mask + OffsetW'(1));
 

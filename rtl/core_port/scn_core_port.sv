@@ -83,7 +83,7 @@ module scn_core_port
   logic                rd_first;
   logic                rd_last;
   logic                rd_bad;
-  logic                rd_issue;
+  logic                rd_take;
 
   logic                wr_valid;
   logic [ CoreIdW-1:0] wr_id;
@@ -95,7 +95,7 @@ module scn_core_port
   logic                wr_first;
   logic                wr_last;
   logic                wr_bad;
-  logic                wr_issue;
+  logic                wr_take;
 
   scn_core_burst u_read_burst (
       .clk_i       (clk_i),
@@ -120,7 +120,7 @@ module scn_core_port
       .beat_first_o(rd_first),
       .beat_last_o (rd_last),
       .beat_bad_o  (rd_bad),
-      .beat_issue_i(rd_issue)
+      .beat_issue_i(rd_take)
   );
 
   scn_core_burst u_write_burst (
@@ -146,14 +146,13 @@ module scn_core_port
       .beat_first_o(wr_first),
       .beat_last_o (wr_last),
       .beat_bad_o  (wr_bad),
-      .beat_issue_i(wr_issue)
+      .beat_issue_i(wr_take)
   );
 
   // An exclusive read runs as a normal read; cache and protection attributes are not used.
   // WLAST is checked by the bound checker only, the burst length counts the beats.
   logic unused_attributes;
   assign unused_attributes = ^{
-    rd_lock,
     s_axi_awcache,
     s_axi_awprot,
     s_axi_arcache,
@@ -209,10 +208,11 @@ module scn_core_port
   logic                   order_valid;
   logic                   sel_write;
 
+  // An empty queue shows this cycle's handshake, the write when both come, as its head.
   assign order_push_write = s_axi_awvalid && s_axi_awready;
   assign order_push_read = s_axi_arvalid && s_axi_arready;
-  assign order_valid = (order_count_q != '0);
-  assign sel_write = order_write_q[order_head_q];
+  assign order_valid = (order_count_q != '0) || order_push_write || order_push_read;
+  assign sel_write = (order_count_q != '0) ? order_write_q[order_head_q] : order_push_write;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -234,42 +234,110 @@ module scn_core_port
     end
   end
 
-  // BEAT AT ISSUE
-  logic                beat_valid;
-  logic [ CoreIdW-1:0] beat_id;
-  logic [  PaddrW-1:0] beat_addr;
-  logic [         2:0] beat_size;
-  logic [AxiUserW-1:0] beat_user;
-  logic [RowBytes-1:0] beat_lanes;
-  logic                beat_first;
-  logic                beat_last;
-  logic                beat_bad;
-  logic [    RowW-1:0] beat_wdata;
-  logic [RowBytes-1:0] beat_wstrb;
+  // NEXT BEAT
+  logic                feed_valid;
+  logic [ CoreIdW-1:0] feed_id;
+  logic [  PaddrW-1:0] feed_addr;
+  logic [         2:0] feed_size;
+  logic [AxiUserW-1:0] feed_user;
+  logic                feed_lock;
+  logic [RowBytes-1:0] feed_lanes;
+  logic                feed_first;
+  logic                feed_last;
+  logic                feed_bad;
+  logic                feed_alias;
 
   always_comb begin
     if (sel_write) begin
-      beat_valid = order_valid && wr_valid;
-      beat_id    = wr_id;
-      beat_addr  = wr_addr;
-      beat_size  = wr_size;
-      beat_user  = wr_user;
-      beat_lanes = wr_lanes;
-      beat_first = wr_first;
-      beat_last  = wr_last;
-      beat_bad   = wr_bad;
+      feed_valid = order_valid && wr_valid;
+      feed_id    = wr_id;
+      feed_addr  = wr_addr;
+      feed_size  = wr_size;
+      feed_user  = wr_user;
+      feed_lock  = wr_lock;
+      feed_lanes = wr_lanes;
+      feed_first = wr_first;
+      feed_last  = wr_last;
+      feed_bad   = wr_bad;
     end else begin
-      beat_valid = order_valid && rd_valid;
-      beat_id    = rd_id;
-      beat_addr  = rd_addr;
-      beat_size  = rd_size;
-      beat_user  = rd_user;
-      beat_lanes = rd_lanes;
-      beat_first = rd_first;
-      beat_last  = rd_last;
-      beat_bad   = rd_bad;
+      feed_valid = order_valid && rd_valid;
+      feed_id    = rd_id;
+      feed_addr  = rd_addr;
+      feed_size  = rd_size;
+      feed_user  = rd_user;
+      feed_lock  = rd_lock;
+      feed_lanes = rd_lanes;
+      feed_first = rd_first;
+      feed_last  = rd_last;
+      feed_bad   = rd_bad;
     end
   end
+
+  // Control alias accesses look up the line they describe
+  assign feed_alias = feed_addr[TileBit] && (feed_addr[TileBit-1:TileLsb] == tile_id_i)
+      && feed_addr[AliasBit];
+
+  always_comb begin
+    lookup.addr = feed_addr;
+    if (feed_alias) begin
+      lookup.addr[AliasBit] = 1'b0;
+    end
+  end
+
+  // LOOKUP STAGE
+  // The next beat is looked up in the cycle before it issues, in its handshake cycle when the
+  // queues are empty. A waiting beat keeps its result through table commits, so a bank request
+  // it offers stays valid until taken.
+  logic                       beat_valid_q;
+  logic                       beat_write_q;
+  logic        [ CoreIdW-1:0] beat_id_q;
+  logic        [  PaddrW-1:0] beat_addr_q;
+  logic        [         2:0] beat_size_q;
+  logic        [AxiUserW-1:0] beat_user_q;
+  logic                       beat_lock_q;
+  logic        [RowBytes-1:0] beat_lanes_q;
+  logic                       beat_first_q;
+  logic                       beat_last_q;
+  logic                       beat_bad_q;
+  region_hit_t                beat_region_q;
+  logic                       beat_take;
+  logic                       issue;
+
+  assign beat_take = feed_valid && (!beat_valid_q || issue);
+  assign rd_take   = beat_take && !sel_write;
+  assign wr_take   = beat_take && sel_write;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      if (beat_take) begin
+        beat_valid_q <= 1'b1;
+      end else if (issue) begin
+        beat_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      beat_write_q <= sel_write;
+      beat_id_q    <= feed_id;
+      beat_addr_q  <= feed_addr;
+      beat_size_q  <= feed_size;
+      beat_user_q  <= feed_user;
+      beat_lock_q  <= feed_lock;
+      beat_lanes_q <= feed_lanes;
+      beat_first_q <= feed_first;
+      beat_last_q  <= feed_last;
+      beat_bad_q   <= feed_bad;
+      beat_region_q <= lookup.result;
+    end
+  end
+
+  // BEAT AT ISSUE
+  logic [RowW-1:0] beat_wdata;
+  logic [RowBytes-1:0] beat_wstrb;
 
   assign beat_wdata = wbuf_data_q[wbuf_head_q];
   assign beat_wstrb = wbuf_strb_q[wbuf_head_q];
@@ -289,16 +357,15 @@ module scn_core_port
       .MissPresent(MissPresent)
   ) u_decode (
       .tile_id_i      (tile_id_i),
-      .write_i        (sel_write),
-      .addr_i         (beat_addr),
-      .size_i         (beat_size),
-      .user_i         (beat_user),
-      .lanes_i        (beat_lanes),
-      .bad_i          (beat_bad),
+      .write_i        (beat_write_q),
+      .addr_i         (beat_addr_q),
+      .size_i         (beat_size_q),
+      .user_i         (beat_user_q),
+      .lanes_i        (beat_lanes_q),
+      .bad_i          (beat_bad_q),
       .wdata_i        (beat_wdata),
       .wstrb_i        (beat_wstrb),
-      .lookup_addr_o  (lookup.addr),
-      .lookup_result_i(lookup.result),
+      .lookup_result_i(beat_region_q),
       .local_o        (local_op),
       .remote_o       (remote_op),
       .fault_o        (fault),
@@ -327,7 +394,7 @@ module scn_core_port
         guard_free  = 1'b1;
         guard_index = GuardW'(guard);
       end
-      if (guard_valid_q[guard] && (guard_line_q[guard] == beat_addr[PaddrW-1:LineOffsetW])) begin
+      if (guard_valid_q[guard] && (guard_line_q[guard] == beat_addr_q[PaddrW-1:LineOffsetW])) begin
         guard_match = 1'b1;
       end
     end
@@ -344,16 +411,18 @@ module scn_core_port
   logic              go;
   logic              exclusive;
   logic              remote_issue;
-  logic              issue;
+  logic              read_issue;
+  logic              write_issue;
   logic [IndexW-1:0] op_index;
 
-  assign resources = sel_write ? ((wbuf_count_q != '0) && (!beat_first || write_ready)) : rob_ready;
-  assign go = beat_valid && resources;
-  assign op_index = sel_write ? IndexW'(write_entry) : IndexW'(rob_slot);
+  assign resources = beat_write_q ? ((wbuf_count_q != '0) && (!beat_first_q || write_ready))
+      : rob_ready;
+  assign go = beat_valid_q && resources;
+  assign op_index = beat_write_q ? IndexW'(write_entry) : IndexW'(rob_slot);
 
   // An exclusive write beat that passed its checks is a failed exclusive: it consumes its data
   // and answers OKAY at issue without a bank or remote op.
-  assign exclusive = sel_write && wr_lock && !fault;
+  assign exclusive = beat_write_q && beat_lock_q && !fault;
 
   assign bank_req.valid = go && local_op && !exclusive;
   assign bank_req.bank = op_bank;
@@ -361,7 +430,7 @@ module scn_core_port
   always_comb begin
     bank_req.req = op_req;
     bank_req.req.rtag = '0;
-    bank_req.req.rtag[WriteBit] = sel_write;
+    bank_req.req.rtag[WriteBit] = beat_write_q;
     bank_req.req.rtag[IndexW-1:0] = op_index;
   end
 
@@ -369,22 +438,22 @@ module scn_core_port
 
   always_comb begin
     remote.req = '0;
-    remote.req.write = sel_write;
-    remote.req.addr = beat_addr;
+    remote.req.write = beat_write_q;
+    remote.req.addr = beat_addr_q;
     remote.req.domain = op_domain;
     remote.req.strb = op_strb;
     remote.req.data = beat_wdata;
-    remote.req.tag[WriteBit] = sel_write;
+    remote.req.tag[WriteBit] = beat_write_q;
     remote.req.tag[GuardLsb+:GuardW] = guard_index;
     remote.req.tag[IndexW-1:0] = op_index;
   end
 
   assign remote_issue = remote.req_valid && remote.req_ready;
   assign issue = go && (fault || exclusive || (local_op && bank_req.ready) || remote_issue);
-  assign rd_issue = issue && !sel_write;
-  assign wr_issue = issue && sel_write;
-  assign wbuf_pop = wr_issue;
-  assign order_pop = issue && beat_last;
+  assign read_issue = issue && !beat_write_q;
+  assign write_issue = issue && beat_write_q;
+  assign wbuf_pop = write_issue;
+  assign order_pop = beat_take && feed_last;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -401,7 +470,7 @@ module scn_core_port
 
   always_ff @(posedge clk_i) begin
     if (remote_issue) begin
-      guard_line_q[guard_index] <= beat_addr[PaddrW-1:LineOffsetW];
+      guard_line_q[guard_index] <= beat_addr_q[PaddrW-1:LineOffsetW];
     end
   end
 
@@ -437,9 +506,9 @@ module scn_core_port
       .rst_ni        (rst_ni),
       .alloc_ready_o (rob_ready),
       .alloc_slot_o  (rob_slot),
-      .alloc_i       (rd_issue),
-      .alloc_id_i    (beat_id),
-      .alloc_last_i  (beat_last),
+      .alloc_i       (read_issue),
+      .alloc_id_i    (beat_id_q),
+      .alloc_last_i  (beat_last_q),
       .alloc_fault_i (fault),
       .bank_valid_i  (bank_read_return),
       .bank_slot_i   (bank_rsp.rsp.rtag[SlotW-1:0]),
@@ -465,10 +534,10 @@ module scn_core_port
       .rst_ni        (rst_ni),
       .alloc_ready_o (write_ready),
       .entry_o       (write_entry),
-      .issue_i       (wr_issue),
-      .issue_first_i (beat_first),
-      .issue_last_i  (beat_last),
-      .issue_id_i    (beat_id),
+      .issue_i       (write_issue),
+      .issue_first_i (beat_first_q),
+      .issue_last_i  (beat_last_q),
+      .issue_id_i    (beat_id_q),
       .issue_fault_i (fault),
       .issue_okay_i  (exclusive),
       .bank_valid_i  (bank_write_return),
@@ -495,7 +564,7 @@ module scn_core_port
   always_ff @(posedge clk_i) begin
     if (issue && fault_logged) begin
       err.report.cls    <= ErrLocalAccess;
-      err.report.addr   <= beat_addr;
+      err.report.addr   <= beat_addr_q;
       err.report.source <= {ReqCore, tile_id_i, op_domain};
     end
   end

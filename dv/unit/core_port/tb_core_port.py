@@ -923,3 +923,58 @@ async def reset_in_traffic(dut):
         result = await with_timeout(master.read(addr, 80, arid=7 - index, size=5,
                                                 user=user(DOMAIN)), 20, "us")
         assert result.resp == AxiResp.OKAY and result.data == ref.read(addr, 80)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def table_change_while_waiting(dut):
+    """A beat offered to its bank keeps its entry and its request through table commits."""
+    env = Env(dut, ready_prob=0.0)
+    await env.start()
+    rng = random.Random(SEED + 12)
+    raw = RawAxi(dut, rng)
+
+    # The region is removed while its read waits: the read completes under the entry it matched,
+    # and the next read faults
+    raw.read(0, READ_ONLY + 0x40, 0, 5, INCR, user_bits=user(5))
+    await env.cycles(6)
+    assert raw.ar_fired and not env.ops and int(dut.bank_valid.value)
+    await env.program(1, None)
+    await env.cycles(2)
+    assert int(dut.bank_valid.value), "waiting bank request dropped by a table commit"
+    env.ready_prob = 1.0
+    await raw.wait_idle(1, 0)
+    assert raw.r[-1][1] == OKAY
+    assert len(env.ops) == 1 and env.ops[0]["way"] == 4
+    env.errors.clear()
+    raw.read(1, READ_ONLY + 0x40, 0, 5, INCR, user_bits=user(5))
+    await raw.wait_idle(2, 0)
+    assert raw.r[-1][1] == SLVERR and len(env.ops) == 1
+    await env.cycles(2)
+    assert len(env.errors) == 1 and env.errors[0][1] == READ_ONLY + 0x40
+
+    # The region moves to another way while a read waits: that read keeps the old way, the next
+    # one takes the new way
+    await env.program(1, REGIONS[1])
+    env.ready_prob = 0.0
+    await env.cycles(2)
+    raw.read(2, READ_ONLY + 0x80, 0, 5, INCR, user_bits=user(5))
+    await env.cycles(6)
+    await env.program(1, (READ_ONLY, 10, KIND_SCRATCHPAD, 6, 5, 1, 0))
+    await env.cycles(2)
+    assert int(dut.bank_valid.value), "waiting bank request dropped by a table commit"
+    env.ready_prob = 1.0
+    await raw.wait_idle(3, 0)
+    raw.read(3, READ_ONLY + 0x80, 0, 5, INCR, user_bits=user(5))
+    await raw.wait_idle(4, 0)
+    assert [beat[1] for beat in raw.r[-2:]] == [OKAY, OKAY]
+    assert [op["way"] for op in env.ops[-2:]] == [4, 6]
+    await env.program(1, REGIONS[1])
+
+    # Commits during a burst change nothing for a region they leave alone
+    start = len(env.ops)
+    raw.read(4, SPM, 7, 5, INCR)
+    for _ in range(4):
+        await env.program(6, (own(0x0300_0000), 10, KIND_SCRATCHPAD, 5, 2, 1, 1))
+    await raw.wait_idle(5, 0)
+    assert all(beat[1] == OKAY for beat in raw.r[-8:])
+    assert len(env.ops) == start + 8

@@ -127,13 +127,16 @@ may be up to two cycles late.
 ## Known issues
 
 - The full-size cache build missed 360 MHz before placement by 468 ps at the slow corner in the last
-  `make synth` run, which was made before the memory-port isolator, the second incarnation-table port and
-  the wider bank requests of this version. The failing endpoints lie in the core port (worst -468 ps) and
-  NI-out (worst -334 ps): a core-port beat address through the region table lookup and the core-port decode
-  into the write tracker, the reorder buffer, or NI-out's capture of a core remote op. The core port
-  selects, looks up and issues a beat in one cycle, and the fix is a pipeline stage there. Two attempts did
-  not close it: a false path from the tile-number strap took 257 ps off the worst path, and a priority-tree
-  select in the region table gained 124 ps in a unit run but added 5,600 cells, so it was not kept.
+  `make synth` run, which was made before the memory-port isolator, the second incarnation-table port, the
+  wider bank requests and the core port's lookup stage of this version. The failing endpoints lay in the
+  core port (worst -468 ps) and NI-out (worst -334 ps): a core-port beat address through the region table
+  lookup and the core-port decode into the write tracker, the reorder buffer, or NI-out's capture of a core
+  remote op. The core port now looks up each beat one cycle before it issues it, so those paths start at the
+  lookup stage's registers, while the lookup of a burst's first beat in its handshake cycle starts at the AXI
+  address inputs and carries their input delay. No synthesis has been run since, so the figure waits for the
+  next `make synth`. Two earlier attempts did not close it: a false path from the tile-number strap took
+  257 ps off the worst path, and a priority-tree select in the region table gained 124 ps in a unit run but
+  added 5,600 cells, so it was not kept.
 - Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
   its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
   (53,767) and the core port (42,977). `make pnr` has routed one unit, the register block, and that run was
