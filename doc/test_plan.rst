@@ -826,7 +826,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - random
      - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``, and
        its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; on four
-       tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds on four cache tiles, two seeds
+       tiles, with malformed, poisoned and stale packets among the operations, ``dv/system/tb_random.py``
+       ``RandomSystemShort`` (three seeds on four cache tiles, two seeds
        on two cache and two spm tiles), ``RandomSystemLong`` (slow) and ``RandomQueueFar`` (two seeds,
        expected to fail, see Known issues in the README)
    * - TOP-REGION
@@ -967,6 +968,23 @@ written into memory at start-up and after a reset of the tile, when its cache ho
      - a lock of a random way 5 to 15 over sets 0 to 15 while the cached zones carry traffic, the new lines
        read zero, are written and read back after up to 2,000 cycles, then the unlock, after which the
        region faults
+   * - malformed
+     - a testbench packet to a random tile that breaks one rule of Receiving errors: an unknown opcode, an
+       opcode in the wrong class, another tile's dest_tile, a payload across 256 bytes, a target or ack
+       address outside the windows, an early or late tail, a length over 256 bytes, a READ returning outside
+       the windows or acknowledged on another tile than its return, flits without a head, a failure RDATA
+       with a partial payload; no reply, one MALFORMED at the receiver, and nothing written except the data
+       flits ahead of a flit whose tail bit disagrees with the length, which may land
+   * - poisoned
+     - a WRITE, READ, RDATA or ACK with a poisoned head, a WRITE or RDATA with poisoned data flits, or one
+       closed after some of its data flits by a poisoned tail as the network closes a packet at its sender's
+       reset; one POISON at the receiver, a failure ACK with the WRITE's length for a WRITE with a good head,
+       the ack counter's sticky error for an RDATA with a good head, no poisoned flit written
+   * - stale
+     - an ACK, failure ACK, RDATA or core reply with an incarnation the receiving tile no longer has, and a
+       WRITE or READ stamped with such an incarnation for its ack tile, sent to any tile: the request is
+       served, the reply is dropped at its tile and logged as stale, no byte lands and the counter is neither
+       credited nor marked
 
 In the run with two spm tiles (tiles 2 and 3) the spm tiles run every kind but cached and walk, and
 their DRAM transfers reach the memory tile model on the network: a DRAM source sends READs there, whose
@@ -976,7 +994,14 @@ after the memory tile has stored them.
 At random times one tile is reset as software would do it: requests to it stop and drain, its own
 operations are cut in mid-flight, and after the walk it gets its regions back, a new incarnation, and its
 entry in every other tile's table. Zones and mailbox slots that its cut operations wrote on other tiles drop
-out of the compare.
+out of the compare. A packet that the network closes with a poisoned tail at the reset counts as one POISON
+at its receiver.
+
+Every malformed, poisoned and stale operation owns a zone of its receiver and a counter line, set to minus
+the size of a good packet that follows the bad one into the same zone. Before the good packet the counter
+must hold its value and the replies on the network must be exactly those predicted. The good packet must
+land and take the counter to zero, so the receiver's link is seen to serve packets after the error. Where
+the specification lets a data flit land or not, the zone must hold either the flit's bytes or the model's.
 
 Checks: every load and every transfer's bytes against the model; per transfer, every byte landed once and
 the acknowledgments total its size; exactly one notification per counter crossing; every queue delivery
@@ -985,7 +1010,9 @@ under cached traffic; the memory port's protocol. At the end we require a quiet 
 home and no flit sent for 300 cycles, no memory transaction open and no walk or maintenance busy, a compare
 of every tile's data and probe regions, every cached zone read through the core, then every written cached
 line cleaned and invalidated and all cached zones and the DRAM area compared in memory, and the error counts
-of local and remote access faults, timeouts and refused commands against the operations that made them.
+of local and remote access faults, timeouts, refused commands, poisoned and malformed packets against the
+operations that made them. Stale replies are counted as a lower bound, because resets and timeouts add
+replies that arrive late by an amount the testbench does not know.
 MSHRs, parked reads and transfer slots are not visible at the ports, so quiescence is judged from the
 network, the memory port, the walk and maintenance status and the queue descriptors.
 

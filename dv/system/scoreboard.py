@@ -73,6 +73,14 @@ class AckScoreboard:
         self.core_replies = Counter()
         self.poisoned = 0
         self.cuts = {}
+        self.excluded = set()  # counter lines named by testbench packets
+
+    def exclude(self, line):
+        """ACKs to the counter line answer testbench packets and are not counted, until include()."""
+        self.excluded.add(line_of(line))
+
+    def include(self, line):
+        self.excluded.discard(line_of(line))
 
     def expect_transfer(self, name, dest, size, ack=0, data=None):
         transfer = Transfer(name, dest, size, ack, data)
@@ -108,6 +116,8 @@ class AckScoreboard:
             return
         header = packet.header
         if self._before_cut(packet, header):
+            return
+        if header.opcode == OP_ACK and not header.core and line_of(header.target) in self.excluded:
             return
         if packet.poisoned:
             self.poisoned += 1

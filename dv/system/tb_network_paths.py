@@ -847,8 +847,8 @@ class CounterLeaveWithFullTable(FourTileTest):
 # MALFORMED AND POISONED PACKETS AT THE LINK
 
 
-def write_flits(target, payload, ack=0, dest=1, **fields):
-    header = Header(dest_tile=dest, source_tile=0, opcode=OP_WRITE, length=len(payload) - 1, domain=DOMAIN,
+def write_flits(target, payload, ack=0, dest=1, source=0, **fields):
+    header = Header(dest_tile=dest, source_tile=source, opcode=OP_WRITE, length=len(payload) - 1, domain=DOMAIN,
                     target=target, ack_addr=ack, **fields)
     return make_packet(header, payload)
 

@@ -48,6 +48,7 @@ from .software import (
     set_table,
     tile_regions,
 )
+from .traffic_packets import PacketErrorTraffic
 
 ZONE = 256
 ZONES = WAY_BYTES // ZONE
@@ -107,6 +108,9 @@ DEFAULT_MIX = {
     "queue": 2,
     "walk": 0.7,
     "queue_far": 0,
+    "malformed": 0.8,
+    "poisoned": 0.8,
+    "stale": 0.8,
 }
 
 # Kinds that need a memory port, and so run on cache-build tiles only
@@ -252,7 +256,7 @@ class TransferLedger:
 # TRAFFIC
 
 
-class SystemTraffic:
+class SystemTraffic(PacketErrorTraffic):
     """Workers on every tile draw operations from the mix, and a reset runs beside them.
 
     A 256-byte zone of a data region belongs to one operation at a time, so the order of the ops on its bytes
@@ -294,6 +298,7 @@ class SystemTraffic:
         self.notifications_seen = {}  # (counter tile, slot address) -> notifications counted so far
         self.uses = {}  # (counter tile, slot address) -> (cycle, kind, origin, word) of the crossings
         env.network.on_delivered.append(self.ledger.delivered)
+        env.network.on_delivered.append(self.cut_packet_delivered)
 
     def log(self, text, *args):
         self.env.log.info(text, *args)
@@ -1324,7 +1329,7 @@ class SystemTraffic:
     async def compare_errors(self, tile):
         agent = self.agent(tile)
         state = self.tiles[tile]
-        for cls in (ERR_LOCAL_ACCESS, ERR_REMOTE_ACCESS, ERR_TIMEOUT, ERR_COMMAND_REFUSED):
+        for cls in (ERR_LOCAL_ACCESS, ERR_REMOTE_ACCESS, ERR_TIMEOUT, ERR_COMMAND_REFUSED, *self.PACKET_CLASSES):
             count = await agent.read_reg(reg.err_count(cls))
             low = state.expected.get(cls, 0)
             high = low + state.slack.get(cls, 0)
