@@ -176,6 +176,7 @@ class PacketErrorTraffic:
     def cut_packet_delivered(self, packet):
         # a packet closed by the network at its sender's reset reaches its receiver poisoned
         if packet.closed_by_reset and not packet.injected and packet.dest in range(NUM_TILES):
+            self.log("packet %s closed at its sender's reset reached tile %d", packet, packet.dest)
             self.expect_error(packet.dest, ERR_POISON)
 
     async def op_malformed(self, op, rng, others):
