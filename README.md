@@ -82,7 +82,7 @@ through `sw/include/scn_regs.h`.
   with a memory tile model on the network, carry remote stores and loads, command-buffer RDMA in every
   direction with acknowledgments landing in counters, DRAM transfers, queues with readers and writers on
   several tiles, and a random mix of all of it with cached traffic, reconfiguration walks, faults,
-  timeouts and tile resets.
+  timeouts, malformed, poisoned and stale packets, and tile resets.
 
 ## Build and test
 
@@ -167,8 +167,10 @@ may be up to two cycles late.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
-- The random four-tile run has no full queues, no malformed or poisoned packets (they are in the directed
-  network tests), no memory error responses, and no core DRAM loads or stores on spm tiles.
+- The random four-tile run has no full queues, no memory error responses, and no core DRAM loads or stores
+  on spm tiles. Its stale replies are checked as a lower bound only, and a packet closed by the network at
+  a sender's reset was not seen in the runs made, so that prediction is covered by the injected cut packets
+  alone.
   `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
   version.
 - Remote core dequeues are not in the rumur message model.
