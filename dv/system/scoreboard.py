@@ -94,6 +94,8 @@ class AckScoreboard:
     def cut(self, tile, cycle):
         """A reset of tile at cycle: its counters and core ops, and packets sent for them before, drop out."""
         self.cuts[tile] = cycle
+        # lines that cut ops left excluded are free again once their tile is reset
+        self.excluded = {line for line in self.excluded if tile_of(line) != tile}
         for table in (self.written, self.acked, self.failed_acks):
             for line in [line for line in table if tile_of(line) == tile]:
                 del table[line]
