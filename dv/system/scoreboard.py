@@ -73,6 +73,14 @@ class AckScoreboard:
         self.core_replies = Counter()
         self.poisoned = 0
         self.cuts = {}
+        self.excluded = set()  # counter lines named by testbench packets
+
+    def exclude(self, line):
+        """ACKs to the counter line answer testbench packets and are not counted, until include()."""
+        self.excluded.add(line_of(line))
+
+    def include(self, line):
+        self.excluded.discard(line_of(line))
 
     def expect_transfer(self, name, dest, size, ack=0, data=None):
         transfer = Transfer(name, dest, size, ack, data)
@@ -86,6 +94,8 @@ class AckScoreboard:
     def cut(self, tile, cycle):
         """A reset of tile at cycle: its counters and core ops, and packets sent for them before, drop out."""
         self.cuts[tile] = cycle
+        # lines that cut ops left excluded are free again once their tile is reset
+        self.excluded = {line for line in self.excluded if tile_of(line) != tile}
         for table in (self.written, self.acked, self.failed_acks):
             for line in [line for line in table if tile_of(line) == tile]:
                 del table[line]
@@ -108,6 +118,8 @@ class AckScoreboard:
             return
         header = packet.header
         if self._before_cut(packet, header):
+            return
+        if header.opcode == OP_ACK and not header.core and line_of(header.target) in self.excluded:
             return
         if packet.poisoned:
             self.poisoned += 1
