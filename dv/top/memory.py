@@ -404,9 +404,13 @@ class MemoryPortMonitor:
         else:
             self.violation(f"{name}: AxCACHE {item.cache:#x}")
         if channel == "ar":
-            written = {line for write in self.writes.values() for line in write.lines()}
-            if written & set(item.lines()):
-                self.violation(f"{name}: read of a line with a write outstanding")
+            # only the miss unit's own writes hold its reads back; a DRAM transfer and a core access to one
+            # line meet in a free order
+            writes = [] if item.ident in DMA_IDS else [write for write in self.writes.values()
+                                                       if write.ident not in DMA_IDS]
+            held = [write.ident for write in writes if set(write.lines()) & set(item.lines())]
+            if held:
+                self.violation(f"{name}: read of a line with a write outstanding (AW id {held})")
         else:
             self.write_data.append(item)
             while self.leading and self.write_data:
