@@ -688,7 +688,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - directed
      - exists, ``dv/top/tb_queue_top.py`` ``QueueFull``; across four tiles on an 8-entry queue of an spm tile,
        refused from the core, a remote core and a transfer (failure ACK, sticky error), with deliveries to
-       all four tiles, ``dv/system/tb_queue_system.py`` ``QueueFullAcrossTiles``
+       all four tiles, ``dv/system/tb_queue_system.py`` ``QueueFullAcrossTiles``; among other traffic in the
+       queue_full kind of TOP-RANDOM
    * - TOP-QUEUE-WRAP
      - reads arriving before any write while the body wraps, at every size code, from local and network
        readers and writers, deliveries to local slots and to peers
@@ -848,7 +849,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - core loads and stores of both spm tiles to DRAM through the memory tile, of every size from one byte
        to 256, while the cache tiles run local traffic and a transfer
      - directed
-     - exists, ``dv/system/tb_mixed.py`` ``SpmDramWithFourTiles``
+     - exists, ``dv/system/tb_mixed.py`` ``SpmDramWithFourTiles``; among other traffic, and against DRAM
+       transfers of the same tile, in the core_dram kind of TOP-RANDOM
    * - TOP-MIXED-DRAM-SOURCE
      - a DRAM-source transfer of a cache tile through its memory port into an spm tile, DRAM-source
        transfers of an spm tile through the memory tile into a cache tile and into itself, and an spm
@@ -963,6 +965,20 @@ written into memory at start-up and after a reset of the tile, when its cache ho
    * - queue_far
      - as queue, but a dequeue packet may name a slot on the queue's tile or on a third tile; it runs in
        ``RandomQueueFar`` only
+   * - queue_full
+     - a queue of 8 or 16 entries on the own tile, walked one op at a time to full and to full of parked
+       reads, in a random order, and back to empty. Each op comes from the own core, another tile's core or
+       a command of another tile. At full one or two more enqueues are refused (SLVERR, or a failure ACK
+       that adds nothing and sets the sticky error), and at full of reads one or two more dequeues get the
+       failure value, written anew before each. In half the operations an enqueue and a dequeue are then
+       issued at once at the limit, and their order is read from the enqueue's answer or from the count.
+       The queue model predicts every answer, every delivery with its stamp, domain and flags, and the
+       descriptor after each op, and nothing may be logged
+   * - core_dram
+     - core loads and stores of every size and alignment in zones of the own DRAM area: non-cacheable beats
+       on the memory port of a cache tile, remote ops to the memory tile from an spm tile. They run alone,
+       as stores that a DRAM-source transfer must then carry, after a transfer into their zones whose bytes
+       the loads must return, or at once with a transfer into the other bytes of the same zone
    * - walk
      - a lock of a random way 5 to 15 over sets 0 to 15 while the cached zones carry traffic, the new lines
        read zero, are written and read back after up to 2,000 cycles, then the unlock, after which the

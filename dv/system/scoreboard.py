@@ -279,6 +279,14 @@ class QueueScoreboard:
         queue["reads"].append(response)
         return None
 
+    def failure_delivery(self, addr, response, value):
+        """The failure value delivered to a dequeue that found the body full of parked reads."""
+        return self._match(addr, response, value)
+
+    def watch(self, response):
+        """Counts deliveries to a response address from now on, before the test knows what it will get."""
+        self.watched.add(response & ~0x7)
+
     def _match(self, addr, response, item):
         # a delivery to the queue's own tile loops back inside it and is not seen here
         if tile_of(response) == tile_of(addr):

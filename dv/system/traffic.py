@@ -48,6 +48,7 @@ from .software import (
     set_table,
     tile_regions,
 )
+from .traffic_queues import QueueAndMemoryTraffic
 
 ZONE = 256
 ZONES = WAY_BYTES // ZONE
@@ -107,6 +108,8 @@ DEFAULT_MIX = {
     "queue": 2,
     "walk": 0.7,
     "queue_far": 0,
+    "queue_full": 0.6,
+    "core_dram": 2,
 }
 
 # Kinds that need a memory port, and so run on cache-build tiles only
@@ -252,7 +255,7 @@ class TransferLedger:
 # TRAFFIC
 
 
-class SystemTraffic:
+class SystemTraffic(QueueAndMemoryTraffic):
     """Workers on every tile draw operations from the mix, and a reset runs beside them.
 
     A 256-byte zone of a data region belongs to one operation at a time, so the order of the ops on its bytes
@@ -666,9 +669,10 @@ class SystemTraffic:
         source, dest = rng.sample(others, 2)
         return await self.transfer(op, rng, source, dest, dest, others)
 
-    async def transfer(self, op, rng, source, dest, ack, others, place=None, dram=None):
+    async def transfer(self, op, rng, source, dest, ack, others, place=None, dram=None, source_room=None):
         """place: (address, most bytes) inside a zone the op already holds, else the op takes zones. dram:
-        "source" reads the origin's DRAM source area, "dest" writes zones of the origin's DRAM area."""
+        "source" reads the origin's DRAM source area, or the bytes source_room (address, length) of DRAM that
+        the op holds, "dest" writes zones of the origin's DRAM area (or place in it)."""
         if not self.involve(op, source, dest, ack):
             return False
         if place is None:
@@ -679,7 +683,9 @@ class SystemTraffic:
         else:
             size = rng.randrange(1, place[1] + 1)
             zones = [None]
-        source_offset = rng.randrange(0, SOURCE_ZONES * ZONE - size + 1)
+        room = SOURCE_ZONES * ZONE if source_room is None else source_room[1]
+        size = min(size, room)
+        source_offset = rng.randrange(0, room - size + 1)
         command_line = self.take_line(op, op.origin)
         ack_line = self.take_line(op, ack)
         if zones is None or command_line is None or ack_line is None:
@@ -689,7 +695,7 @@ class SystemTraffic:
             return False
         origin_state = self.tiles[op.origin]
         if dram == "source":
-            source_addr = dma_base(source) + source_offset
+            source_addr = (dma_base(source) if source_room is None else source_room[0]) + source_offset
             data = origin_state.dma.read(source_addr, size)
         else:
             source_addr = window(source) + source_offset
@@ -748,7 +754,11 @@ class SystemTraffic:
         """Memory holds the transfer's bytes at the destination, and the rest of its zones unchanged."""
         state = self.tiles[tile]
         state.dma.write(dest_addr, data)
-        low, high = dma_addr(tile, zones[0]), dma_addr(tile, zones[-1] + 1)
+        if zones[0] is not None:
+            low, high = dma_addr(tile, zones[0]), dma_addr(tile, zones[-1] + 1)
+        else:
+            # a place in a zone whose other bytes the op's core changes meanwhile
+            low, high = dest_addr, dest_addr + len(data)
         held = bytes(state.memory.read(low, high - low))
         expected = state.dma.read(low, high - low)
         if held != expected:
@@ -929,10 +939,10 @@ class SystemTraffic:
         finally:
             self.involving[tile] -= 1
 
-    async def queue_packet(self, sender, resources, word_addr, value, what):
+    async def queue_packet(self, sender, resources, word_addr, value, what, may_be_full=False):
         """An 8-byte WRITE from a command of sender to a queue word, carrying value; waits until the queue
         has taken it (its ACK when it has an ack counter, else its delivery to the queue's tile and then
-        time to pass its bank)."""
+        time to pass its bank). Returns False when a queue that may be full refused the enqueue."""
         slot, command_line, ack_line = resources
         agent = self.agent(sender)
         data = value.to_bytes(8, "little")
@@ -947,8 +957,10 @@ class SystemTraffic:
                 resp = await agent.store_word(command_line + 8 * index, [8, slot, word_addr, ack_line][index])
                 self.check(resp == OKAY, f"{what}: argument {index} on tile {sender} answered {resp}")
             if ack_line:
+                if may_be_full:
+                    return await self.enqueue_answer(agent, ack_line, f"{what}: enqueue packet from tile {sender}")
                 await self.wait_zero(agent, ack_line, f"{what}: enqueue packet from tile {sender}")
-                return
+                return True
             for _ in range(20000 // 16):
                 if any(packet.source == sender and packet.delivered and packet.flits[0].head
                        and packet.header.opcode == OP_WRITE and packet.header.target == word_addr
