@@ -169,10 +169,9 @@ may be up to two cycles late.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
-- The random four-tile run has no full queues, no memory error responses, and no core DRAM loads or stores
-  on spm tiles. Its stale replies are checked as a lower bound only, and a packet closed by the network at
-  a sender's reset was not seen in the runs made, so that prediction is covered by the injected cut packets
-  alone.
+- The random four-tile run has no memory error responses. Its stale replies are checked as a lower bound
+  only, and a packet closed by the network at a sender's reset was not seen in the runs made, so that
+  prediction is covered by the injected cut packets alone.
   `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
   version.
 - Remote core dequeues are not in the rumur message model.
