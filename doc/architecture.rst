@@ -297,7 +297,7 @@ nothing changes no answer. Checks are never nacked and never dropped by a core n
 
 A bank that has checked its last row parks until every bank has, and the register block then starts the
 next pass in all of them. The register block counts the checks and the passes, and counts the reports of
-the checks, which the tag pipe and the data bank also send to the error log with source 0x1fff.
+the checks, which the tag pipe and the data bank also send to the error log with the scrub bit of the source set.
 
 
 Event unit

@@ -356,5 +356,6 @@ contain.
      - The scrubber reports with source 0x1fff, a value that a miss-unit report of domain 15 on tile 127 can
        also carry.
      - minor
-     - Proposed: a scrubber bit in ``ERR_SOURCE``. Not built, and listed as a known issue.
-     - not yet written
+     - ``ERR_SOURCE`` has a SCRUB bit, bit 13. A scrubber report carries it alone (0x2000) and every other
+       report has it clear, so no requester's report can carry the scrubber's source.
+     - data bank ``test_scrub_source_distinct``; tag pipe ``scrub_walk``; cache top ``EccCachedScrub``

@@ -1678,21 +1678,22 @@ Error log
 ---------
 
 The log keeps, per class, a sticky status bit, a count of errors (saturating at 65,535) and the address and
-source of the first error since the status bit was last cleared. The source is {requester[1:0], tile[6:0],
-domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the packet's source
-tile or the own tile; domain is the access's domain. The address is that of the line for tag errors and of
-the access otherwise, except for data errors. A data error is reported by its bank with the RAM location
-{way, set, row, word, 3'b0} of the word as its address: word in bits [4:3], row in bit 5, the set in bits
-[14:6] ([12:6] at the layout size) and the way above it. ``ERR_FIRST_CLASS`` keeps the class of the first
-error logged while no status bit was set.
+source of the first error since the status bit was last cleared. The source is {scrub, requester[1:0],
+tile[6:0], domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the
+packet's source tile or the own tile; domain is the access's domain. The scrub bit is set only by the
+patrol scrubber, whose reports have every other source bit zero. The address is that of the line for tag
+errors and of the access otherwise, except for data errors. A data error is reported by its bank with the
+RAM location {way, set, row, word, 3'b0} of the word as its address: word in bits [4:3], row in bit 5, the
+set in bits [14:6] ([12:6] at the layout size) and the way above it. ``ERR_FIRST_CLASS`` keeps the class of
+the first error logged while no status bit was set.
 
 A bank op makes at most one data error report. When its row holds both kinds, the uncorrectable error is
 reported and the correctable one is not, and the word reported is the lowest word of that kind. A read
 whose row was forwarded from an op ahead of it reports nothing.
 
 The patrol scrubber reports like a bank op, in the classes ECC_CORRECTED and ECC_UNCORRECTED, with source
-0x1fff. Its data errors carry the RAM location as above. A tag entry it finds bad is reported at the RAM
-location of the line, {way, set, 6'b0}, and never at the line's address. Its reports also count in
+0x2000 (the scrub bit alone). Its data errors carry the RAM location as above. A tag entry it finds bad is
+reported at the RAM location of the line, {way, set, 6'b0}, and never at the line's address. Its reports also count in
 ``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTED``, and raise the error interrupt through ``ERR_STATUS`` and
 ``ERR_IRQ_ENABLE`` like any other report.
 
@@ -1897,7 +1898,7 @@ ignored.
      - ERR_SOURCE(c)
      - RO
      - 0
-     - [12:11] requester, [10:4] tile, [3:0] domain
+     - [13] SCRUB, [12:11] requester, [10:4] tile, [3:0] domain
 
 Per-class registers exist for classes 0 to 11 (offsets 0x100 to 0x1bc). STATUS reads INIT_DONE = 1 whenever
 an access can complete, RECONF_BUSY while a reconfiguration runs, SPM_BUILD = 1 in the spm build, and

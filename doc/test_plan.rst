@@ -215,10 +215,11 @@ Bank pipeline (tag pipe and data bank)
    * - BP-13
      - scrub checks in the data bank: a corrected row written back and restored bit for bit, a row with an
        uncorrectable word left as it is, a row with both written back with the bad word still bad, no
-       response pushed, reports with the scrubber's source
+       response pushed, reports with the scrubber's source; on tile 127 a miss-unit read of domain 15
+       and a scrub check report sources that differ in the scrub bit alone
      - directed
-     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_scrub_repairs``, ``test_scrub_keeps_poison``;
-       data bank checker
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_scrub_repairs``, ``test_scrub_keeps_poison``,
+       ``test_scrub_source_distinct``; data bank checker
    * - BP-14
      - core ops refused at their line (both queue words in one store, part of a queue word, a dequeue
        answering to DRAM space, a control alias store naming a state below 4 or leaving QUEUE with reads

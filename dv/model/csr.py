@@ -15,7 +15,7 @@ _ECC = (0, 1)
 REPORTER_CLASSES = [(2,)] + [_ECC + (2, 9)] * 8 + [_ECC] * 8 + [(10,), (3, 4, 5, 6, 7), (2, 5, 8, 11), (2,)]
 COUNT_MAX = 0xFFFF
 ADDR_W = 40
-SOURCE_W = 13
+SOURCE_W = 14  # {scrub, requester, tile, domain}
 REPORT_W = 4 + ADDR_W + SOURCE_W
 
 REG = {

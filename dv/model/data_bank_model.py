@@ -8,7 +8,7 @@ DOP_NONE, DOP_READ, DOP_MERGE, DOP_WRITE, DOP_ADD, DOP_COMMAND, DOP_ZERO, DOP_ME
 BRSP_OKAY, BRSP_ERROR, BRSP_ECC, BRSP_MISS = range(4)
 ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED = 0, 1
 TILE_BITS, DOMAIN_BITS = 7, 4
-SCRUB_SOURCE = (1 << (2 + TILE_BITS + DOMAIN_BITS)) - 1
+SCRUB_SOURCE = 1 << (2 + TILE_BITS + DOMAIN_BITS)  # the SCRUB bit alone
 
 READS = {DOP_READ, DOP_MERGE, DOP_ADD, DOP_COMMAND}
 WRITES = {DOP_MERGE, DOP_WRITE, DOP_ADD, DOP_COMMAND, DOP_ZERO}
@@ -92,7 +92,7 @@ class DataBankModel:
         return (way << 15) | (set_index << 6) | (row << 5) | (word << 3)
 
     def error_source(self, op):
-        """Error log source of a data error: {requester, own tile, domain}, all ones for the scrubber."""
+        """Error log source of a data error: {requester, own tile, domain}, the SCRUB bit alone for the scrubber."""
         if op.scrub:
             return SCRUB_SOURCE
         return (op.requester << (TILE_BITS + DOMAIN_BITS)) | (self.tile << DOMAIN_BITS) | op.owner

@@ -40,7 +40,7 @@ from .tb_cache_memory import CacheTest, MemoryEnv, cached_line
 from .tb_cache_top import ALIAS, DOMAIN, WAY_BYTES, WAY_LOG2, CoreTest
 from .tb_queue_top import PEER_OWN, QUEUE_BASE, SLOT_BASE, QueueTest
 
-SCRUB_SOURCE = 0x1FFF
+SCRUB_SOURCE = 0x2000
 ROUNDS = 8  # of the counter test
 MASK64 = (1 << 64) - 1
 

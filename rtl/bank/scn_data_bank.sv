@@ -309,8 +309,9 @@ module scn_data_bank
   always_ff @(posedge clk_i) begin
     err_report_q.cls <= (|found_uncorrectable) ? ErrEccUncorrected : ErrEccCorrected;
     err_report_q.addr <= PaddrW'({err_way, err_set, d1_op.row, err_word, ByteSelW'(0)});
-    err_report_q.source <= d1_scrub ? ScrubSource
-        : ErrSourceW'({d1_op.requester, err_tile, d1_op.owner});
+    err_report_q.source <= d1_scrub ? ScrubSource : report_source(
+        d1_op.requester, err_tile, d1_op.owner
+    );
   end
 
   assign err.valid = err_valid_q;

@@ -455,7 +455,7 @@ module scn_tag_pipe
       d1_report_data <= '{
           cls: t2_error_class,
           addr: t2_error_addr,
-          source: t2_scrub ? ScrubSource : {t2_requester, t2_error_tile, t2_domain}
+          source: t2_scrub ? ScrubSource : report_source(t2_requester, t2_error_tile, t2_domain)
       };
     end
     d2_add_slot <= d1_add_slot;

@@ -122,7 +122,7 @@ module scn_ni_in_checker
       ErrStaleReply, ErrPoison, ErrMalformed});
 
   a_report_source :
-  assert property (err_valid |-> err_report.source[ErrSourceW-1-:2] == ReqNiIn);
+  assert property (err_valid |-> err_report.source[ErrScrubBit-1-:2] == ReqNiIn);
 
   // QUEUE STAMPS
   // The table is read only for a record taken now that the queue's tile stamps for another tile

@@ -496,7 +496,7 @@ module scn_core_port
     if (issue && fault_logged) begin
       err.report.cls    <= ErrLocalAccess;
       err.report.addr   <= beat_addr;
-      err.report.source <= {ReqCore, tile_id_i, op_domain};
+      err.report.source <= report_source(ReqCore, tile_id_i, op_domain);
     end
   end
 

@@ -643,7 +643,7 @@ module scn_miss
   assign err.report = '{
           cls: ErrLocalAccess,
           addr: report_addr_q,
-          source: ErrSourceW'({ReqMiss, tile_id_i, DomainW'(0)})
+          source: report_source(ReqMiss, tile_id_i, DomainW'(0))
       };
 
   // MEMORY PORT

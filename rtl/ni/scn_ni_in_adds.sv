@@ -55,7 +55,7 @@ module scn_ni_in_adds
   assign err_o = '{
           cls: ErrReplyDropped,
           addr: addr_q[report_index],
-          source: {ReqNiIn, tile_q[report_index], domain_q[report_index]}
+          source: report_source(ReqNiIn, tile_q[report_index], domain_q[report_index])
       };
 
   // ENTRIES

@@ -345,7 +345,7 @@ module scn_ni_in_reply
   assign land_err_o = '{
           cls: done_class,
           addr: done_addr,
-          source: {ReqNiIn, done_header.source_tile, done_header.domain}
+          source: report_source(ReqNiIn, done_header.source_tile, done_header.domain)
       };
 
   // C: ACTION
@@ -385,13 +385,13 @@ module scn_ni_in_reply
       || (c_head && !c_header.flags.core && !c_rdata && !c_land) || core_report;
 
   always_comb begin
-    head_err_o.source = {ReqNiIn, c_header.source_tile, c_header.domain};
+    head_err_o.source = report_source(ReqNiIn, c_header.source_tile, c_header.domain);
     head_err_o.addr   = c_header.target;
     if (c_head_drop) begin
       head_err_o.cls = c_drop_class;
     end else if (core_report) begin
       head_err_o.cls = core_class;
-      head_err_o.source = {ReqNiIn, core_tile_q, ctx_domain_q};
+      head_err_o.source = report_source(ReqNiIn, core_tile_q, ctx_domain_q);
       head_err_o.addr = core_addr_q;
     end else begin
       head_err_o.cls = ErrReplyDropped;

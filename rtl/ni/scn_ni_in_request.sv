@@ -263,7 +263,7 @@ module scn_ni_in_request
   assign head_err_o = '{
           cls: c_drop_class,
           addr: c_header.target,
-          source: {ReqNiIn, c_header.source_tile, c_header.domain}
+          source: report_source(ReqNiIn, c_header.source_tile, c_header.domain)
       };
 
   always_comb begin
@@ -536,7 +536,7 @@ module scn_ni_in_request
   assign job_err_o = '{
           cls: head_class,
           addr: head_job.target,
-          source: {ReqNiIn, head_job.source_tile, head_job.domain}
+          source: report_source(ReqNiIn, head_job.source_tile, head_job.domain)
       };
 
   // A core READ answers in the lanes of its own target.

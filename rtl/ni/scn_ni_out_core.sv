@@ -207,7 +207,7 @@ module scn_ni_out_core
   assign err_valid_o = (expired_q != '0) && !reply_match;
   assign err_report_o.cls = ErrTimeout;
   assign err_report_o.addr = addr_q[expired_guard];
-  assign err_report_o.source = {ReqNiOut, tile_id_i, domain_q[expired_guard]};
+  assign err_report_o.source = report_source(ReqNiOut, tile_id_i, domain_q[expired_guard]);
 
   // A reply for no waiting op, or of an older generation, is dropped and logged.
   always_ff @(posedge clk_i) begin
@@ -220,7 +220,7 @@ module scn_ni_out_core
 
   assign stale_report_o.cls = ErrStaleReply;
   assign stale_report_o.addr = '0;
-  assign stale_report_o.source = {ReqNiOut, tile_id_i, DomainW'(0)};
+  assign stale_report_o.source = report_source(ReqNiOut, tile_id_i, DomainW'(0));
 
   // PACKET
   always_ff @(posedge clk_i) begin

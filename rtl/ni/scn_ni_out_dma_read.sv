@@ -249,7 +249,7 @@ module scn_ni_out_dma_read
   always_comb begin
     err_report_o.cls    = ErrLocalAccess;
     err_report_o.addr   = {seg_addr_q[feed_tag_q], {RowOffsetW{1'b0}}};
-    err_report_o.source = {ReqNiOut, tile_id_i, seg_owner_q[feed_tag_q]};
+    err_report_o.source = report_source(ReqNiOut, tile_id_i, seg_owner_q[feed_tag_q]);
   end
 
   // SEGMENT STATE

@@ -283,7 +283,7 @@ module scn_ni_out_dma_write
   assign err_valid_o = (add_state_q == AddReport) || ((add_state_q == AddIssue) && !allowed_q);
 
   always_comb begin
-    err_report_o.source = {ReqNiOut, tile_id_i, owner_q[tag]};
+    err_report_o.source = report_source(ReqNiOut, tile_id_i, owner_q[tag]);
     if (add_state_q == AddReport) begin
       err_report_o.cls  = ErrLocalAccess;
       err_report_o.addr = addr_q[tag];

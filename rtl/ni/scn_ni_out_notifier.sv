@@ -153,7 +153,7 @@ module scn_ni_out_notifier
   assign err_valid_o = (state_q == NotifyRefuse);
   assign err_report_o.cls = ErrCommandRefused;
   assign err_report_o.addr = (rows_back_q == 2'd0) ? line_q : target;
-  assign err_report_o.source = {ReqNiOut, tile_id_i, owner_q};
+  assign err_report_o.source = report_source(ReqNiOut, tile_id_i, owner_q);
 
   assign notify_done_o = (state_q == NotifyDone);
   assign notify_done_slot_o = slot_q;

@@ -643,10 +643,10 @@ module scn_ni_out_table
     err_report_o.cls = ErrCommandRefused;
     if (sched_err_valid) begin
       err_report_o.addr   = cur_source_q;
-      err_report_o.source = {ReqNiOut, tile_id_i, owner_q};
+      err_report_o.source = report_source(ReqNiOut, tile_id_i, owner_q);
     end else begin
       err_report_o.addr   = refuse_addr;
-      err_report_o.source = {ReqNiOut, tile_id_i, check_entry_q.owner};
+      err_report_o.source = report_source(ReqNiOut, tile_id_i, check_entry_q.owner);
     end
   end
 

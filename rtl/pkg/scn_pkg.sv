@@ -467,16 +467,22 @@ package scn_pkg;
   } err_class_e;
 
   localparam int unsigned NumErrClasses = 12;
-  localparam int unsigned ErrSourceW = 2 + TileW + DomainW;
+  localparam int unsigned ErrSourceW = 1 + 2 + TileW + DomainW;
 
   typedef struct packed {
     err_class_e            cls;
     logic [PaddrW-1:0]     addr;
-    logic [ErrSourceW-1:0] source;  // {requester, tile, domain}
+    logic [ErrSourceW-1:0] source;  // {scrub, requester, tile, domain}
   } err_report_t;
 
-  // Reports of the patrol scrubber name no requester
-  localparam logic [ErrSourceW-1:0] ScrubSource = 2 ** ErrSourceW - 1;
+  // Reports of the patrol scrubber carry the scrub bit alone
+  localparam int unsigned ErrScrubBit = ErrSourceW - 1;
+  localparam logic [ErrSourceW-1:0] ScrubSource = 2 ** ErrScrubBit;
+
+  function automatic logic [ErrSourceW-1:0] report_source(
+      requester_e requester, logic [TileW-1:0] tile, logic [DomainW-1:0] domain);
+    return {1'b0, requester, tile, domain};
+  endfunction
 
   // Reporters into the error log
   localparam int unsigned ErrCore = 0;

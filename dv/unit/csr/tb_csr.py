@@ -18,6 +18,7 @@ from dv.model.csr import (
     REG,
     REPORTER_CLASSES,
     REPORT_W,
+    SOURCE_W,
     CsrModel,
     Inputs,
     Report,
@@ -61,7 +62,8 @@ def unpack_reports(valid, packed):
     for reporter in range(NUM_REPORTERS):
         if valid >> reporter & 1:
             word = packed >> (REPORT_W * reporter)
-            reports.append(Report(cls=(word >> 53) & 0xF, addr=(word >> 13) & ((1 << PADDR_W) - 1), source=word & 0x1FFF))
+            reports.append(Report(cls=(word >> (PADDR_W + SOURCE_W)) & 0xF, addr=(word >> SOURCE_W) & ((1 << PADDR_W) - 1),
+                                  source=word & ((1 << SOURCE_W) - 1)))
         else:
             reports.append(None)
     return reports
@@ -221,7 +223,7 @@ class Bench:
                         cls = rng.choice(allowed) if rng.random() < 0.9 else rng.randrange(NUM_ERR_CLASSES, 16)
                     if classes is not None:
                         cls = rng.choice(allowed)
-                    report = Report(cls=cls, addr=rng.getrandbits(PADDR_W), source=rng.getrandbits(13))
+                    report = Report(cls=cls, addr=rng.getrandbits(PADDR_W), source=rng.getrandbits(SOURCE_W))
                     packed |= report.pack() << (REPORT_W * reporter)
             dut.err_valid.value = valid
             dut.err_report.value = packed

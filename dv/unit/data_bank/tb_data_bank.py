@@ -52,6 +52,7 @@ class Harness:
         self.fires = 0
         self.scrubs = 0
         self.scrub_found = []
+        self.sources = []  # (scrub check, error log source) of each report
         self.commands = []
         dut.rst_ni.value = 0
         dut.tile_id_i.value = TILE
@@ -214,6 +215,7 @@ class Harness:
                         f"cycle {self.cycle}: error source {int(dut.err_source.value):#x} expected {source:#x}"
                     )
                     scrub = op.scrub
+                    self.sources.append((scrub, int(dut.err_source.value)))
                     assert int(dut.scrub_corrected.value) == int(scrub and cls == ERR_ECC_CORRECTED), (
                         f"cycle {self.cycle}: scrub corrected pulse"
                     )
@@ -667,6 +669,28 @@ async def test_scrub_keeps_poison(dut):
     await settle(harness)
     assert harness.scrub_found[-1] == (1, harness.model.error_addr(addr, 1, 3))
     assert harness.checked == 4
+
+
+@cocotb.test()
+async def test_scrub_source_distinct(dut):
+    """On tile 127 a miss-unit read of domain 15 reports all of {requester, tile, domain} set, and a scrub check
+    reports with the SCRUB bit, so the log tells the two apart."""
+    harness = await start(dut, 33, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    dut.tile_id_i.value = 127
+    harness.model.tile = 127
+    rows = [(720, 0), (721, 1)]
+    for tag, (addr, row) in enumerate(rows):
+        harness.issue(Op(DOP_WRITE, addr, row, FULL_STRB, random_data(rng), rtag=tag))
+    await settle(harness)
+    for addr, row in rows:
+        flip(dut, row, addr, [64 * 2 + 7])
+        harness.model.inject((row, addr), 2, double=False)
+    await RisingEdge(dut.clk_i)
+    harness.issue(Op(DOP_READ, 720, 0, rtag=2, requester=3, owner=15))
+    harness.issue(scrub_op(721, 1))
+    await settle(harness)
+    assert harness.sources == [(False, 0x1FFF), (True, 1 << 13)], f"sources {harness.sources}"
 
 
 @cocotb.test()

@@ -238,6 +238,7 @@ def test_field_widths(sources):
         "SCN_ERR_SOURCE_DOMAIN": (0, params["DomainW"]),
         "SCN_ERR_SOURCE_TILE": (params["DomainW"], params["TileW"]),
         "SCN_ERR_SOURCE_REQUESTER": (params["DomainW"] + params["TileW"], enums["requester_e"][0]),
+        "SCN_ERR_SOURCE_SCRUB": (params["ErrScrubBit"], 1),
         "SCN_CTRL_STATE": (0, params["StateW"]),
         "SCN_CTRL_QUEUE_SIZE": (params["StateW"], params["QueueSizeCodeW"]),
         "SCN_META_STATE": (params["TagW"], params["StateW"]),
@@ -255,7 +256,8 @@ def test_field_widths(sources):
         if shift is not None:
             assert got_shift == shift, f"{prefix}_SHIFT = {got_shift}, expected {shift}"
         assert width_of(mask, got_shift) == width, f"{prefix} is not {width} bits wide"
-    assert params["ErrSourceW"] == params["DomainW"] + params["TileW"] + enums["requester_e"][0]
+    assert params["ErrSourceW"] == 1 + params["DomainW"] + params["TileW"] + enums["requester_e"][0]
+    assert params["ErrScrubBit"] == params["ErrSourceW"] - 1
     assert values["SCN_SCRUB_INTERVAL_RESET"] == params["ScrubIntervalReset"]
     assert values["SCN_ERR_SOURCE_SCRUB"] == params["ScrubSource"]
 

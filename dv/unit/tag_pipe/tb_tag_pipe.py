@@ -44,7 +44,7 @@ OKAY, ERROR, ECC, MISSED = range(4)
 # Error classes
 ERR_CORRECTED, ERR_UNCORRECTED, ERR_LOCAL, ERR_SLOTS = 0, 1, 2, 9
 # Error log source of the scrubber's reports
-SCRUB_SOURCE = (1 << (2 + TILE_W + 4)) - 1
+SCRUB_SOURCE = 1 << (2 + TILE_W + 4)
 
 FULL_ROW = (1 << ROW_BYTES) - 1
 RAM_DATA_OPS = (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO)

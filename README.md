@@ -163,7 +163,6 @@ may be up to two cycles late.
   table (review row R41). A line may leave QUEUE while follow-on records of it are still pending, so a late
   body write or delivery read can meet the core's new data (R36).
 - Data errors found by a privileged core access of another domain are logged with the region owner's domain.
-  The scrubber's error-log source (0x1fff) is a value that a miss-unit report can also carry (R42).
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
