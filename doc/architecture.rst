@@ -319,11 +319,15 @@ with the reply-class return tag, and sends the delivery on the reply output betw
 requests. Because every record of one queue sits in one bank's FIFO and the engine takes them in order,
 body writes and reads of one queue reach the body banks in the order of the queue's ops.
 
-A dequeue that the queue's tile stamps (a local core dequeue, or a remote core one whose response is not on
-its source tile) is marked in its record. The engine stamps it with the own incarnation for the own window.
-For another tile it reads the incarnation table in the cycle it takes the record and writes the answer
-into the entry one cycle later, before the op issues. This read has its own copy of the table in the
-register block, written together with the first, so it never waits for NI-out or the APB.
+A dequeue that the queue's tile stamps (a local core dequeue, or a packet whose response is not on its
+source tile) is stamped as it issues, and the stamp rides in word 3 of its row, which a queue write never
+strobes. The core port reads the table every cycle for the response tile in the word that heads its write
+buffer, and a store shaped like a dequeue waits one cycle when it has just reached the head, so it always
+leaves with the answer of the cycle before. NI-in reads the table in the cycle a queue write takes its
+follow-on entry, which is at least a cycle before the write issues. Both use the own incarnation for the
+own window. T2 writes the stamp into the follow-on record or the parked entry, and the engine sends what
+the record holds. Each of the two reads has its own copy of the table in the register block, written
+together with the first, so neither waits for NI-out or the APB.
 
 
 Network interface

@@ -348,10 +348,12 @@ contain.
        is sent, it carries the new incarnation of a response tile that was reset and refreshed in the table
        after the dequeue, so the delivery lands in that tile's new state.
      - data corruption
-     - The interface now states that such a stamp is read when the delivery is sent. Reading it when the
-       dequeue takes effect and keeping it in the follow-on record or parked entry is not built, and the case
-       is listed as a known issue.
-     - not yet written
+     - The stamp is read as the dequeue issues: by the core port in the cycle before a local core dequeue
+       leaves for its bank, and by NI-in when a dequeue packet takes its follow-on entry. It rides in the
+       op's side word into the follow-on record or the parked entry, and the engine sends what the record
+       holds.
+     - four-tile ``QueueStampAtDequeue``; core port ``queue_stamp``; NI-in ``queue_follow_and_refusal``; tag
+       pipe ``queue_dequeues_stamped_here``
    * - R42
      - The scrubber reports with source 0x1fff, a value that a miss-unit report of domain 15 on tile 127 can
        also carry.

@@ -1096,8 +1096,15 @@ A packet's stamp suits a reply to its source tile only: a remote core dequeue's 
 for its ACK, and a WRITE without an ack address carries its source tile's stamp because the sender cannot
 tell that it lands on a dequeue word. The queue's tile therefore stamps every delivery that goes elsewhere,
 and software that names a third tile in a dequeue keeps the queue's tile's table entry for that tile
-current. A stamp that the queue's tile takes is read from its table when the delivery is sent, so a parked
-read takes the table entry of the time it is answered.
+current.
+
+A stamp that the queue's tile takes is read as the dequeue issues, before it takes effect. The core port
+reads the table entry in the cycle before a local core dequeue leaves for its bank, and the network input
+reads it when a dequeue packet takes its follow-on entry, before its write issues. The dequeue carries the
+stamp to its delivery, or to its parked entry, and nothing reads the table for it later. A delivery that
+waits at a held reply output is therefore dropped as stale when its response tile was reset after the
+dequeue issued, even when the table was refreshed before the delivery was sent, and a dequeue that issues
+after the refresh lands.
 
 
 Network
@@ -1457,6 +1464,9 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - the store waits until the slot is idle, so every crossing fires and notifies with the line's addresses
    * - counter slot claims from several banks in one cycle
      - one claim succeeds per cycle, and which one is free; the others are retried (see Control alias)
+   * - a write of ``INC_TABLE_DATA`` and a dequeue stamped from that entry
+     - the dequeue carries the entry as it stood when the dequeue issued (see Queue). The order of a write
+       and a dequeue that issues while the write completes is free
    * - a remote op after an earlier one to its line timed out
      - the order of the two is no longer guaranteed; the timeout is logged
    * - reconfiguration or a commit against in-flight ops

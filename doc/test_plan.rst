@@ -713,6 +713,13 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - directed
      - exists, ``dv/system/tb_queue_system.py`` ``QueueDequeuesAnsweringElsewhere``,
        ``QueueTransferDequeueToThirdTile``
+   * - TOP-QUEUE-STAMP
+     - local core dequeues answering to tile 0 while the queue tile's reply output gets no credit, so their
+       records wait; tile 0 reset at a new incarnation and the table entry refreshed before the deliveries
+       leave: each dequeue issued before the refresh is dropped as stale, one issued after it lands
+     - directed
+     - exists, ``dv/system/tb_queue_system.py`` ``QueueStampAtDequeue``; the core port's stamp also in
+       ``dv/unit/core_port/tb_core_port.py`` ``queue_stamp``
    * - TOP-QUEUE-WORDS
      - descriptor writes: exactly one whole enqueue or dequeue word, else SLVERR from the core and a failure
        ACK to a peer; other words plain data; a dequeue packet with an ack address, and a response address

@@ -163,7 +163,8 @@ class Inputs:
     transfer: tuple | None = None  # (write, addr, data, strb) of a completing access
     reports: list = field(default_factory=lambda: [None] * NUM_REPORTERS)
     inc_read: int | None = None  # tile index read by NI-out
-    inc_follow_read: int | None = None  # tile index read by the queue follow-on port
+    inc_follow_read: int | None = None  # tile index read by NI-in's queue stamp port
+    inc_core_read: int | None = None  # tile index read by the core port's queue stamp port
     reconf_busy: int = 0
     reconf_done: int = 0
     maint_busy: int = 0
@@ -196,7 +197,8 @@ class CsrModel:
         self.first_valid = 0
         self.first_class = 0
         self.inc_pending = None  # expected NI-out data this cycle
-        self.inc_follow_pending = None  # expected follow-on port data this cycle
+        self.inc_follow_pending = None  # expected NI-in stamp port data this cycle
+        self.inc_core_pending = None  # expected core port stamp port data this cycle
         self.scrub_passes = 0
         self.scrub_rows = 0
         self.scrub_corrected = 0
@@ -357,3 +359,5 @@ class CsrModel:
         self.inc_pending = None if inputs.inc_read is None else self.inc_table.get(inputs.inc_read, 0)
         follow = inputs.inc_follow_read
         self.inc_follow_pending = None if follow is None else self.inc_table.get(follow, 0)
+        core = inputs.inc_core_read
+        self.inc_core_pending = None if core is None else self.inc_table.get(core, 0)

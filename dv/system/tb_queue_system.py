@@ -19,12 +19,16 @@ from .software import (
     command,
     counter,
     counter_value,
+    error_count,
     error_log,
     event_line,
     fill,
     line_state,
     make_state,
+    reset_tile,
     set_incarnation,
+    set_table,
+    tile_regions,
 )
 from .tb_mixed import INCARNATIONS, mixed_setup
 from .tb_network_paths import settle
@@ -597,6 +601,75 @@ class QueueDequeuesAnsweringElsewhere(QueueSystemTest):
         assert await agents.meta() == reference.state()
         problems = await agents.check(reference) + await agents.landed(reference)
         assert not problems, "\n".join(problems[:8])
+
+
+@pyuvm.test()
+class QueueStampAtDequeue(QueueSystemTest):
+    """Local core dequeues answering to tile 0 while tile 2's reply output gets no credit, so their records
+    wait behind a stuck delivery. Tile 0 is then reset with a new incarnation and tile 2's table entry for it
+    refreshed. Every dequeue issued before the refresh keeps the old stamp and its delivery is dropped as stale
+    at tile 0; a dequeue issued after the refresh lands."""
+
+    queue_tile = 2
+
+    async def body(self):
+        env = self.env
+        agents, reference, run = await self.queue_setup(2)
+        clock = env.dut.clk_i
+        receiver = env.tiles[0]
+        items = [0xA5_0000 + index for index in range(24)]
+        for item in items:
+            await run.op("local", 2, 0, item)
+        await run.flush()
+
+        # Dequeues one at a time until one is held, so the engine and the bank's follow-on FIFO are full
+        env.network.links[self.queue_tile].blocked = True
+        stale = []
+        held = None
+        for index in range(len(items) - 1):
+            response = response_slot(0, 100 + index)
+            task = cocotb.start_soon(agents.core(1, response, ident=1))
+            reference.dequeue(response)
+            stale.append(response)
+            for _ in range(300):
+                if task.done():
+                    break
+                await RisingEdge(clock)
+            if not task.done():
+                held = task
+                break
+            assert task.result() == OKAY
+        assert held is not None, "the reply output never held a dequeue"
+
+        # Tile 0 comes back at a new incarnation, and tile 2 learns it before its deliveries leave
+        await reset_tile(env, 0)
+        await tile_regions(receiver)
+        fresh = (INCARNATIONS[0] + 0x40) & 0xFF
+        await set_incarnation(receiver, fresh)
+        marker = 0x5EED_0000_0000_0000
+        for response in stale + [response_slot(0, 200)]:
+            assert await receiver.store_word(response, marker) == OKAY
+        await set_table(env.tiles[self.queue_tile], 0, fresh)
+        late = cocotb.start_soon(agents.core(1, response_slot(0, 200), ident=1))
+        await ClockCycles(clock, 50)
+        env.network.links[self.queue_tile].blocked = False
+        assert await held == OKAY
+        assert await late == OKAY
+        await settle(env)
+
+        # The model's deliveries in order: the stale ones land nowhere, the last one lands
+        reference.dequeue(response_slot(0, 200))
+        wanted = reference.deliveries[-len(stale) - 1 :]
+        assert [entry[0] for entry in wanted] == stale + [response_slot(0, 200)]
+        seen = {entry[0]: entry[3] for entry in agents.deliveries()}
+        for response in stale:
+            assert seen.get(response) == INCARNATIONS[0], f"delivery to {response:#x} stamped {seen.get(response)}"
+        assert seen.get(response_slot(0, 200)) == fresh
+        values = await agents.slots(0, stale + [response_slot(0, 200)])
+        landed = [response for response in stale if values[response] != marker]
+        assert not landed, f"deliveries stamped before the refresh landed at {[hex(slot) for slot in landed]}"
+        assert values[response_slot(0, 200)] == wanted[-1][1]
+        assert await error_count(receiver, ERR_STALE_REPLY) == len(stale)
 
 
 # REPLIES AIMED AT EVENT WORDS

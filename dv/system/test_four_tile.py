@@ -55,6 +55,7 @@ QUEUE_TESTS = [
     "QueueWrapSmallAcrossTiles",
     "QueueTransferDequeueToThirdTile",
     "QueueDequeuesAnsweringElsewhere",
+    "QueueStampAtDequeue",
     "QueueRepliesMisdirected",
 ]
 

@@ -36,7 +36,17 @@ module scn_core_port_checker
     input logic [         1:0] s_axi_rresp,
     input logic                s_axi_rlast,
     input logic                s_axi_rvalid,
-    input logic                s_axi_rready
+    input logic                s_axi_rready,
+
+    // Queue stamp
+    input logic             go,
+    input logic             local_op,
+    input logic             exclusive,
+    input logic             sel_write,
+    input logic             stamp_carried,
+    input logic [TileW-1:0] stamp_tile,
+    input logic             inc_read_o,
+    input logic [TileW-1:0] inc_read_tile_o
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -196,6 +206,17 @@ module scn_core_port_checker
 
   a_b_after_data :
   assert property (@(posedge clk_i) disable iff (!live) s_axi_bvalid |-> data_done_q != answered_q);
+
+  // QUEUE STAMP
+  // A dequeue leaves with the table answer for its own response tile, read in the cycle before
+  a_stamp_fresh :
+  assert property (@(posedge clk_i) disable iff (!live)
+      go && local_op && !exclusive && sel_write && stamp_carried
+      |-> $past(
+      inc_read_o
+  ) && ($past(
+      inc_read_tile_o
+  ) == stamp_tile));
 
 endmodule
 

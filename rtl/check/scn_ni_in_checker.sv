@@ -2,35 +2,30 @@
 module scn_ni_in_checker
   import scn_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      request_ready,
-    input logic                      reply_ready,
-    input logic                      out_valid,
-    input logic                      out_ready,
-    input flit_t                     out_flit,
-    input logic                      bank_valid,
-    input logic                      bank_ready,
-    input logic          [BankW-1:0] bank,
-    input bank_req_t                 bank_req,
-    input logic                      rsp_ready,
-    input logic                      slot_free,
-    input logic                      reply_op_valid,
-    input logic                      reply_op_taken,
-    input logic                      err_valid,
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    request_ready,
+    input logic                    reply_ready,
+    input logic                    out_valid,
+    input logic                    out_ready,
+    input flit_t                   out_flit,
+    input logic                    bank_valid,
+    input logic                    bank_ready,
+    input logic        [BankW-1:0] bank,
+    input bank_req_t               bank_req,
+    input logic                    rsp_ready,
+    input logic                    slot_free,
+    input logic                    reply_op_valid,
+    input logic                    reply_op_taken,
+    input logic                    err_valid,
     // Class and requester are checked, address and tile are the log's
     /* verilator lint_off UNUSEDSIGNAL */
-    input err_report_t               err_report,
+    input err_report_t             err_report,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      core_valid,
-    input logic          [TileW-1:0] tile_id,
-    input logic                      inc_read,
-    input logic                      follow_valid,
-    input logic                      follow_ready,
-    // Only the stamp flag and the response tile are checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input queue_follow_t             follow_record
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    core_valid,
+    input logic                    inc_read,
+    input logic                    follow_reserve,
+    input logic                    follow_reserve_ready
 );
 
   // Checks start at the first reset, as state is random before it. The flag's initial value
@@ -125,39 +120,51 @@ module scn_ni_in_checker
   assert property (err_valid |-> err_report.source[ErrScrubBit-1-:2] == ReqNiIn);
 
   // QUEUE STAMPS
-  // The table is read only for a record taken now that the queue's tile stamps for another tile
-  logic [TileW-1:0] offered_tile;
+  // Every queue write issues with a table read behind it, made when it took its follow-on entry
+  logic queue_issue;
+  logic stamp_read_q;
 
-  assign offered_tile = follow_record.value[TileBit-1:TileLsb];
+  assign queue_issue = bank_valid && bank_ready && !bank_req.rtag[NiInReplyTagBit]
+      && bank_req.rtag[NiInQueueTagBit];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamp_read_q <= 1'b0;
+    end else if (inc_read) begin
+      stamp_read_q <= 1'b1;
+    end else if (queue_issue) begin
+      stamp_read_q <= 1'b0;
+    end
+  end
 
   a_stamp_read :
-  assert property (inc_read |-> follow_valid && follow_ready && follow_record.local_stamp
-      && (offered_tile != tile_id));
+  assert property (inc_read |-> follow_reserve && follow_reserve_ready);
+
+  a_stamp_before_issue :
+  assert property (queue_issue |-> stamp_read_q);
 
 endmodule
 
 bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .request_ready (request_in.ready),
-    .reply_ready   (reply_in.ready),
-    .out_valid     (reply_out.valid),
-    .out_ready     (reply_out.ready),
-    .out_flit      (reply_out.flit),
-    .bank_valid    (bank_req.valid),
-    .bank_ready    (bank_req.ready),
-    .bank          (bank_req.bank),
-    .bank_req      (bank_req.req),
-    .rsp_ready     (bank_rsp.ready),
-    .slot_free     (port_take),
-    .reply_op_valid(reply_op_valid),
-    .reply_op_taken(reply_op_taken),
-    .err_valid     (err.valid),
-    .err_report    (err.report),
-    .core_valid    (core_reply.valid),
-    .tile_id       (tile_id_i),
-    .inc_read      (inc_read_o),
-    .follow_valid  (follow.valid),
-    .follow_ready  (follow.ready),
-    .follow_record (follow.record)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .request_ready       (request_in.ready),
+    .reply_ready         (reply_in.ready),
+    .out_valid           (reply_out.valid),
+    .out_ready           (reply_out.ready),
+    .out_flit            (reply_out.flit),
+    .bank_valid          (bank_req.valid),
+    .bank_ready          (bank_req.ready),
+    .bank                (bank_req.bank),
+    .bank_req            (bank_req.req),
+    .rsp_ready           (bank_rsp.ready),
+    .slot_free           (port_take),
+    .reply_op_valid      (reply_op_valid),
+    .reply_op_taken      (reply_op_taken),
+    .err_valid           (err.valid),
+    .err_report          (err.report),
+    .core_valid          (core_reply.valid),
+    .inc_read            (inc_read_o),
+    .follow_reserve      (follow.reserve),
+    .follow_reserve_ready(follow.reserve_ready)
 );

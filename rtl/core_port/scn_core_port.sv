@@ -57,7 +57,13 @@ module scn_core_port
     scn_bank_rsp_if.requester bank_rsp,
     scn_remote_if.core        remote,
     scn_miss_rsp_if.core      miss_rsp,
-    scn_err_if.reporter       err
+    scn_err_if.reporter       err,
+
+    // QUEUE STAMP, own incarnation and a table read port answered the next cycle
+    input  logic [IncarnationW-1:0] incarnation_i,
+    output logic                    inc_read_o,
+    output logic [       TileW-1:0] inc_read_tile_o,
+    input  logic [IncarnationW-1:0] inc_read_data_i
 );
 
   localparam int unsigned SlotW = $clog2(RobSlots);
@@ -335,6 +341,44 @@ module scn_core_port
 
   assign release_index = remote.rsp.tag[GuardLsb+:GuardW];
 
+  // QUEUE STAMP
+  // A dequeue is stamped with its response tile's incarnation as the table stands when it issues. The
+  // table is read for the head of the write buffer in every cycle, so a beat shaped like a dequeue
+  // waits one cycle when it has just reached the head.
+  localparam int unsigned WordBytes = WordW / 8;
+  localparam logic [RowBytes-1:0] DequeueStrobes = RowBytes'({WordBytes{1'b1}})
+      << (QueueDequeueWord * WordBytes);
+
+  logic        [       TileW-1:0] stamp_tile;
+  logic                           stamp_fresh_q;
+  logic                           stamp_wait;
+  logic                           stamp_carried;
+  logic        [IncarnationW-1:0] stamp;
+  queue_side_t                    stamp_side;
+
+  assign stamp_tile = beat_wdata[QueueDequeueWord*WordW+TileLsb+:TileW];
+  assign inc_read_o = (wbuf_count_q != '0);
+  assign inc_read_tile_o = stamp_tile;
+  assign stamp_wait = ((beat_wstrb & beat_lanes) == DequeueStrobes) && !stamp_fresh_q;
+  assign stamp_carried = !op_req.row && (op_req.strb == DequeueStrobes);
+  assign stamp = (stamp_tile == tile_id_i) ? incarnation_i : inc_read_data_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamp_fresh_q <= 1'b0;
+    end else begin
+      stamp_fresh_q <= (wbuf_count_q != '0) && !wbuf_pop;
+    end
+  end
+
+  assign stamp_side = '{
+          unused: '0,
+          source_tile: tile_id_i,
+          core: 1'b1,
+          ack_used: 1'b0,
+          incarnation: stamp
+      };
+
   // ISSUE
   logic              rob_ready;
   logic [ SlotW-1:0] rob_slot;
@@ -347,7 +391,8 @@ module scn_core_port
   logic              issue;
   logic [IndexW-1:0] op_index;
 
-  assign resources = sel_write ? ((wbuf_count_q != '0) && (!beat_first || write_ready)) : rob_ready;
+  assign resources = sel_write ? ((wbuf_count_q != '0) && (!beat_first || write_ready) && !stamp_wait)
+      : rob_ready;
   assign go = beat_valid && resources;
   assign op_index = sel_write ? IndexW'(write_entry) : IndexW'(rob_slot);
 
@@ -363,6 +408,9 @@ module scn_core_port
     bank_req.req.rtag = '0;
     bank_req.req.rtag[WriteBit] = sel_write;
     bank_req.req.rtag[IndexW-1:0] = op_index;
+    if (stamp_carried) begin
+      bank_req.req.data[QueueSideSlot*WordW+:WordW] = WordW'(stamp_side);
+    end
   end
 
   assign remote.req_valid = go && remote_op && !exclusive && guard_free && !guard_match;

@@ -64,10 +64,13 @@ module scn_csr
     input  logic [       TileW-1:0] inc_read_tile_i,
     output logic [IncarnationW-1:0] inc_read_data_o,
 
-    // INCARNATION TABLE, queue follow-on read port
+    // INCARNATION TABLE, queue stamp read ports of NI-in and the core port
     input  logic                    inc_follow_read_i,
     input  logic [       TileW-1:0] inc_follow_tile_i,
     output logic [IncarnationW-1:0] inc_follow_data_o,
+    input  logic                    inc_core_read_i,
+    input  logic [       TileW-1:0] inc_core_tile_i,
+    output logic [IncarnationW-1:0] inc_core_data_o,
 
     output csr_config_t config_o
 );
@@ -590,40 +593,58 @@ module scn_csr
   assign inc_table_data  = inc_read_written_q ? inc_ram_data : '0;
   assign inc_read_data_o = inc_bypass_q ? inc_bypass_data_q : inc_table_data;
 
-  // Queue deliveries read a second copy of the table, so they never wait for NI-out or the APB.
-  logic [IncarnationW-1:0] inc_follow_ram_data;
-  logic                    inc_follow_written_q;
-  logic                    inc_follow_bypass_q;
+  // Queue stamps read copies of the table of their own, so they never wait for NI-out or the APB.
+  localparam int unsigned StampPorts = 2;
+  localparam int unsigned StampFollow = 0;
+  localparam int unsigned StampCore = 1;
 
-  scn_ram_1r1w #(
-      .Depth(NumTiles),
-      .Width(IncarnationW)
-  ) u_inc_follow_table (
-      .clk_i  (clk_i),
-      .re_i   (inc_follow_read_i),
-      .raddr_i(inc_follow_tile_i),
-      .rdata_o(inc_follow_ram_data),
-      .we_i   (inc_write),
-      .waddr_i(inc_index_q),
-      .wdata_i(pwdata[IncarnationW-1:0])
-  );
+  logic [  StampPorts-1:0] stamp_read;
+  logic [       TileW-1:0] stamp_tile [StampPorts];
+  logic [IncarnationW-1:0] stamp_data [StampPorts];
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      inc_follow_written_q <= 1'b0;
-      inc_follow_bypass_q  <= 1'b0;
-    end else if (inc_follow_read_i) begin
-      inc_follow_written_q <= inc_written_q[inc_follow_tile_i];
-      inc_follow_bypass_q  <= inc_write && (inc_follow_tile_i == inc_index_q);
+  assign stamp_read[StampFollow] = inc_follow_read_i;
+  assign stamp_tile[StampFollow] = inc_follow_tile_i;
+  assign stamp_read[StampCore]   = inc_core_read_i;
+  assign stamp_tile[StampCore]   = inc_core_tile_i;
+
+  for (genvar copy = 0; copy < StampPorts; copy++) begin : g_stamp_table
+    logic [IncarnationW-1:0] ram_data;
+    logic                    written_q;
+    logic                    bypass_q;
+
+    scn_ram_1r1w #(
+        .Depth(NumTiles),
+        .Width(IncarnationW)
+    ) u_table (
+        .clk_i  (clk_i),
+        .re_i   (stamp_read[copy]),
+        .raddr_i(stamp_tile[copy]),
+        .rdata_o(ram_data),
+        .we_i   (inc_write),
+        .waddr_i(inc_index_q),
+        .wdata_i(pwdata[IncarnationW-1:0])
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        written_q <= 1'b0;
+        bypass_q  <= 1'b0;
+      end else if (stamp_read[copy]) begin
+        written_q <= inc_written_q[stamp_tile[copy]];
+        bypass_q  <= inc_write && (stamp_tile[copy] == inc_index_q);
+      end
+    end
+
+    always_comb begin
+      stamp_data[copy] = written_q ? ram_data : '0;
+      if (bypass_q) begin
+        stamp_data[copy] = inc_bypass_data_q;
+      end
     end
   end
 
-  always_comb begin
-    inc_follow_data_o = inc_follow_written_q ? inc_follow_ram_data : '0;
-    if (inc_follow_bypass_q) begin
-      inc_follow_data_o = inc_bypass_data_q;
-    end
-  end
+  assign inc_follow_data_o       = stamp_data[StampFollow];
+  assign inc_core_data_o         = stamp_data[StampCore];
 
   // OUTPUTS
   assign irq_o                   = interrupt && irq_enable_q;

@@ -46,27 +46,20 @@ module scn_queue_rule
   // OPERANDS
   logic         [ WordW-1:0] item;
   logic         [PaddrW-1:0] response;
-  logic         [ TileW-1:0] response_tile;
   queue_side_t               side;
   logic                      response_ok;
-  logic                      local_stamp;
   queue_entry_t              entry;
 
   assign item = req_i.data[QueueEnqueueWord*WordW+:WordW];
   assign response = req_i.data[QueueDequeueWord*WordW+:PaddrW];
-  assign response_tile = response[TileBit-1:TileLsb];
   assign side = queue_side_t'(req_i.data[QueueSideSlot*WordW+:WordW]);
   assign response_ok = response[TileBit] && !((requester_i == ReqNiIn) && side.ack_used);
 
-  // A packet's stamp suits a reply to its source tile only, because the sender cannot tell that its WRITE
-  // lands on a dequeue word, so a response on any other tile is stamped here like a local core dequeue.
-  assign local_stamp = (requester_i == ReqCore)
-      || ((requester_i == ReqNiIn) && (response_tile != side.source_tile));
-
+  // The core port and NI-in stamp a dequeue as it issues and pass the stamp in the side word.
   assign entry = '{
           unused: '0,
           domain: req_i.owner,
-          incarnation: local_stamp ? '0 : side.incarnation,
+          incarnation: side.incarnation,
           addr: {response[PaddrW-1:3], 3'b000}
       };
 
@@ -167,7 +160,6 @@ module scn_queue_rule
           deliver: deliver,
           from_entry: from_entry,
           failure: failure,
-          local_stamp: local_stamp && dequeue,
           addr: failure ? (line_i + PaddrW'(QueueFailureWord * WordBytes)) : entry_addr,
           way: req_i.way,
           owner: req_i.owner,
@@ -175,6 +167,6 @@ module scn_queue_rule
       };
 
   logic unused;
-  assign unused = ^{side.unused, side.core, meta_i.unused};
+  assign unused = ^{side.unused, side.core, side.source_tile, meta_i.unused};
 
 endmodule

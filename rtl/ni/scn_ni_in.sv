@@ -203,25 +203,21 @@ module scn_ni_in
 
   // QUEUE FOLLOW-ON
   scn_ni_in_follow u_follow (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tile_id_i      (tile_id_i),
-      .incarnation_i  (config_i.incarnation),
-      .record_valid_i (follow.valid),
-      .record_i       (follow.record),
-      .record_ready_o (follow.ready),
-      .inc_read_o     (inc_read_o),
-      .inc_read_tile_o(inc_read_tile_o),
-      .inc_read_data_i(inc_read_data_i),
-      .op_valid_o     (follow_op_valid),
-      .op_bank_o      (follow_op_bank),
-      .op_req_o       (follow_op),
-      .op_taken_i     (follow_op_taken),
-      .rsp_valid_i    (follow_rsp),
-      .rsp_i          (bank_rsp.rsp),
-      .out_valid_o    (follow_out_valid),
-      .out_flit_o     (follow_out_flit),
-      .out_ready_i    (follow_out_ready)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
+      .record_valid_i(follow.valid),
+      .record_i      (follow.record),
+      .record_ready_o(follow.ready),
+      .op_valid_o    (follow_op_valid),
+      .op_bank_o     (follow_op_bank),
+      .op_req_o      (follow_op),
+      .op_taken_i    (follow_op_taken),
+      .rsp_valid_i   (follow_rsp),
+      .rsp_i         (bank_rsp.rsp),
+      .out_valid_o   (follow_out_valid),
+      .out_flit_o    (follow_out_flit),
+      .out_ready_i   (follow_out_ready)
   );
 
   assign follow.reserve_bank = request_op_bank;
@@ -248,6 +244,7 @@ module scn_ni_in
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .tile_id_i       (tile_id_i),
+      .incarnation_i   (config_i.incarnation),
       .flit_valid_i    (request_in.valid),
       .flit_i          (request_in.flit),
       .flit_ready_o    (request_in.ready),
@@ -261,6 +258,9 @@ module scn_ni_in
       .op_taken_i      (request_op_taken),
       .follow_reserve_o(follow.reserve),
       .follow_ready_i  (follow.reserve_ready),
+      .inc_read_o      (inc_read_o),
+      .inc_read_tile_o (inc_read_tile_o),
+      .inc_read_data_i (inc_read_data_i),
       .rsp_valid_i     (request_rsp),
       .rsp_i           (bank_rsp.rsp),
       .reply_valid_o   (request_out_valid),

@@ -2,20 +2,14 @@
 module scn_ni_in_follow
   import scn_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [       TileW-1:0] tile_id_i,
-    input logic [IncarnationW-1:0] incarnation_i,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
 
     // Records from the event unit
     input  logic          record_valid_i,
     input  queue_follow_t record_i,
     output logic          record_ready_o,
-
-    // Incarnation table, answered the next cycle
-    output logic                    inc_read_o,
-    output logic [       TileW-1:0] inc_read_tile_o,
-    input  logic [IncarnationW-1:0] inc_read_data_i,
 
     // Bank ops
     output logic                  op_valid_o,
@@ -41,7 +35,6 @@ module scn_ni_in_follow
 
   typedef enum logic [2:0] {
     FollowIdle,
-    FollowStamp,
     FollowIssue,
     FollowWait,
     FollowHead,
@@ -55,27 +48,6 @@ module scn_ni_in_follow
   logic                      poison_q;
 
   // RECORD
-  // A dequeue stamped here takes the own incarnation for the own window, else the table's entry for
-  // its response tile, which costs one cycle before the op issues.
-  queue_follow_t             taken;
-  queue_entry_t              offered;
-  logic          [TileW-1:0] offered_tile;
-  logic                      table_stamp;
-
-  assign offered = queue_entry_t'(record_i.value);
-  assign offered_tile = offered.addr[TileBit-1:TileLsb];
-  assign table_stamp = record_i.local_stamp && (offered_tile != tile_id_i);
-
-  always_comb begin
-    taken = record_i;
-    if (record_i.local_stamp && !table_stamp) begin
-      taken.value[PaddrW+:IncarnationW] = incarnation_i;
-    end
-  end
-
-  assign inc_read_o = (state_q == FollowIdle) && record_valid_i && table_stamp;
-  assign inc_read_tile_o = offered_tile;
-
   assign record_ready_o = (state_q == FollowIdle);
 
   // BANK OP
@@ -156,11 +128,8 @@ module scn_ni_in_follow
       unique case (state_q)
         FollowIdle: begin
           if (record_valid_i) begin
-            state_q <= table_stamp ? FollowStamp : FollowIssue;
+            state_q <= FollowIssue;
           end
-        end
-        FollowStamp: begin
-          state_q <= FollowIssue;
         end
         FollowIssue: begin
           if (op_taken_i) begin
@@ -191,10 +160,7 @@ module scn_ni_in_follow
 
   always_ff @(posedge clk_i) begin
     if ((state_q == FollowIdle) && record_valid_i) begin
-      record_q <= taken;
-    end
-    if (state_q == FollowStamp) begin
-      record_q.value[PaddrW+:IncarnationW] <= inc_read_data_i;
+      record_q <= record_i;
     end
     if (answer) begin
       entry_q  <= queue_entry_t'(record_q.from_entry ? read_word : record_q.value);
@@ -204,7 +170,6 @@ module scn_ni_in_follow
   end
 
   logic unused;
-  assign unused = ^{record_q.local_stamp, entry_q.unused, offered.unused, offered.domain,
-                    offered.incarnation};
+  assign unused = ^{entry_q.unused};
 
 endmodule

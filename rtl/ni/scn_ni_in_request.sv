@@ -2,9 +2,10 @@
 module scn_ni_in_request
   import scn_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic [TileW-1:0] tile_id_i,
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [       TileW-1:0] tile_id_i,
+    input logic [IncarnationW-1:0] incarnation_i,
 
     // Flits in
     input  logic  flit_valid_i,
@@ -26,6 +27,11 @@ module scn_ni_in_request
     // Follow-on entry of a write that may be a queue op
     output logic follow_reserve_o,
     input  logic follow_ready_i,
+
+    // Incarnation table, answered the next cycle
+    output logic                    inc_read_o,
+    output logic [       TileW-1:0] inc_read_tile_o,
+    input  logic [IncarnationW-1:0] inc_read_data_i,
 
     // Bank responses of this class
     input logic      rsp_valid_i,
@@ -413,11 +419,50 @@ module scn_ni_in_request
       .pop_i         (job_pop)
   );
 
-  noc_header_t job_header   [NumJobs];
-  logic        job_land     [NumJobs];
-  logic        job_slot     [NumJobs];
-  logic        job_poison   [NumJobs];
-  logic        job_malformed[NumJobs];
+  noc_header_t                    job_header    [NumJobs];
+  logic                           job_land      [NumJobs];
+  logic                           job_slot      [NumJobs];
+  logic                           job_poison    [NumJobs];
+  logic                           job_malformed [NumJobs];
+
+  // QUEUE STAMP
+  // A packet's stamp suits a reply to its source tile only. A dequeue answering elsewhere takes the own
+  // incarnation for the own window, else the table's entry for its response tile, read in the cycle the
+  // write takes its follow-on entry, so before it issues.
+  logic        [       TileW-1:0] stamp_tile;
+  logic                           stamp_load_q;
+  logic        [IncarnationW-1:0] stamp_table_q;
+  logic        [IncarnationW-1:0] stamp_table;
+  logic        [IncarnationW-1:0] stamp;
+
+  assign stamp_tile = c_flit_q.data[QueueDequeueWord*WordW+TileLsb+:TileW];
+  assign inc_read_o = follow_reserve_o && follow_ready_i;
+  assign inc_read_tile_o = stamp_tile;
+  assign stamp_table = stamp_load_q ? inc_read_data_i : stamp_table_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamp_load_q <= 1'b0;
+    end else begin
+      stamp_load_q <= inc_read_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stamp_load_q) begin
+      stamp_table_q <= inc_read_data_i;
+    end
+  end
+
+  always_comb begin
+    if (stamp_tile == ctx_header.source_tile) begin
+      stamp = ctx_header.incarnation;
+    end else if (stamp_tile == tile_id_i) begin
+      stamp = incarnation_i;
+    end else begin
+      stamp = stamp_table;
+    end
+  end
 
   // The unused word 3 of a queue write carries what the queue rule needs of the header.
   queue_side_t side;
@@ -428,7 +473,7 @@ module scn_ni_in_request
           source_tile: ctx_header.source_tile,
           core: ctx_header.flags.core,
           ack_used: ctx_header.ack_addr != '0,
-          incarnation: ctx_header.incarnation
+          incarnation: stamp
       };
 
   always_comb begin

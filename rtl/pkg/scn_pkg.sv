@@ -139,10 +139,9 @@ package scn_pkg;
   // Follow-on work of a queue op: a body write, or a row read that ends in a delivery
   typedef struct packed {
     logic               deliver;
-    logic               from_entry;   // read word is a parked read; value is the item
-    logic               failure;      // delivery of the failure value
-    logic               local_stamp;  // stamped here: own incarnation, else the table's entry
-    logic [PaddrW-1:0]  addr;         // word written or read
+    logic               from_entry;  // read word is a parked read; value is the item
+    logic               failure;     // delivery of the failure value
+    logic [PaddrW-1:0]  addr;        // word written or read
     logic [WayW-1:0]    way;
     logic [DomainW-1:0] owner;
     logic [WordW-1:0]   value;

@@ -73,6 +73,9 @@ module scn_csr_pnr
     input  logic                    inc_follow_read_i,
     input  logic [       TileW-1:0] inc_follow_tile_i,
     output logic [IncarnationW-1:0] inc_follow_data_o,
+    input  logic                    inc_core_read_i,
+    input  logic [       TileW-1:0] inc_core_tile_i,
+    output logic [IncarnationW-1:0] inc_core_data_o,
 
     output csr_config_t config_o
 );
@@ -149,6 +152,9 @@ module scn_csr_pnr
       .inc_follow_read_i (inc_follow_read_i),
       .inc_follow_tile_i (inc_follow_tile_i),
       .inc_follow_data_o (inc_follow_data_o),
+      .inc_core_read_i   (inc_core_read_i),
+      .inc_core_tile_i   (inc_core_tile_i),
+      .inc_core_data_o   (inc_core_data_o),
       .config_o          (config_o)
   );
 

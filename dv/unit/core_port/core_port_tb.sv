@@ -95,10 +95,13 @@ module core_port_tb
     input  logic [    RowW-1:0] remote_rsp_data,
 
     // ERROR LOG
-    output logic                  err_valid,
-    output logic [           3:0] err_cls,
-    output logic [    PaddrW-1:0] err_addr,
-    output logic [ErrSourceW-1:0] err_source
+    output logic                             err_valid,
+    output logic [                      3:0] err_cls,
+    output logic [               PaddrW-1:0] err_addr,
+    output logic [           ErrSourceW-1:0] err_source,
+    // INCARNATION TABLE, entry t at bits 8t+7:8t, answered the next cycle
+    input  logic [         IncarnationW-1:0] incarnation_i,
+    input  logic [NumTiles*IncarnationW-1:0] inc_table_i
 );
 
   localparam int unsigned Entries = 8;
@@ -195,53 +198,67 @@ module core_port_tb
   scn_core_port #(
       .Spm(Spm)
   ) u_core_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tile_id_i    (tile_id_i),
-      .init_done_i  (init_done_i),
-      .s_axi_awid   (s_axi_awid),
-      .s_axi_awaddr (s_axi_awaddr),
-      .s_axi_awlen  (s_axi_awlen),
-      .s_axi_awsize (s_axi_awsize),
-      .s_axi_awburst(s_axi_awburst),
-      .s_axi_awlock (s_axi_awlock),
-      .s_axi_awcache(s_axi_awcache),
-      .s_axi_awprot (s_axi_awprot),
-      .s_axi_awuser (s_axi_awuser),
-      .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
-      .s_axi_wdata  (s_axi_wdata),
-      .s_axi_wstrb  (s_axi_wstrb),
-      .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
-      .s_axi_bid    (s_axi_bid),
-      .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
-      .s_axi_arid   (s_axi_arid),
-      .s_axi_araddr (s_axi_araddr),
-      .s_axi_arlen  (s_axi_arlen),
-      .s_axi_arsize (s_axi_arsize),
-      .s_axi_arburst(s_axi_arburst),
-      .s_axi_arlock (s_axi_arlock),
-      .s_axi_arcache(s_axi_arcache),
-      .s_axi_arprot (s_axi_arprot),
-      .s_axi_aruser (s_axi_aruser),
-      .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
-      .s_axi_rid    (s_axi_rid),
-      .s_axi_rdata  (s_axi_rdata),
-      .s_axi_rresp  (s_axi_rresp),
-      .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
-      .lookup       (lookup),
-      .bank_req     (bank_req),
-      .bank_rsp     (bank_rsp),
-      .remote       (remote),
-      .miss_rsp     (miss_rsp),
-      .err          (err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .init_done_i    (init_done_i),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awlock   (s_axi_awlock),
+      .s_axi_awcache  (s_axi_awcache),
+      .s_axi_awprot   (s_axi_awprot),
+      .s_axi_awuser   (s_axi_awuser),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_arlock   (s_axi_arlock),
+      .s_axi_arcache  (s_axi_arcache),
+      .s_axi_arprot   (s_axi_arprot),
+      .s_axi_aruser   (s_axi_aruser),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready),
+      .lookup         (lookup),
+      .bank_req       (bank_req),
+      .bank_rsp       (bank_rsp),
+      .remote         (remote),
+      .miss_rsp       (miss_rsp),
+      .err            (err),
+      .incarnation_i  (incarnation_i),
+      .inc_read_o     (inc_read),
+      .inc_read_tile_o(inc_read_tile),
+      .inc_read_data_i(inc_read_data)
   );
+
+  logic                    inc_read;
+  logic [       TileW-1:0] inc_read_tile;
+  logic [IncarnationW-1:0] inc_read_data;
+
+  always_ff @(posedge clk_i) begin
+    if (inc_read) begin
+      inc_read_data <= inc_table_i[inc_read_tile*IncarnationW+:IncarnationW];
+    end
+  end
 
 endmodule

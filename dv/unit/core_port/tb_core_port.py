@@ -12,6 +12,7 @@ from cocotbext.axi import AxiBurstType, AxiBus, AxiLockType, AxiMaster, AxiResp
 TILE = 5
 REMOTE_TILE = 9
 SEED = 11
+INCARNATION = 0x3C
 
 KIND_CACHEABLE, KIND_SCRATCHPAD, KIND_NONCACHEABLE = 0, 1, 2
 BOP_READ, BOP_WRITE, BOP_CTRL_READ, BOP_CTRL_WRITE = 0, 1, 3, 4
@@ -28,6 +29,15 @@ def own(offset):
 
 def remote(offset):
     return (1 << 39) | (REMOTE_TILE << 32) | offset
+
+
+def table_incarnation(tile, generation=0):
+    """The bench's incarnation table entry for a tile."""
+    return (37 * tile + 11 + 64 * generation) & 0xFF
+
+
+def inc_table(generation=0):
+    return sum(table_incarnation(tile, generation) << (8 * tile) for tile in range(128))
 
 
 def user(domain, privileged=False):
@@ -140,6 +150,8 @@ class Env:
         dut.remote_rsp_tag.value = 0
         dut.remote_rsp_data.value = 0
         dut.table_write.value = 0
+        dut.incarnation_i.value = INCARNATION
+        dut.inc_table_i.value = inc_table()
         for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
             getattr(dut, f"s_axi_{name}").value = 0
         await Timer(1, unit="ns")
@@ -641,6 +653,51 @@ async def protection(dut):
     assert len(env.ops) == 2
     assert env.ops[0]["owner"] == 2 and env.ops[0]["way"] == 3 and not env.ops[0]["cached"]
     assert env.ops[1]["way"] == 4 and env.ops[1]["owner"] == 5
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def queue_stamp(dut):
+    """An 8-byte store to word 1 of row 0 may be a dequeue, so it carries in word 3 the incarnation of the
+    tile its data names: the own INCARNATION for the own tile, else the table's entry, as the table stands
+    when the store issues. Word 3 carries no strobe, and other stores carry nothing there."""
+    env = Env(dut)
+    await env.start()
+    master = make_master(dut)
+    line = SPM + 0x400
+
+    async def store(offset, response):
+        result = await master.write(line + offset, response.to_bytes(8, "little"), size=3, user=user(DOMAIN))
+        assert result.resp == AxiResp.OKAY
+        return env.ops[-1]
+
+    def stamp_of(op):
+        side = int.from_bytes(op["data"][24:32], "little")
+        return side & 0xFF, (side >> 10) & 0x7F, (side >> 9) & 1
+
+    for tile in (TILE, REMOTE_TILE, 0, 127):
+        op = await store(8, (1 << 39) | (tile << 32) | 0x1230)
+        expected = INCARNATION if tile == TILE else table_incarnation(tile)
+        assert op["strb"] == 0xFF00 and op["row"] == 0
+        assert stamp_of(op) == (expected, TILE, 1), f"stamp for tile {tile}: {stamp_of(op)}"
+
+    # Held at the crossbar while the table changes, the store takes the entry as it is when it issues
+    env.ready_prob = 0.0
+    response = remote(0x88)
+    task = cocotb.start_soon(store(8, response))
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    dut.inc_table_i.value = inc_table(1)
+    for _ in range(5):
+        await RisingEdge(dut.clk_i)
+    env.ready_prob = 1.0
+    op = await task
+    assert stamp_of(op)[0] == table_incarnation(REMOTE_TILE, 1), f"stamp {stamp_of(op)[0]:#x} read before issue"
+
+    # A store of row 1, or of another word, is no dequeue
+    op = await store(32 + 8, response)
+    assert op["data"][24:32] == bytes(8)
+    op = await store(16, response)
+    assert op["data"][24:32] == bytes(8)
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")

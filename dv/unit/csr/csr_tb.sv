@@ -38,6 +38,9 @@ module csr_tb
     input  logic                              inc_follow_read_i,
     input  logic        [          TileW-1:0] inc_follow_tile_i,
     output logic        [   IncarnationW-1:0] inc_follow_data_o,
+    input  logic                              inc_core_read_i,
+    input  logic        [          TileW-1:0] inc_core_tile_i,
+    output logic        [   IncarnationW-1:0] inc_core_data_o,
     output csr_config_t                       config_o,
     output logic                              scrub_enable_o,
     output logic        [ ScrubIntervalW-1:0] scrub_interval_o,
@@ -126,6 +129,9 @@ module csr_tb
       .inc_follow_read_i (inc_follow_read_i),
       .inc_follow_tile_i (inc_follow_tile_i),
       .inc_follow_data_o (inc_follow_data_o),
+      .inc_core_read_i   (inc_core_read_i),
+      .inc_core_tile_i   (inc_core_tile_i),
+      .inc_core_data_o   (inc_core_data_o),
       .config_o          (config_o)
   );
 

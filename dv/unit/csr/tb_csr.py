@@ -94,6 +94,8 @@ class Bench:
         dut.inc_read_tile_i.value = 0
         dut.inc_follow_read_i.value = 0
         dut.inc_follow_tile_i.value = 0
+        dut.inc_core_read_i.value = 0
+        dut.inc_core_tile_i.value = 0
         dut.lookup_addr.value = 0
         for name in SCRUB_INPUTS:
             getattr(dut, name).value = 0
@@ -131,6 +133,7 @@ class Bench:
                 reports=unpack_reports(int(dut.err_valid.value), int(dut.err_report.value)),
                 inc_read=int(dut.inc_read_tile_i.value) if int(dut.inc_read_i.value) else None,
                 inc_follow_read=int(dut.inc_follow_tile_i.value) if int(dut.inc_follow_read_i.value) else None,
+                inc_core_read=int(dut.inc_core_tile_i.value) if int(dut.inc_core_read_i.value) else None,
                 reconf_busy=int(dut.reconf_busy_i.value),
                 reconf_done=int(dut.reconf_done_i.value),
                 maint_busy=int(dut.maint_busy_i.value),
@@ -172,7 +175,11 @@ class Bench:
             if self.model.inc_follow_pending is not None:
                 got = int(dut.inc_follow_data_o.value)
                 expected = self.model.inc_follow_pending
-                assert got == expected, f"follow-on incarnation: got {got:#x}, expected {expected:#x}"
+                assert got == expected, f"NI-in stamp incarnation: got {got:#x}, expected {expected:#x}"
+            if self.model.inc_core_pending is not None:
+                got = int(dut.inc_core_data_o.value)
+                expected = self.model.inc_core_pending
+                assert got == expected, f"core port stamp incarnation: got {got:#x}, expected {expected:#x}"
             lookup_addr = int(dut.lookup_addr.value)
             got = int(dut.lookup_result.value)
             expected = self.model.art.lookup_packed(lookup_addr)
@@ -263,6 +270,8 @@ class Bench:
             dut.inc_read_tile_i.value = rng.randrange(128)
             dut.inc_follow_read_i.value = int(rng.random() < rate)
             dut.inc_follow_tile_i.value = rng.randrange(128)
+            dut.inc_core_read_i.value = int(rng.random() < rate)
+            dut.inc_core_tile_i.value = rng.randrange(128)
 
     async def lookups(self):
         dut = self.dut
@@ -515,7 +524,7 @@ async def scrub_registers(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def incarnation_table(dut):
     """Table writes and reads with NI-out reads taking priority over INC_TABLE_DATA, and the queue
-    follow-on port reading beside both."""
+    stamp ports of NI-in and the core port reading beside both."""
     bench = Bench(dut, 24)
     await bench.start()
     rng = bench.rng
@@ -529,7 +538,7 @@ async def incarnation_table(dut):
             await bench.write("INC_TABLE_DATA", rng.getrandbits(32), rng.randrange(16))
         await bench.read("INC_TABLE_DATA")
     bench.stop_tasks()
-    # NI-out and the follow-on port read the entry being written in the same cycle and see the new value
+    # NI-out and the stamp ports read the entry being written in the same cycle and see the new value
     for _ in range(40):
         tile = rng.randrange(128)
         await RisingEdge(dut.clk_i)
@@ -537,11 +546,14 @@ async def incarnation_table(dut):
         dut.inc_read_tile_i.value = tile
         dut.inc_follow_read_i.value = 1
         dut.inc_follow_tile_i.value = tile
+        dut.inc_core_read_i.value = 1
+        dut.inc_core_tile_i.value = tile
         await bench.write("INC_TABLE_INDEX", tile)
         await bench.write("INC_TABLE_DATA", rng.getrandbits(8))
     # NI-out reading every cycle holds the APB read off
     await RisingEdge(dut.clk_i)
     dut.inc_follow_read_i.value = 0
+    dut.inc_core_read_i.value = 0
     dut.inc_read_i.value = 1
     waits_before = bench.ready_low_cycles
     read = cocotb.start_soon(bench.read("INC_TABLE_DATA"))

@@ -406,7 +406,7 @@ async def test_random_with_reset(dut):
 
 # QUEUE FOLLOW-ON ENTRIES
 FOLLOW_DEPTH = 2
-FOLLOW_W = 116
+FOLLOW_W = 115
 
 
 class FollowModel:

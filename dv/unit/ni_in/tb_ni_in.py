@@ -442,8 +442,9 @@ class Traffic:
         offset = self.rng.randrange(256 - length + 1)
         return block + offset, length
 
-    def write(self, target, length, ack=0, core=0, **fields):
-        payload = bytes(self.rng.getrandbits(8) for _ in range(length))
+    def write(self, target, length, ack=0, core=0, payload=None, **fields):
+        if payload is None:
+            payload = bytes(self.rng.getrandbits(8) for _ in range(length))
         header = self.header(dict(opcode=WRITE, length=length - 1, target=target, ack_addr=ack,
                                   core=core, core_tag=self.next_tag(core)), fields)
         return build(header, payload, label="write")
@@ -840,12 +841,11 @@ async def remote_write_latency(dut):
 
 
 # QUEUE FOLLOW-ON
-FOLLOW_W = 116
+FOLLOW_W = 115
 
 
-def follow_record(addr, way, value, deliver=0, from_entry=0, failure=0, own_stamp=0, owner=DOMAIN):
-    return (deliver << 115 | from_entry << 114 | failure << 113 | own_stamp << 112 | addr << 72
-            | way << 68 | owner << 64 | value)
+def follow_record(addr, way, value, deliver=0, from_entry=0, failure=0, owner=DOMAIN):
+    return (deliver << 114 | from_entry << 113 | failure << 112 | addr << 72 | way << 68 | owner << 64 | value)
 
 
 def queue_entry(addr, incarnation, domain):
@@ -876,14 +876,22 @@ async def queue_follow_and_refusal(dut):
     bench.follow_ready_rate = 0.3
     bench.out_ready_rate = 0.6
 
-    # Requests: enqueues and dequeues from the network among plain writes with acknowledgments
+    # Requests: enqueues and dequeues from the network among plain writes with acknowledgments. A dequeue
+    # answering on its source tile keeps the header's stamp, one answering on this tile takes the own
+    # incarnation, and one answering on a third tile the table's entry for that tile.
     requests = []
+    stamps = {}
+    response_tiles = [OTHER, TILE, THIRD, OTHER]
     for number in range(12):
         requests.append(traffic.write(SPM_B + 64 * number, 40, ack=traffic.remote_ack()))
         if number % 3 == 0:
             requests.append(traffic.write(full_queue, 8, ack=traffic.remote_ack()))
         elif number % 3 == 1:
-            requests.append(traffic.write(open_queue + 8, 8, incarnation=0x40 + number))
+            tile = response_tiles[number // 3]
+            response = window(tile, 0x2000 + 8 * number)
+            requests.append(traffic.write(open_queue + 8, 8, incarnation=0x40 + number,
+                                          payload=response.to_bytes(8, "little")))
+            stamps[number] = {OTHER: 0x40 + number, TILE: INCARNATION, THIRD: table_incarnation(THIRD)}[tile]
         else:
             requests.append(traffic.write(open_queue, 8, core=1))
     # Follow-on records
@@ -892,25 +900,24 @@ async def queue_follow_and_refusal(dut):
     expected_deliveries = []
     other = window(OTHER, 0x2000)
     own = window(TILE, 0x8100)
-    # Body write of an item, and of a local core's parked read stamped with the own incarnation
+    # Body writes of an item and of parked reads, each entry written as its record holds it
     records.append(follow_record(SPM_A + 0x48, 1, 0xABCD))
     expected_ops.append((BOP_WRITE, SPM_A + 0x48, 0xFF00, 0xABCD))
-    records.append(follow_record(SPM_A + 0x50, 1, queue_entry(own, 0, 2), own_stamp=1))
+    records.append(follow_record(SPM_A + 0x50, 1, queue_entry(own, INCARNATION, 2)))
     expected_ops.append((BOP_WRITE, SPM_A + 0x50, 0xFF0000, queue_entry(own, INCARNATION, 2)))
-    # A parked read stamped here that answers to another tile takes the table's entry for that tile
     third = window(THIRD, 0x3000)
-    records.append(follow_record(SPM_A + 0x58, 1, queue_entry(third, 0, 2), own_stamp=1))
-    expected_ops.append((BOP_WRITE, SPM_A + 0x58, 0xFF000000, queue_entry(third, table_incarnation(THIRD), 2)))
+    records.append(follow_record(SPM_A + 0x58, 1, queue_entry(third, 0x5A, 2)))
+    expected_ops.append((BOP_WRITE, SPM_A + 0x58, 0xFF000000, queue_entry(third, 0x5A, 2)))
     # Dequeue meeting an item: the item is read from the body
     item_addr = SPM_A + 0x88
     records.append(follow_record(item_addr, 1, queue_entry(other, 0x21, 5), deliver=1))
     expected_ops.append((BOP_READ, item_addr, None, None))
     expected_deliveries.append((other, 0x21, 5, 0, row_word(memory, item_addr, 1), 0))
-    # The same with the stamp taken here from the table, for a local core or a core remote dequeue
+    # The stamp is the record's, whatever the table holds when the delivery is sent
     second_item = SPM_A + 0x90
-    records.append(follow_record(second_item, 1, queue_entry(other + 0x40, 0, 4), deliver=1, own_stamp=1))
+    records.append(follow_record(second_item, 1, queue_entry(other + 0x40, 0x24, 4), deliver=1))
     expected_ops.append((BOP_READ, second_item, None, None))
-    expected_deliveries.append((other + 0x40, table_incarnation(OTHER), 4, 0, row_word(memory, second_item, 1), 0))
+    expected_deliveries.append((other + 0x40, 0x24, 4, 0, row_word(memory, second_item, 1), 0))
     # Enqueue meeting a parked read: the parked entry is read from the body
     entry_addr = SPM_A + 0x1D8
     entry_value = queue_entry(own + 0x18, 0x33, 6)
@@ -923,14 +930,12 @@ async def queue_follow_and_refusal(dut):
     expected_ops.append((BOP_READ, entry_addr, None, None))
     expected_deliveries.append((own + 0x18, 0x33, 6, 0, 0x5151, 0))
     # Failure value of a queue full of parked reads, for a local core's dequeue
-    records.append(follow_record(open_queue + 16, 4, queue_entry(own + 0x20, 0, 3), deliver=1,
-                                 failure=1, own_stamp=1))
+    records.append(follow_record(open_queue + 16, 4, queue_entry(own + 0x20, INCARNATION, 3), deliver=1, failure=1))
     expected_ops.append((BOP_READ, open_queue + 16, None, None))
     expected_deliveries.append((own + 0x20, INCARNATION, 3, 1, 0x77, 0))
-    records.append(follow_record(open_queue + 16, 4, queue_entry(third + 0x28, 0, 3), deliver=1,
-                                 failure=1, own_stamp=1))
+    records.append(follow_record(open_queue + 16, 4, queue_entry(third + 0x28, 0x5B, 3), deliver=1, failure=1))
     expected_ops.append((BOP_READ, open_queue + 16, None, None))
-    expected_deliveries.append((third + 0x28, table_incarnation(THIRD), 3, 1, 0x77, 0))
+    expected_deliveries.append((third + 0x28, 0x5B, 3, 1, 0x77, 0))
     # An item in an uncorrectable row goes out poisoned; a parked read there is lost
     records.append(follow_record(bad_body + 8, 1, queue_entry(other + 8, 0x22, 5), deliver=1))
     expected_ops.append((BOP_READ, bad_body + 8, None, None))
@@ -976,7 +981,8 @@ async def queue_follow_and_refusal(dut):
     assert sum(side >> 8 & 1 for side in bench.reserved_sides) == 4, "ack used"
     assert sum(side >> 9 & 1 for side in bench.reserved_sides) == 4, "core"
     assert all(side >> 10 == OTHER for side in bench.reserved_sides), "source tile"
-    assert (0x40 + 1) in [side & 0x3FF for side in bench.reserved_sides]
+    for number, stamp in stamps.items():
+        assert bench.reserved_sides[number] & 0xFF == stamp, f"dequeue {number} stamped {bench.reserved_sides[number] & 0xFF:#x}"
     refused = [Header.unpack(f.data) for f in bench.out_flits if f.head]
     assert sum(h.failure and not h.error for h in refused) == 4, "full-queue refusals"
 

@@ -79,7 +79,6 @@ class Follow:
     deliver: int = 0
     from_entry: int = 0
     failure: int = 0
-    own_stamp: int = 0
     addr: int = 0
     way: int = 0
     owner: int = 0
@@ -87,10 +86,9 @@ class Follow:
 
     def pack(self):
         return (
-            self.deliver << 115
-            | self.from_entry << 114
-            | self.failure << 113
-            | self.own_stamp << 112
+            self.deliver << 114
+            | self.from_entry << 113
+            | self.failure << 112
             | self.addr << 72
             | self.way << 68
             | self.owner << 64
@@ -537,16 +535,14 @@ class TagModel:
         else:
             response = (op.data >> 64) & MASK40
             side = (op.data >> 192) & MASK64
-            # A response in any tile window. The stamp is taken here for a local core dequeue and for a
-            # packet that answers to another tile than its source; otherwise it is the packet's.
+            # A response in any tile window. The core port and NI-in stamp the dequeue as it issues and pass
+            # the stamp in the side word.
             ok = response >> 39 and (core or not (side >> 8) & 1)
-            stamp_here = core or (response >> 32) & 0x7F != (side >> 10) & 0x7F
-            stamp = 0 if stamp_here else side & 0xFF
+            stamp = side & 0xFF
             if not ok:
                 exp.resp = ERROR
                 return None
             follow.value = op.owner << 48 | stamp << 40 | (response & ~7)
-            follow.own_stamp = int(stamp_here)
             if count > 0:
                 follow.deliver = 1
                 follow.addr = entry_addr(head)
@@ -1559,22 +1555,22 @@ async def queue_replies_and_plain_words(dut):
 
 @cocotb.test()
 async def queue_dequeues_stamped_here(dut):
-    """A local core dequeue may answer to another tile, and a core remote dequeue is carried out: both are
-    stamped at this tile unless a core remote dequeue answers to its own source tile, whose stamp it
-    carries. A core remote dequeue with an ack address still breaks the line rule."""
+    """A local core dequeue may answer to another tile, and a core remote dequeue is carried out: each
+    parks with the stamp its side word carries, which the core port or NI-in took as the dequeue issued,
+    wherever it answers. A core remote dequeue with an ack address still breaks the line rule."""
     bank_set, way = 52, 3
     bench = await queue_setup(dut, 26, bank_set, way, 0)
     peer = 1 << 39 | 0x21 << 32 | 0x2000
     third = 1 << 39 | 0x44 << 32 | 0x3008
     core_side = 1 << 9 | 0x21 << 10
-    bench.push(dequeue(bank_set, way, peer, requester=CORE))
+    bench.push(dequeue(bank_set, way, peer, requester=CORE, side=core_side | 0x6A))
     bench.push(dequeue(bank_set, way, peer + 8, requester=NI_IN, side=core_side | 0x6B))
     bench.push(dequeue(bank_set, way, third, requester=NI_IN, side=core_side | 0x6C))
     bench.push(dequeue(bank_set, way, own_address(0x100), requester=NI_IN, side=core_side | 0x6D))
     bench.push(dequeue(bank_set, way, peer + 16, requester=NI_IN, side=core_side | 1 << 8 | 0x6E))
     await bench.drain()
-    stamps = [(follow.own_stamp, (follow.value >> 40) & 0xFF, follow.value & MASK40) for follow in bench.follows]
-    assert stamps == [(1, 0, peer), (0, 0x6B, peer + 8), (1, 0, third), (1, 0, own_address(0x100))]
+    stamps = [((follow.value >> 40) & 0xFF, follow.value & MASK40) for follow in bench.follows]
+    assert stamps == [(0x6A, peer), (0x6B, peer + 8), (0x6C, third), (0x6D, own_address(0x100))]
     assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -4
     assert bench.stats.resps.get(ERROR, 0) == 1
 
@@ -1583,7 +1579,7 @@ async def queue_dequeues_stamped_here(dut):
 async def queue_failure_keeps_stamp(dut):
     """Protocol model counterexample, reply to a third tile: reads from other tiles fill the ring with
     parked reads, then a network dequeue whose response address lies on a third tile gets the failure value
-    with its own domain, stamped at this tile because the response is not on the packet's source tile."""
+    with its own domain and the stamp NI-in gave it, because the response is not on the packet's source tile."""
     bank_set, way = 50, 2
     bench = await queue_setup(dut, 25, bank_set, way, 0)
     for n in range(8):
@@ -1595,8 +1591,8 @@ async def queue_failure_keeps_stamp(dut):
     bench.push(op)
     await bench.drain()
     failed = bench.follows[-1]
-    assert failed.deliver and failed.failure and failed.own_stamp
-    assert failed.value == 9 << 48 | (third & ~7)
+    assert failed.deliver and failed.failure
+    assert failed.value == 9 << 48 | stamp << 40 | (third & ~7)
     assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -8
 async def scrub_pass(bench, limit=20000):
     """Cycles until the scrubber has checked every row of the bank once more."""

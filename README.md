@@ -66,7 +66,7 @@ through `sw/include/scn_regs.h`.
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
   acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
   reads in the body, used by local and remote cores and by packets, with deliveries on the reply class to
-  any tile, stamped from a second read port of the incarnation table. Core ops that a line refuses are
+  any tile, stamped as the dequeue issues from read ports of the incarnation table of their own. Core ops that a line refuses are
   logged with the access's domain at the beat address.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
   words that stay uncorrectable under narrow stores, and write-backs that leave a row with a bad word
@@ -118,7 +118,7 @@ The test command used by CI is `bash .ci/run`.
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
 | cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,076,498 in all; region table 34,818; five units past the limit | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port, before the changes of this version | `make synth` |
-| layout of the register block at 128 KiB, both corners | every net routed, no DRC violation, no negative setup or hold slack | 20,210 cells, routed with 0 DRC violations, worst setup slack +20 ps, no setup or hold violation, before the second incarnation-table port | `make pnr PNR_UNITS=scn_csr_pnr` |
+| layout of the register block at 128 KiB, both corners | every net routed, no DRC violation, no negative setup or hold slack | 20,210 cells, routed with 0 DRC violations, worst setup slack +20 ps, no setup or hold violation, before the second and third incarnation-table ports | `make pnr PNR_UNITS=scn_csr_pnr` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.5% of lines, 99.3% of branches; 8 of 16 cover points missed | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
@@ -127,7 +127,7 @@ may be up to two cycles late.
 ## Known issues
 
 - The full-size cache build missed 360 MHz before placement by 468 ps at the slow corner in the last
-  `make synth` run, which was made before the memory-port isolator, the second incarnation-table port and
+  `make synth` run, which was made before the memory-port isolator, the second and third incarnation-table ports and
   the wider bank requests of this version. The failing endpoints lie in the core port (worst -468 ps) and
   NI-out (worst -334 ps): a core-port beat address through the region table lookup and the core-port decode
   into the write tracker, the reorder buffer, or NI-out's capture of a core remote op. The core port
@@ -137,7 +137,7 @@ may be up to two cycles late.
 - Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
   its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
   (53,767) and the core port (42,977). `make pnr` has routed one unit, the register block, and that run was
-  made before its second incarnation-table read port was added. The bank's layout wrapper leaves the tag
+  made before its second and third incarnation-table read ports were added. The bank's layout wrapper leaves the tag
   pipe's miss interface unconnected, so slang refuses it, and the register block's wrapper leaves the
   reconfiguration abort ports open. The region table and the bank have not been laid out, and the gate-level
   checks of a synthesized netlist (one top-level test, and leaving reset from X in Icarus) have not been
@@ -158,10 +158,8 @@ may be up to two cycles late.
   returns data, with no starvation bound.
 - DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
   transfers behind it, though not the others. The incarnation stamp of such a transfer is taken once.
-- A delivery stamped at the queue's tile reads its stamp when it is sent, so a delivery for a dequeue made
-  before its response tile was reset can land in that tile's new state once software has refreshed the
-  table (review row R41). A line may leave QUEUE while follow-on records of it are still pending, so a late
-  body write or delivery read can meet the core's new data (R36).
+- A line may leave QUEUE while follow-on records of it are still pending, so a late body write or delivery
+  read can meet the core's new data (review row R36).
 - Data errors found by a privileged core access of another domain are logged with the region owner's domain.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
