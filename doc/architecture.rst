@@ -253,7 +253,13 @@ none free, which also drops the younger core ops of the bank in X and T1, so two
 their order. NI-in reserves the entry a cycle before it issues any 8-byte WRITE of word 0 or 1 of a line, marks the
 op in its return tag, and T2 gives the entry back when the op turns out to be no queue op. A full queue
 answers error to the core and miss to NI-in, which NI-in sends as a failure ACK without the error flag.
-Leaving QUEUE with parked reads answers error, and so does a walk op on such a line.
+Leaving QUEUE with parked reads answers error, and so does a walk op on such a line. Each record names its
+descriptor line by way and set, and in T2 a control alias store or walk op on a QUEUE line asks the
+follow-on unit whether a record of that line waits in the bank's FIFO or in NI-in's engine. While one does,
+the store is nacked like a busy counter's and the walk op refused. The engine shows its record until the
+crossbar takes its body write from NI-in's port, or until its read is answered. The body write then
+waits in its bank's crossbar queue, and the bank's age order grants it before any core store that
+follows the answer of the state change.
 
 Errors in the pipeline
 ----------------------

@@ -310,9 +310,12 @@ contain.
        body write behind it; the core then makes the line SCRATCHPAD and writes its own data, and the late body
        write or delivery read meets the core's data.
      - data corruption
-     - Proposed: a store or walk op that takes a line out of QUEUE is retried while a follow-on record of that
-       line is pending. Not built, and listed as a known issue.
-     - not yet written
+     - Each follow-on record names its descriptor line. A control alias store that leaves QUEUE or sets it up
+       again is nacked and retried, and a walk op on the line refused and retried, while a record of the
+       line waits in the bank's follow-on FIFO or in NI-in's engine, which shows it until the crossbar takes
+       its body write or its read is answered.
+     - cache top ``QueueLeaveWithRecordsPending``; tag pipe ``queue_leave_records_pending``; event unit
+       ``test_follow_entries``; NI-in ``queue_follow_and_refusal``
    * - R37
      - The interface said both that a full queue is not logged and that refused core beats are logged, and did
        not give a core dequeue's answer at a queue full of parked reads, nor which failure value is sent.

@@ -890,6 +890,14 @@ the queue up again. With no read parked, a store that leaves QUEUE forgets the w
 entries stay as plain data. The reconfiguration walk treats a QUEUE line with parked reads like a busy
 counter: its op is refused and retried until no read is parked.
 
+A queue op leaves work behind it in the queue's tile: the body write of an enqueue or a parked read, and
+the row read of a delivery. A store that leaves QUEUE or sets the queue up again waits, and is retried,
+while such work of an earlier op on the line is still to be done. Once it answers, every earlier body
+write is in the body and every earlier delivery has read its entry, so neither meets the data that the
+core or a new queue puts there next. The walk's op on such a line is refused and retried the same way.
+Work can wait behind a delivery that the reply output holds, so the store waits as long as the output
+is held.
+
 A line that leaves COUNTER frees its slot. While the slot has pending fires, a notification drain in
 progress, or an add that has not finished its zero test, the store waits (it is retried until the slot is
 idle) and then takes effect.
@@ -1460,6 +1468,9 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - the store waits and is retried; later core beats of its bank wait behind it (see Ordering)
    * - control alias store and ops on the same line
      - grant order; ops before it see the old state, ops after it the new state
+   * - leaving QUEUE, or setting it up again, while earlier queue ops of the line have a body write or a
+       delivery read still to do
+     - the store waits until that work is done (see Control alias)
    * - leaving COUNTER while the counter has pending fires, a drain, or an add in its zero test
      - the store waits until the slot is idle, so every crossing fires and notifies with the line's addresses
    * - counter slot claims from several banks in one cycle

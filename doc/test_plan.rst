@@ -731,6 +731,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        forgetting them, and leaving with items waiting, which stay in the body as plain data
      - directed
      - exists, ``dv/top/tb_queue_top.py`` ``QueueLeave``
+   * - TOP-QUEUE-LEAVE-PENDING
+     - with the reply output given no credit, a delivery read and an enqueue's body write wait behind a held
+       delivery; a control alias store to SCRATCHPAD waits until they are done, then the core's own data
+       over the body stays and the deliveries carry the items
+     - directed
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueLeaveWithRecordsPending``; in the tag pipe
+       ``queue_leave_records_pending``, in the event unit ``test_follow_entries`` (pending queries), in
+       NI-in ``queue_follow_and_refusal`` (the engine's line)
    * - TOP-COUNTER-LEAVE
      - a zero crossing while the transfer table is full, then an immediate state change of the counter line
      - directed

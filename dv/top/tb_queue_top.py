@@ -381,6 +381,53 @@ class QueueLeave(QueueTest):
 
 
 @pyuvm.test()
+class QueueLeaveWithRecordsPending(QueueTest):
+    """Review row R36: with the reply output given no credit, a delivery is stuck and a dequeue's delivery
+    read and an enqueue's body write wait behind it. The core then makes the line SCRATCHPAD and writes its own
+    data over the body. The store waits until the records are done, so the late read delivers the item and
+    the late write never meets the core's data."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        queue = QUEUE_BASE + 0xC00
+        await self.make_queue(queue, 1)
+        for index in range(10):
+            await self.store_word(queue, 0xC0_0000 + index)
+
+        # Deliveries to peer 10 fill the output's credit, the next one sticks in NI-in, and records queue up
+        link = env.network.links[TILE_ID]
+        link.blocked = True
+        peer_slots = [tile_window(10) + 0x3000 + 8 * index for index in range(6)]
+        for slot in peer_slots:
+            answer = await self.store_word(queue + 8, slot)
+            assert answer.resp == OKAY
+        answer = await self.store_word(queue, 0xC1_0000)
+        assert answer.resp == OKAY
+        await ClockCycles(env.dut.clk_i, 50)
+
+        leave = cocotb.start_soon(self.store_word(queue | ALIAS, ST_SCRATCHPAD))
+        await ClockCycles(env.dut.clk_i, 200)
+        waited = not leave.done()
+        link.blocked = False
+        answer = await leave
+        assert answer.resp == OKAY
+        assert waited, "the line left QUEUE while follow-on records of it were pending"
+
+        # The body is plain data now; the core's own data must stay
+        body = queue + 64
+        for index in range(16):
+            await self.store_word(body + 8 * index, 0xD0_0000 + index)
+        await ClockCycles(env.dut.clk_i, 100)
+        await self.read(body, 128)
+        await self.read(queue | ALIAS, 8, size=3)
+        await env.check_sent()
+        assert await env.regs.read(reg.ERR_STATUS) == 0
+        await env.settle()
+
+
+@pyuvm.test()
 class ReplyToQueueWord(QueueTest):
     """TOP-REPLY-QUEUE, review row R7: RDATAs and queue deliveries aimed at queue and command words are dropped,
     logged as dropped replies and credit nothing; nothing leaves the tile because of them."""

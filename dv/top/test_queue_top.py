@@ -10,6 +10,7 @@ TESTS = [
     "QueueAtRegionEnd",
     "QueueWordRules",
     "QueueLeave",
+    "QueueLeaveWithRecordsPending",
     "QueueWrap",
     "QueueFull",
     "ReplyToQueueWord",

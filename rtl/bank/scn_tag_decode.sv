@@ -25,6 +25,7 @@ module scn_tag_decode
     input logic                    busy_i,
     input logic                    xfer_grant_i,
     input logic                    follow_grant_i,
+    input logic                    follow_pending_i,  // a follow-on record of this line waits
 
     // Miss unit view and replacement state of the set
     input mshr_view_t [MshrsPerBank-1:0] mshr_i,
@@ -212,10 +213,12 @@ module scn_tag_decode
   logic        queue_follow;
   logic        queue_full;
   logic        queue_parked;
+  logic        queue_follows;  // a follow-on record of the line waits
   logic        queue_reserved;
 
   assign queue_meta = queue_meta_t'(current.tag);
   assign queue_parked = (current.state == StQueue) && (queue_meta.count < 0);
+  assign queue_follows = (current.state == StQueue) && follow_pending_i;
   assign queue_reserved = (requester_i == ReqNiIn) && !req_i.rtag[NiInReplyTagBit]
       && req_i.rtag[NiInQueueTagBit];
 
@@ -365,7 +368,7 @@ module scn_tag_decode
             end
           end else if (current.state inside {StDirty, StEvicting}) begin
             resp = BrspError;
-          end else if (queue_parked) begin
+          end else if (queue_parked || queue_follows) begin
             resp = BrspError;
           end else if ((current.state == StCounter) && slot_busy) begin
             resp = BrspError;
@@ -381,7 +384,7 @@ module scn_tag_decode
           if (current_poison) begin
             next.state = StInvalid;
             next.tag   = '0;
-          end else if (((current.state == StCounter) && slot_busy) || queue_parked) begin
+          end else if (((current.state == StCounter) && slot_busy) || queue_parked || queue_follows) begin
             resp = BrspError;
           end else if (state_locked(current.state)) begin
             slot_free_o = (current.state == StCounter);
@@ -560,6 +563,8 @@ module scn_tag_decode
           end else if (queue_parked && (alias_state != StQueue)) begin
             // Parked reads are finished requests that only the queue can answer.
             resp = BrspError;
+          end else if (queue_follows) begin
+            nack = 1'b1;
           end else if (alias_state == StCounter) begin
             slot_claim_o = 1'b1;
             if (slot_grant_i) begin

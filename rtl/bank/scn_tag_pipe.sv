@@ -282,6 +282,7 @@ module scn_tag_pipe
       .busy_i             (event_port.busy),
       .xfer_grant_i       (event_port.xfer_grant),
       .follow_grant_i     (event_port.follow_grant),
+      .follow_pending_i   (event_port.follow_pending),
       .mshr_i             (miss.view),
       .wb_free_i          (miss.wb_free),
       .wb_tag_i           (miss.wb_tag),
@@ -314,6 +315,10 @@ module scn_tag_pipe
   );
 
   assign port.nack = nack;
+
+  // Locked lines are named by the way in the op, so the query needs no tag compare.
+  assign event_port.follow_query_way = t2_req.way;
+  assign event_port.follow_query_set = t2_req.bank_set;
 
   // T2 SCRUB CHECK
   // Only rows of valid lines are checked, because the cache build keeps stale rows of invalid lines.

@@ -18,7 +18,8 @@ module scn_queue_checker
     input logic follow_grant_i,
     input logic follow_push_i,
     input queue_follow_t follow_record_i,
-    input logic follow_release_i
+    input logic follow_release_i,
+    input logic follow_pending_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -109,6 +110,13 @@ module scn_queue_checker
       ? (follow_record_i.addr == line_i + PaddrW'(QueueFailureWord * 8))
       : ((follow_record_i.addr >= line_i + PaddrW'(LineBytes)) && (follow_record_i.addr < body_end)))))
   else $error("queue: follow-on record at %h outside the body of %h", follow_record_i.addr, line_i);
+
+  // A late body write or delivery read must never meet the line's next use.
+  a_leave_settled :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      (pass && !current_poison_i && (current_i.state == StQueue)
+      && (t2_req_i.op inside {BopCtrlWrite, BopMaint}) && (next_i != current_i)) |-> !follow_pending_i)
+  else $error("queue: line changed while a follow-on record of it was pending");
 
   a_push_passes :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -214,5 +222,6 @@ bind scn_tag_pipe scn_queue_checker u_queue_checker (
     .follow_grant_i  (event_port.follow_grant),
     .follow_push_i   (event_port.follow_push),
     .follow_record_i (event_port.follow_record),
-    .follow_release_i(event_port.follow_release)
+    .follow_release_i(event_port.follow_release),
+    .follow_pending_i(event_port.follow_pending)
 );

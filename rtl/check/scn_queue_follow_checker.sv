@@ -14,6 +14,7 @@ module scn_queue_follow_checker
     input logic          [NumBanks-1:0] pop_i,
     input logic          [  CountW-1:0] free_i       [NumBanks],
     input logic          [  CountW-1:0] used_i       [NumBanks],
+    input logic          [   Depth-1:0] live_i       [NumBanks],
     input logic                         valid_i,
     input queue_follow_t                record_i,
     input logic                         ready_i
@@ -54,6 +55,12 @@ module scn_queue_follow_checker
     assert property (@(posedge clk_i) disable iff (!checks_on) pop_i[bank] |-> (used_i[bank] != '0))
     else $error("follow-on: bank %0d popped while empty", bank);
 
+    a_live_entries :
+    assert property (@(posedge clk_i) disable iff (!checks_on) $countones(
+        live_i[bank]
+    ) == int'(used_i[bank]))
+    else $error("follow-on: bank %0d marks entries live that its count does not hold", bank);
+
     a_release_held :
     assert property (@(posedge clk_i) disable iff (!checks_on)
         release_i[bank] |-> ((int'(free_i[bank]) + int'(used_i[bank])) < Depth))
@@ -83,6 +90,7 @@ bind scn_queue_follow scn_queue_follow_checker u_checker (
     .pop_i        (pop),
     .free_i       (free_q),
     .used_i       (used_q),
+    .live_i       (live_q),
     .valid_i      (valid_o),
     .record_i     (record_o),
     .ready_i      (ready_i)

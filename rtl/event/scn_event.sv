@@ -15,26 +15,29 @@ module scn_event
 
   // BANK SIGNALS
   logic          [    NumBanks-1:0] claim;
-  logic          [      PaddrW-1:0] claim_line     [NumBanks];
+  logic          [      PaddrW-1:0] claim_line      [NumBanks];
   logic          [    NumBanks-1:0] claim_grant;
   logic          [    NumBanks-1:0] release_valid;
-  logic          [CounterSlotW-1:0] release_slot   [NumBanks];
-  logic          [CounterSlotW-1:0] busy_slot      [NumBanks];
+  logic          [CounterSlotW-1:0] release_slot    [NumBanks];
+  logic          [CounterSlotW-1:0] busy_slot       [NumBanks];
   logic          [    NumBanks-1:0] table_busy;
   logic          [    NumBanks-1:0] xfer_request;
   logic          [    NumBanks-1:0] xfer_grant;
   logic          [    NumBanks-1:0] fire;
-  logic          [CounterSlotW-1:0] fire_slot      [NumBanks];
+  logic          [CounterSlotW-1:0] fire_slot       [NumBanks];
   logic          [    NumBanks-1:0] command_valid;
   logic          [    NumBanks-1:0] command_poison;
-  command_t                         command        [NumBanks];
+  command_t                         command         [NumBanks];
   logic          [CounterSlotW-1:0] free_slot;
   logic                             none_free;
   logic          [    NumBanks-1:0] follow_claim;
   logic          [    NumBanks-1:0] follow_grant;
   logic          [    NumBanks-1:0] follow_push;
-  queue_follow_t                    follow_record  [NumBanks];
+  queue_follow_t                    follow_record   [NumBanks];
   logic          [    NumBanks-1:0] follow_release;
+  logic          [        WayW-1:0] follow_query_way[NumBanks];
+  logic          [    BankSetW-1:0] follow_query_set[NumBanks];
+  logic          [    NumBanks-1:0] follow_pending;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic add_busy;
@@ -67,6 +70,9 @@ module scn_event
     assign follow_record[bank] = pipes[bank].follow_record;
     assign follow_release[bank] = pipes[bank].follow_release;
     assign pipes[bank].follow_grant = follow_grant[bank];
+    assign follow_query_way[bank] = pipes[bank].follow_query_way;
+    assign follow_query_set[bank] = pipes[bank].follow_query_set;
+    assign pipes[bank].follow_pending = follow_pending[bank];
   end
 
   // COUNTER SLOT CLAIMS
@@ -183,12 +189,18 @@ module scn_event
       .push_i         (follow_push),
       .record_i       (follow_record),
       .release_i      (follow_release),
+      .query_way_i    (follow_query_way),
+      .query_set_i    (follow_query_set),
+      .pending_o      (follow_pending),
       .reserve_i      (follow.reserve),
       .reserve_bank_i (follow.reserve_bank),
       .reserve_ready_o(follow.reserve_ready),
       .valid_o        (follow.valid),
       .record_o       (follow.record),
-      .ready_i        (follow.ready)
+      .ready_i        (follow.ready),
+      .engine_busy_i  (follow.engine_busy),
+      .engine_way_i   (follow.engine_way),
+      .engine_set_i   (follow.engine_set)
   );
 
 endmodule

@@ -9,8 +9,11 @@ module scn_queue_follow
     input  logic          [NumBanks-1:0] claim_i,
     output logic          [NumBanks-1:0] grant_o,
     input  logic          [NumBanks-1:0] push_i,
-    input  queue_follow_t                record_i [NumBanks],
+    input  queue_follow_t                record_i   [NumBanks],
     input  logic          [NumBanks-1:0] release_i,
+    input  logic          [    WayW-1:0] query_way_i[NumBanks],
+    input  logic          [BankSetW-1:0] query_set_i[NumBanks],
+    output logic          [NumBanks-1:0] pending_o,
 
     // NI-in reservations
     input  logic             reserve_i,
@@ -20,7 +23,12 @@ module scn_queue_follow
     // Drain
     output logic          valid_o,
     output queue_follow_t record_o,
-    input  logic          ready_i
+    input  logic          ready_i,
+
+    // Record held by NI-in
+    input logic            engine_busy_i,
+    input logic [WayW-1:0] engine_way_i,
+    input logic [SetW-1:0] engine_set_i
 );
 
   localparam int unsigned Depth = QueueFollowDepth;
@@ -33,7 +41,8 @@ module scn_queue_follow
   logic          [  CountW-1:0] used_q      [NumBanks];
   logic          [  IndexW-1:0] head_q      [NumBanks];
   logic          [  IndexW-1:0] tail_q      [NumBanks];
-  queue_follow_t                store_q     [NumBanks] [Depth];
+  logic          [   Depth-1:0] live_q      [NumBanks];  // entry holds a record
+  queue_follow_t                store_q     [NumBanks]                          [Depth];
   logic          [NumBanks-1:0] reserve_hit;
   logic          [NumBanks-1:0] nonempty;
   logic          [NumBanks-1:0] pick;
@@ -53,7 +62,10 @@ module scn_queue_follow
         used_q[bank] <= '0;
         head_q[bank] <= '0;
         tail_q[bank] <= '0;
+        live_q[bank] <= '0;
       end else begin
+        live_q[bank] <= (live_q[bank] | (Depth'(push_i[bank]) << tail_q[bank]))
+            & ~(Depth'(pop[bank]) << head_q[bank]);
         free_q[bank] <= free_q[bank] - CountW'(reserve_hit[bank]) - CountW'(grant_o[bank])
             + CountW'(release_i[bank]) + CountW'(pop[bank]);
         used_q[bank] <= used_q[bank] + CountW'(push_i[bank]) - CountW'(pop[bank]);
@@ -71,6 +83,26 @@ module scn_queue_follow
         store_q[bank][tail_q[bank]] <= record_i[bank];
       end
     end
+  end
+
+  // PENDING RECORDS
+  // A line may leave QUEUE only once no record of it waits here or in NI-in, so a late body write or
+  // delivery read never meets what the line holds next. A pipe asks in T2 for its own line.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_pending
+    logic [ SetW-1:0] query_line;
+    logic [Depth-1:0] held;
+    logic             engine_hit;
+
+    assign query_line = {query_set_i[bank], BankW'(bank)};
+
+    for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+      assign held[entry] = live_q[bank][entry] && (store_q[bank][entry].way == query_way_i[bank])
+          && (store_q[bank][entry].line_set == query_line);
+    end
+
+    assign engine_hit = engine_busy_i && (engine_way_i == query_way_i[bank])
+        && (engine_set_i == query_line);
+    assign pending_o[bank] = |held || engine_hit;
   end
 
   // DRAIN

@@ -157,6 +157,7 @@ module scn_queue_rule
   assign entry_addr = line_i + PaddrW'(LineBytes) + PaddrW'({slot, 3'b000});
 
   assign record_o = '{
+          line_set: line_i[SetLsb+:SetW],
           deliver: deliver,
           from_entry: from_entry,
           failure: failure,

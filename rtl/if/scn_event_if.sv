@@ -28,6 +28,11 @@ interface scn_event_if;
   queue_follow_t follow_record;
   logic follow_release;  // NI-in entry reserved and not used
 
+  // T2: does a follow-on record of this line wait in the bank's FIFO or in NI-in
+  logic [WayW-1:0] follow_query_way;
+  logic [BankSetW-1:0] follow_query_set;
+  logic follow_pending;
+
   modport pipe(
       output slot_claim,
       input slot_grant,
@@ -44,7 +49,10 @@ interface scn_event_if;
       input follow_grant,
       output follow_push,
       output follow_record,
-      output follow_release
+      output follow_release,
+      output follow_query_way,
+      output follow_query_set,
+      input follow_pending
   );
   modport event_unit(
       input slot_claim,
@@ -62,6 +70,9 @@ interface scn_event_if;
       output follow_grant,
       input follow_push,
       input follow_record,
-      input follow_release
+      input follow_release,
+      input follow_query_way,
+      input follow_query_set,
+      output follow_pending
   );
 endinterface

@@ -12,13 +12,21 @@ interface scn_queue_follow_if;
   queue_follow_t             record;
   logic                      ready;
 
+  // Descriptor line of the record NI-in works on, until its bank op has been taken or answered
+  logic                      engine_busy;
+  logic          [ WayW-1:0] engine_way;
+  logic          [ SetW-1:0] engine_set;
+
   modport event_unit(
       input reserve,
       input reserve_bank,
       output reserve_ready,
       output valid,
       output record,
-      input ready
+      input ready,
+      input engine_busy,
+      input engine_way,
+      input engine_set
   );
   modport ni_in(
       output reserve,
@@ -26,6 +34,9 @@ interface scn_queue_follow_if;
       input reserve_ready,
       input valid,
       input record,
-      output ready
+      output ready,
+      output engine_busy,
+      output engine_way,
+      output engine_set
   );
 endinterface

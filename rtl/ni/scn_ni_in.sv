@@ -146,6 +146,17 @@ module scn_ni_in
   assign bank_req.bank  = port_bank_q[0];
   assign bank_req.req   = port_req_q[0];
 
+  // A follow-on op stays pending at its descriptor line until the crossbar takes it from here.
+  logic [1:0] port_follow;
+  logic       follow_in_port;
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_port_follow
+    assign port_follow[entry] = (port_count_q > 2'(entry)) && port_req_q[entry].rtag[NiInReplyTagBit]
+        && port_req_q[entry].rtag[NiInFollowTagBit];
+  end
+
+  assign follow_in_port = |port_follow;
+
   // Responses go back by the class bit of the return tag, then by the follow-on bit.
   logic request_rsp;
   logic reply_rsp;
@@ -209,10 +220,14 @@ module scn_ni_in
       .record_valid_i(follow.valid),
       .record_i      (follow.record),
       .record_ready_o(follow.ready),
+      .busy_o        (follow.engine_busy),
+      .busy_way_o    (follow.engine_way),
+      .busy_set_o    (follow.engine_set),
       .op_valid_o    (follow_op_valid),
       .op_bank_o     (follow_op_bank),
       .op_req_o      (follow_op),
       .op_taken_i    (follow_op_taken),
+      .op_held_i     (follow_in_port),
       .rsp_valid_i   (follow_rsp),
       .rsp_i         (bank_rsp.rsp),
       .out_valid_o   (follow_out_valid),

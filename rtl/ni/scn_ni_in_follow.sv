@@ -11,11 +11,17 @@ module scn_ni_in_follow
     input  queue_follow_t record_i,
     output logic          record_ready_o,
 
+    // Descriptor line of the record in work
+    output logic            busy_o,
+    output logic [WayW-1:0] busy_way_o,
+    output logic [SetW-1:0] busy_set_o,
+
     // Bank ops
     output logic                  op_valid_o,
     output logic      [BankW-1:0] op_bank_o,
     output bank_req_t             op_req_o,
     input  logic                  op_taken_i,
+    input  logic                  op_held_i,   // a taken op still waits in NI-in's port
 
     // Bank responses of follow-on ops
     input logic      rsp_valid_i,
@@ -36,6 +42,7 @@ module scn_ni_in_follow
   typedef enum logic [2:0] {
     FollowIdle,
     FollowIssue,
+    FollowLeave,
     FollowWait,
     FollowHead,
     FollowData
@@ -48,7 +55,11 @@ module scn_ni_in_follow
   logic                      poison_q;
 
   // RECORD
+  // The record counts as pending until the crossbar takes its body write, or its read is answered.
   assign record_ready_o = (state_q == FollowIdle);
+  assign busy_o = (state_q == FollowIssue) || (state_q == FollowLeave) || (state_q == FollowWait);
+  assign busy_way_o = record_q.way;
+  assign busy_set_o = record_q.line_set;
 
   // BANK OP
   logic [WordSelW-1:0] word;
@@ -133,7 +144,12 @@ module scn_ni_in_follow
         end
         FollowIssue: begin
           if (op_taken_i) begin
-            state_q <= record_q.deliver ? FollowWait : FollowIdle;
+            state_q <= record_q.deliver ? FollowWait : FollowLeave;
+          end
+        end
+        FollowLeave: begin
+          if (!op_held_i) begin
+            state_q <= FollowIdle;
           end
         end
         FollowWait: begin

@@ -138,6 +138,7 @@ package scn_pkg;
 
   // Follow-on work of a queue op: a body write, or a row read that ends in a delivery
   typedef struct packed {
+    logic [SetW-1:0]    line_set;    // descriptor line, with way
     logic               deliver;
     logic               from_entry;  // read word is a parked read; value is the item
     logic               failure;     // delivery of the failure value

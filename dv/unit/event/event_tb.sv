@@ -40,6 +40,12 @@ module event_tb
     input  logic [                      NumBanks-1:0] follow_push,
     input  logic [NumBanks*$bits(queue_follow_t)-1:0] follow_record,
     input  logic [                      NumBanks-1:0] follow_release,
+    input  logic [                 NumBanks*WayW-1:0] follow_query_way,
+    input  logic [             NumBanks*BankSetW-1:0] follow_query_set,
+    output logic [                      NumBanks-1:0] follow_pending,
+    input  logic                                      engine_busy,
+    input  logic [                          WayW-1:0] engine_way,
+    input  logic [                          SetW-1:0] engine_set,
     input  logic                                      reserve,
     input  logic [                         BankW-1:0] reserve_bank,
     output logic                                      reserve_ready,
@@ -88,6 +94,9 @@ module event_tb
     assign pipes[bank].follow_record = queue_follow_t'(follow_record[bank*FollowW+:FollowW]);
     assign pipes[bank].follow_release = follow_release[bank];
     assign follow_grant[bank] = pipes[bank].follow_grant;
+    assign pipes[bank].follow_query_way = follow_query_way[bank*WayW+:WayW];
+    assign pipes[bank].follow_query_set = follow_query_set[bank*BankSetW+:BankSetW];
+    assign follow_pending[bank] = pipes[bank].follow_pending;
 
     assign banks[bank].add_d1 = add_d1[bank];
     assign banks[bank].add_d1_slot = add_d1_slot[bank*CounterSlotW+:CounterSlotW];
@@ -131,6 +140,9 @@ module event_tb
   assign drain_valid = follow.valid;
   assign drain_record = follow.record;
   assign follow.ready = drain_ready;
+  assign follow.engine_busy = engine_busy;
+  assign follow.engine_way = engine_way;
+  assign follow.engine_set = engine_set;
 
   assign err_valid = err.valid;
   assign err_cls = err.report.cls;

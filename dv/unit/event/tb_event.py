@@ -406,7 +406,14 @@ async def test_random_with_reset(dut):
 
 # QUEUE FOLLOW-ON ENTRIES
 FOLLOW_DEPTH = 2
-FOLLOW_W = 115
+SET_W = 9  # full size
+FOLLOW_W = SET_W + 115
+WAY_LSB, LINE_SET_LSB = 68, 115
+
+
+def record_line(record):
+    """(way, set) of a record's descriptor line."""
+    return (record >> WAY_LSB) & 0xF, record >> LINE_SET_LSB
 
 
 class FollowModel:
@@ -418,6 +425,11 @@ class FollowModel:
         self.fifo = [[] for _ in range(NUM_BANKS)]
         self.start = 0
         self.held = None
+
+    def pending(self, bank, way, bank_set, engine):
+        """A record of the line {way, set} waits in the bank's FIFO or in NI-in's engine."""
+        line = (way, bank_set << 3 | bank)
+        return any(record_line(record) == line for record in self.fifo[bank]) or engine == line
 
     def step(self, claim, push, records, release, reserve, reserve_bank, ready):
         reserve_ready = self.free[reserve_bank] > 0
@@ -443,10 +455,27 @@ class FollowModel:
         return grant, reserve_ready, shown
 
 
-async def follow_cycle(bench, follow, claim, push, records, release, reserve, reserve_bank, ready):
+async def follow_cycle(bench, follow, claim, push, records, release, reserve, reserve_bank, ready, engine=None):
     dut = bench.dut
+    rng = bench.query_rng
     await RisingEdge(dut.clk_i)
     bench.drive(EventInputs())
+    # Each pipe asks for a line, often one of its own records or the engine's
+    queries = []
+    for bank in range(NUM_BANKS):
+        known = [record_line(record) for record in follow.fifo[bank]]
+        if engine is not None and engine[1] & 7 == bank:
+            known.append(engine)
+        if known and rng.random() < 0.6:
+            way, line_set = rng.choice(known)
+            queries.append((way, line_set >> 3))
+        else:
+            queries.append((rng.randrange(16), rng.randrange(1 << (SET_W - 3))))
+    dut.follow_query_way.value = pack([way for way, _ in queries], 4)
+    dut.follow_query_set.value = pack([bank_set for _, bank_set in queries], SET_W - 3)
+    dut.engine_busy.value = int(engine is not None)
+    dut.engine_way.value = 0 if engine is None else engine[0]
+    dut.engine_set.value = 0 if engine is None else engine[1]
     dut.follow_claim.value = pack(claim, 1)
     dut.follow_push.value = pack(push, 1)
     dut.follow_record.value = pack(records, FOLLOW_W)
@@ -455,6 +484,9 @@ async def follow_cycle(bench, follow, claim, push, records, release, reserve, re
     dut.reserve_bank.value = reserve_bank
     dut.drain_ready.value = int(ready)
     await FallingEdge(dut.clk_i)
+    pending = [int(follow.pending(bank, way, bank_set, engine)) for bank, (way, bank_set) in enumerate(queries)]
+    assert int(dut.follow_pending.value) == pack(pending, 1), f"pending records {pending}"
+    bench.pending_hits += sum(pending)
     grant, reserve_ready, shown = follow.step(claim, push, records, release, reserve, reserve_bank, ready)
     assert int(dut.follow_grant.value) == pack(grant, 1), "follow-on grant"
     assert int(dut.reserve_ready.value) == int(reserve_ready), "reservation ready"
@@ -469,6 +501,8 @@ async def test_follow_entries(dut):
     """Follow-on entries split per bank: a core claim and an NI-in reservation never take more than
     the bank holds, records drain in each bank's order, and unused reservations come back."""
     bench = await start(dut, 11)
+    bench.query_rng = random.Random(12)
+    bench.pending_hits = 0
     follow = FollowModel()
     rng = random.Random(11)
     zero = [0] * NUM_BANKS
@@ -493,6 +527,7 @@ async def test_follow_entries(dut):
     # Random traffic: pipes push with their claim, reservations push or release later.
     held = [0] * NUM_BANKS
     pushed = 0
+    taken = None
     for cycle in range(3000):
         claim = [int(rng.random() < 0.3) for _ in range(NUM_BANKS)]
         reserve = rng.random() < 0.3
@@ -517,7 +552,12 @@ async def test_follow_entries(dut):
                 release[bank] = 0
         records = [rng.getrandbits(FOLLOW_W) if push[bank] else 0 for bank in range(NUM_BANKS)]
         pushed += sum(push)
-        await follow_cycle(bench, follow, claim, push, records, release, reserve, reserve_bank, ready)
+        # NI-in works on the record it took last, the descriptor line in the record
+        engine = record_line(taken) if taken is not None and rng.random() < 0.7 else None
+        _, _, shown = await follow_cycle(bench, follow, claim, push, records, release, reserve, reserve_bank, ready,
+                                         engine)
+        if shown is not None and ready:
+            taken = shown
         for bank in range(NUM_BANKS):
             held[bank] += hit[bank]
     for bank in range(NUM_BANKS):
@@ -530,3 +570,4 @@ async def test_follow_entries(dut):
         await follow_cycle(bench, follow, zero, zero, zero, zero, 0, 0, 1)
     assert follow.free == [FOLLOW_DEPTH] * NUM_BANKS, "entries lost"
     assert pushed > 500, f"only {pushed} records pushed"
+    assert bench.pending_hits > 200, f"only {bench.pending_hits} queries met a pending record"

@@ -66,6 +66,9 @@ module ni_in_tb
     input  logic                             follow_valid,
     input  logic [$bits(queue_follow_t)-1:0] follow_record,
     output logic                             follow_ready,
+    output logic                             engine_busy,
+    output logic [                 WayW-1:0] engine_way,
+    output logic [                 SetW-1:0] engine_set,
 
     output logic                  err_valid,
     output logic [           3:0] err_cls,
@@ -146,6 +149,9 @@ module ni_in_tb
   assign core_data = core_reply.data;
 
   assign follow_reserve = follow.reserve;
+  assign engine_busy = follow.engine_busy;
+  assign engine_way = follow.engine_way;
+  assign engine_set = follow.engine_set;
   assign follow_reserve_bank = follow.reserve_bank;
   assign follow.reserve_ready = follow_reserve_ready;
   assign follow.valid = follow_valid;

@@ -124,6 +124,7 @@ class Bench:
         self.reply_in_stalls = 0
         self.reservations = []
         self.reserved_sides = []
+        self.engine_lines = []
         self.reserved_used = 0
         self.follow_queue = deque()
         self.seen_follow_ops = []
@@ -282,6 +283,9 @@ class Bench:
         if rtag >> 7 and (rtag >> 5) & 1:
             track = ("follow", None)
             self.seen_follow_ops.append((op, rtag & 1))
+            # The record counts as pending for its descriptor line while its op is offered
+            assert int(dut.engine_busy.value) == 1, "follow-on op taken while the engine shows no record"
+            self.engine_lines.append((int(dut.engine_way.value), int(dut.engine_set.value)))
         elif rtag >> 7:
             if op.op == BOP_ACK_ADD:
                 self.seen_adds.append((op, list(self.reply_write_done)))
@@ -841,11 +845,13 @@ async def remote_write_latency(dut):
 
 
 # QUEUE FOLLOW-ON
-FOLLOW_W = 115
+SET_W = 9  # full size
+FOLLOW_W = SET_W + 115
 
 
-def follow_record(addr, way, value, deliver=0, from_entry=0, failure=0, owner=DOMAIN):
-    return (deliver << 114 | from_entry << 113 | failure << 112 | addr << 72 | way << 68 | owner << 64 | value)
+def follow_record(addr, way, value, deliver=0, from_entry=0, failure=0, owner=DOMAIN, line_set=0):
+    return (line_set << 115 | deliver << 114 | from_entry << 113 | failure << 112 | addr << 72 | way << 68
+            | owner << 64 | value)
 
 
 def queue_entry(addr, incarnation, domain):
@@ -942,6 +948,8 @@ async def queue_follow_and_refusal(dut):
     expected_deliveries.append((other + 8, 0x22, 5, 0, None, 1))
     records.append(follow_record(bad_body + 16, 1, 0x99, deliver=1, from_entry=1))
     expected_ops.append((BOP_READ, bad_body + 16, None, None))
+    # Each record names a descriptor line of its own, which the engine shows while its op is offered
+    records = [record | (0x21 + index) << 115 for index, record in enumerate(records)]
     bench.follow_queue.extend(records)
 
     model = model_for(memory, requests, [])
@@ -953,6 +961,7 @@ async def queue_follow_and_refusal(dut):
             model.memory.apply(op)
     bench.check(model)
 
+    assert bench.engine_lines == [((record >> 68) & 0xF, record >> 115) for record in records], "engine lines"
     seen = [(op.op, op.strb if op.op == BOP_WRITE else None, op.data & ((1 << 64) - 1) if op.op == BOP_WRITE else None)
             for op, _ in bench.seen_follow_ops]
     assert len(bench.seen_follow_ops) == len(expected_ops), f"{len(bench.seen_follow_ops)} follow-on ops"

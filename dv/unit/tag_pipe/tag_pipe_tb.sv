@@ -70,6 +70,9 @@ module tag_pipe_tb
     output logic                             follow_push_o,
     output logic [$bits(queue_follow_t)-1:0] follow_record_o,
     output logic                             follow_release_o,
+    output logic [                 WayW-1:0] follow_query_way_o,
+    output logic [             BankSetW-1:0] follow_query_set_o,
+    input  logic                             follow_pending_i,
 
     // ERRORS
     output logic                  err_valid_o,
@@ -198,6 +201,9 @@ module tag_pipe_tb
   assign follow_push_o = event_port.follow_push;
   assign follow_record_o = event_port.follow_record;
   assign follow_release_o = event_port.follow_release;
+  assign follow_query_way_o = event_port.follow_query_way;
+  assign follow_query_set_o = event_port.follow_query_set;
+  assign event_port.follow_pending = follow_pending_i;
 
 
   // ERRORS

@@ -76,6 +76,7 @@ def queue_meta(head, count, code):
 class Follow:
     """Expected follow-on record of a queue op."""
 
+    line_set: int = 0
     deliver: int = 0
     from_entry: int = 0
     failure: int = 0
@@ -86,7 +87,8 @@ class Follow:
 
     def pack(self):
         return (
-            self.deliver << 114
+            self.line_set << 115
+            | self.deliver << 114
             | self.from_entry << 113
             | self.failure << 112
             | self.addr << 72
@@ -190,6 +192,7 @@ class EventAnswer:
     busy: bool = False
     xfer_grant: bool = False
     follow_grant: bool = False
+    follow_pending: bool = False
 
 
 @dataclass
@@ -283,7 +286,7 @@ class TagModel:
             state, meta = lines[way]
             slot = meta & (SLOTS - 1)
             busy = state == COUNTER and (answer.busy or slot in pending_adds)
-            busy = busy or (state == QUEUE and queue_fields(meta)[1] < 0)
+            busy = busy or (state == QUEUE and (queue_fields(meta)[1] < 0 or answer.follow_pending))
             code = op.data & 7
             if code not in (0, 1):
                 exp.resp = ERROR
@@ -434,6 +437,9 @@ class TagModel:
                     exp.nack = True
                 elif state == QUEUE and queue_fields(meta)[1] < 0 and target != QUEUE:
                     exp.resp = ERROR
+                elif state == QUEUE and answer.follow_pending:
+                    # A late body write or delivery read of the line would meet its next use
+                    exp.nack = True
                 elif target == COUNTER:
                     exp.slot_claim = True
                     if answer.slot_grant:
@@ -512,7 +518,7 @@ class TagModel:
             return None
         entries = 8 << code
         line = self.line_addr(op)
-        follow = Follow(way=op.way, owner=op.owner)
+        follow = Follow(line_set=op.bank_set << 3 | BANK, way=op.way, owner=op.owner)
 
         def entry_addr(index):
             return line + 64 + 8 * (index % entries)
@@ -576,6 +582,7 @@ class Bench:
         self.p_busy = 0.3
         self.p_xfer = 0.6
         self.p_follow = 0.7
+        self.p_pending = 0.0
         self.p_idle = 0.0
         self.scrub_on = False
         self.scrub_grants = []
@@ -752,7 +759,9 @@ class Bench:
         answer.busy = self.rng.random() < self.p_busy
         answer.xfer_grant = self.rng.random() < self.p_xfer
         answer.follow_grant = self.rng.random() < self.p_follow
+        answer.follow_pending = self.rng.random() < self.p_pending
         dut = self.dut
+        dut.follow_pending_i.value = int(answer.follow_pending)
         dut.slot_grant_i.value = int(answer.slot_grant)
         dut.slot_none_free_i.value = int(answer.slot_none_free)
         dut.slot_granted_i.value = answer.slot_granted
@@ -892,6 +901,9 @@ class Bench:
                 assert line == want, f"slot line {line:#x}, expected {want:#x}"
                 if answer.slot_grant:
                     self.pool.discard(answer.slot_granted)
+            if op.op in (B_CTRL_WRITE, B_MAINT):
+                query = (int(dut.follow_query_way_o.value), int(dut.follow_query_set_o.value))
+                assert query == (op.way, op.bank_set), f"pending query for {query}: {tag}"
             if exp.slot_free is not None or (exp.nack and op.op == B_CTRL_WRITE):
                 busy_slot = int(dut.busy_slot_o.value)
                 want = exp.slot_free
@@ -1389,6 +1401,7 @@ async def tag_ecc_cached(dut):
 async def random_traffic(dut):
     """Random ops on a few sets from random content, with a reset in mid-traffic."""
     bench = await setup(dut, int(os.environ.get("TAG_PIPE_SEED", "17")))
+    bench.p_pending = 0.2
     rng = bench.rng
     tags = [rng.randrange(1 << TAG_W) for _ in range(6)]
     for phase in range(3):
@@ -1528,6 +1541,42 @@ async def queue_leave_parked(dut):
     bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
     await bench.drain()
     assert bench.model.lines[bank_set][way] == (SCRATCHPAD, 0)
+
+
+@cocotb.test()
+async def queue_leave_records_pending(dut):
+    """Review row R36: while the event unit reports a follow-on record of the line, a control alias store
+    that leaves QUEUE or sets it up again is nacked and replayed, and the walk's ops are refused; once no
+    record waits, both proceed. Each asks for the line by its own way and set."""
+    bank_set, way = 9, 13
+    bench = await queue_setup(dut, 27, bank_set, way, 1)
+    bench.push(enqueue(bank_set, way, 0x55))
+    await bench.drain()
+    bench.p_pending = 1.0
+    nacks = bench.stats.nacks
+    bench.push(ctrl_write(bank_set, way, SCRATCHPAD))
+    for _ in range(12):
+        await bench.cycle()
+    assert bench.stats.nacks >= nacks + 2, "the store left QUEUE with a record pending"
+    assert bench.model.lines[bank_set][way][0] == QUEUE
+    bench.p_pending = 0.0
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (SCRATCHPAD, 0)
+
+    bench.push(ctrl_write(bank_set, way, QUEUE, size_code=1))
+    await bench.drain()
+    bench.p_pending = 1.0
+    errors = bench.stats.resps.get(ERROR, 0)
+    bench.push(ctrl_write(bank_set, way, QUEUE, size_code=2))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=1))
+    for _ in range(12):
+        await bench.cycle()
+    assert bench.model.lines[bank_set][way] == (QUEUE, 1 << 20)
+    bench.p_pending = 0.0
+    await bench.drain()
+    assert bench.stats.resps.get(ERROR, 0) == errors + 2, "a walk op passed with a record pending"
+    assert bench.model.lines[bank_set][way] == (QUEUE, 2 << 20)
 
 
 @cocotb.test()

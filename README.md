@@ -158,8 +158,6 @@ may be up to two cycles late.
   returns data, with no starvation bound.
 - DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
   transfers behind it, though not the others. The incarnation stamp of such a transfer is taken once.
-- A line may leave QUEUE while follow-on records of it are still pending, so a late body write or delivery
-  read can meet the core's new data (review row R36).
 - Data errors found by a privileged core access of another domain are logged with the region owner's domain.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
