@@ -716,7 +716,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
    * - TOP-QUEUE-STAMP
      - local core dequeues answering to tile 0 while the queue tile's reply output gets no credit, so their
        records wait; tile 0 reset at a new incarnation and the table entry refreshed before the deliveries
-       leave: each dequeue issued before the refresh is dropped as stale, one issued after it lands
+       leave: each held delivery of a dequeue issued before the refresh reaches tile 0 with the old stamp and
+       is dropped as stale, and one issued after the refresh lands
      - directed
      - exists, ``dv/system/tb_queue_system.py`` ``QueueStampAtDequeue``; the core port's stamp also in
        ``dv/unit/core_port/tb_core_port.py`` ``queue_stamp``

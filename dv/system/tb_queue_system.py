@@ -607,8 +607,8 @@ class QueueDequeuesAnsweringElsewhere(QueueSystemTest):
 class QueueStampAtDequeue(QueueSystemTest):
     """Local core dequeues answering to tile 0 while tile 2's reply output gets no credit, so their records
     wait behind a stuck delivery. Tile 0 is then reset with a new incarnation and tile 2's table entry for it
-    refreshed. Every dequeue issued before the refresh keeps the old stamp and its delivery is dropped as stale
-    at tile 0; a dequeue issued after the refresh lands."""
+    refreshed. Every dequeue issued before the refresh keeps the old stamp, so each of its deliveries that
+    reaches tile 0 is dropped there as stale; a dequeue issued after the refresh lands."""
 
     queue_tile = 2
 
@@ -657,19 +657,22 @@ class QueueStampAtDequeue(QueueSystemTest):
         assert await late == OKAY
         await settle(env)
 
-        # The model's deliveries in order: the stale ones land nowhere, the last one lands
+        # The model's deliveries in order. Those the network had taken before tile 0's reset were dropped with
+        # it; the held ones reach tile 0 with the old stamp and land nowhere, and the last one lands.
         reference.dequeue(response_slot(0, 200))
         wanted = reference.deliveries[-len(stale) - 1 :]
         assert [entry[0] for entry in wanted] == stale + [response_slot(0, 200)]
         seen = {entry[0]: entry[3] for entry in agents.deliveries()}
-        for response in stale:
-            assert seen.get(response) == INCARNATIONS[0], f"delivery to {response:#x} stamped {seen.get(response)}"
+        arrived = [response for response in stale if response in seen]
+        assert len(arrived) >= 2, f"only {len(arrived)} held deliveries reached tile 0 after its reset"
+        for response in arrived:
+            assert seen[response] == INCARNATIONS[0], f"delivery to {response:#x} stamped {seen[response]:#x}"
         assert seen.get(response_slot(0, 200)) == fresh
         values = await agents.slots(0, stale + [response_slot(0, 200)])
         landed = [response for response in stale if values[response] != marker]
         assert not landed, f"deliveries stamped before the refresh landed at {[hex(slot) for slot in landed]}"
         assert values[response_slot(0, 200)] == wanted[-1][1]
-        assert await error_count(receiver, ERR_STALE_REPLY) == len(stale)
+        assert await error_count(receiver, ERR_STALE_REPLY) == len(arrived)
 
 
 # REPLIES AIMED AT EVENT WORDS
