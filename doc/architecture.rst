@@ -253,7 +253,13 @@ none free, which also drops the younger core ops of the bank in X and T1, so two
 their order. NI-in reserves the entry a cycle before it issues any 8-byte WRITE of word 0 or 1 of a line, marks the
 op in its return tag, and T2 gives the entry back when the op turns out to be no queue op. A full queue
 answers error to the core and miss to NI-in, which NI-in sends as a failure ACK without the error flag.
-Leaving QUEUE with parked reads answers error, and so does a walk op on such a line.
+Leaving QUEUE with parked reads answers error, and so does a walk op on such a line. Each record names its
+descriptor line by way and set, and in T2 a control alias store or walk op on a QUEUE line asks the
+follow-on unit whether a record of that line waits in the bank's FIFO or in NI-in's engine. While one does,
+the store is nacked like a busy counter's and the walk op refused. The engine shows its record until the
+crossbar takes its body write from NI-in's port, or until its read is answered. The body write then
+waits in its bank's crossbar queue, and the bank's age order grants it before any core store that
+follows the answer of the state change.
 
 Errors in the pipeline
 ----------------------
@@ -297,7 +303,7 @@ nothing changes no answer. Checks are never nacked and never dropped by a core n
 
 A bank that has checked its last row parks until every bank has, and the register block then starts the
 next pass in all of them. The register block counts the checks and the passes, and counts the reports of
-the checks, which the tag pipe and the data bank also send to the error log with source 0x1fff.
+the checks, which the tag pipe and the data bank also send to the error log with the scrub bit of the source set.
 
 
 Core port
@@ -351,11 +357,15 @@ with the reply-class return tag, and sends the delivery on the reply output betw
 requests. Because every record of one queue sits in one bank's FIFO and the engine takes them in order,
 body writes and reads of one queue reach the body banks in the order of the queue's ops.
 
-A dequeue that the queue's tile stamps (a local core dequeue, or a remote core one whose response is not on
-its source tile) is marked in its record. The engine stamps it with the own incarnation for the own window.
-For another tile it reads the incarnation table in the cycle it takes the record and writes the answer
-into the entry one cycle later, before the op issues. This read has its own copy of the table in the
-register block, written together with the first, so it never waits for NI-out or the APB.
+A dequeue that the queue's tile stamps (a local core dequeue, or a packet whose response is not on its
+source tile) is stamped as it issues, and the stamp rides in word 3 of its row, which a queue write never
+strobes. The core port reads the table every cycle for the response tile in the word that heads its write
+buffer, and a store shaped like a dequeue waits one cycle when it has just reached the head, so it always
+leaves with the answer of the cycle before. NI-in reads the table in the cycle a queue write takes its
+follow-on entry, which is at least a cycle before the write issues. Both use the own incarnation for the
+own window. T2 writes the stamp into the follow-on record or the parked entry, and the engine sends what
+the record holds. Each of the two reads has its own copy of the table in the register block, written
+together with the first, so neither waits for NI-out or the APB.
 
 
 Network interface

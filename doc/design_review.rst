@@ -310,9 +310,12 @@ contain.
        body write behind it; the core then makes the line SCRATCHPAD and writes its own data, and the late body
        write or delivery read meets the core's data.
      - data corruption
-     - Proposed: a store or walk op that takes a line out of QUEUE is retried while a follow-on record of that
-       line is pending. Not built, and listed as a known issue.
-     - not yet written
+     - Each follow-on record names its descriptor line. A control alias store that leaves QUEUE or sets it up
+       again is nacked and retried, and a walk op on the line refused and retried, while a record of the
+       line waits in the bank's follow-on FIFO or in NI-in's engine, which shows it until the crossbar takes
+       its body write or its read is answered.
+     - cache top ``QueueLeaveWithRecordsPending``; tag pipe ``queue_leave_records_pending``; event unit
+       ``test_follow_entries``; NI-in ``queue_follow_and_refusal``
    * - R37
      - The interface said both that a full queue is not logged and that refused core beats are logged, and did
        not give a core dequeue's answer at a queue full of parked reads, nor which failure value is sent.
@@ -348,13 +351,16 @@ contain.
        is sent, it carries the new incarnation of a response tile that was reset and refreshed in the table
        after the dequeue, so the delivery lands in that tile's new state.
      - data corruption
-     - The interface now states that such a stamp is read when the delivery is sent. Reading it when the
-       dequeue takes effect and keeping it in the follow-on record or parked entry is not built, and the case
-       is listed as a known issue.
-     - not yet written
+     - The stamp is read as the dequeue issues: by the core port in the cycle before a local core dequeue
+       leaves for its bank, and by NI-in when a dequeue packet takes its follow-on entry. It rides in the
+       op's side word into the follow-on record or the parked entry, and the engine sends what the record
+       holds.
+     - four-tile ``QueueStampAtDequeue``; core port ``queue_stamp``; NI-in ``queue_follow_and_refusal``; tag
+       pipe ``queue_dequeues_stamped_here``
    * - R42
      - The scrubber reports with source 0x1fff, a value that a miss-unit report of domain 15 on tile 127 can
        also carry.
      - minor
-     - Proposed: a scrubber bit in ``ERR_SOURCE``. Not built, and listed as a known issue.
-     - not yet written
+     - ``ERR_SOURCE`` has a SCRUB bit, bit 13. A scrubber report carries it alone (0x2000) and every other
+       report has it clear, so no requester's report can carry the scrubber's source.
+     - data bank ``test_scrub_source_distinct``; tag pipe ``scrub_walk``; cache top ``EccCachedScrub``

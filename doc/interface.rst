@@ -890,6 +890,14 @@ the queue up again. With no read parked, a store that leaves QUEUE forgets the w
 entries stay as plain data. The reconfiguration walk treats a QUEUE line with parked reads like a busy
 counter: its op is refused and retried until no read is parked.
 
+A queue op leaves work behind it in the queue's tile: the body write of an enqueue or a parked read, and
+the row read of a delivery. A store that leaves QUEUE or sets the queue up again waits, and is retried,
+while such work of an earlier op on the line is still to be done. Once it answers, every earlier body
+write is in the body and every earlier delivery has read its entry, so neither meets the data that the
+core or a new queue puts there next. The walk's op on such a line is refused and retried the same way.
+Work can wait behind a delivery that the reply output holds, so the store waits as long as the output
+is held.
+
 A line that leaves COUNTER frees its slot. While the slot has pending fires, a notification drain in
 progress, or an add that has not finished its zero test, the store waits (it is retried until the slot is
 idle) and then takes effect.
@@ -1096,8 +1104,15 @@ A packet's stamp suits a reply to its source tile only: a remote core dequeue's 
 for its ACK, and a WRITE without an ack address carries its source tile's stamp because the sender cannot
 tell that it lands on a dequeue word. The queue's tile therefore stamps every delivery that goes elsewhere,
 and software that names a third tile in a dequeue keeps the queue's tile's table entry for that tile
-current. A stamp that the queue's tile takes is read from its table when the delivery is sent, so a parked
-read takes the table entry of the time it is answered.
+current.
+
+A stamp that the queue's tile takes is read as the dequeue issues, before it takes effect. The core port
+reads the table entry in the cycle before a local core dequeue leaves for its bank, and the network input
+reads it when a dequeue packet takes its follow-on entry, before its write issues. The dequeue carries the
+stamp to its delivery, or to its parked entry, and nothing reads the table for it later. A delivery that
+waits at a held reply output is therefore dropped as stale when its response tile was reset after the
+dequeue issued, even when the table was refreshed before the delivery was sent, and a dequeue that issues
+after the refresh lands.
 
 
 Network
@@ -1453,10 +1468,16 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - the store waits and is retried; later core beats of its bank wait behind it (see Ordering)
    * - control alias store and ops on the same line
      - grant order; ops before it see the old state, ops after it the new state
+   * - leaving QUEUE, or setting it up again, while earlier queue ops of the line have a body write or a
+       delivery read still to do
+     - the store waits until that work is done (see Control alias)
    * - leaving COUNTER while the counter has pending fires, a drain, or an add in its zero test
      - the store waits until the slot is idle, so every crossing fires and notifies with the line's addresses
    * - counter slot claims from several banks in one cycle
      - one claim succeeds per cycle, and which one is free; the others are retried (see Control alias)
+   * - a write of ``INC_TABLE_DATA`` and a dequeue stamped from that entry
+     - the dequeue carries the entry as it stood when the dequeue issued (see Queue). The order of a write
+       and a dequeue that issues while the write completes is free
    * - a remote op after an earlier one to its line timed out
      - the order of the two is no longer guaranteed; the timeout is logged
    * - reconfiguration or a commit against in-flight ops
@@ -1678,21 +1699,22 @@ Error log
 ---------
 
 The log keeps, per class, a sticky status bit, a count of errors (saturating at 65,535) and the address and
-source of the first error since the status bit was last cleared. The source is {requester[1:0], tile[6:0],
-domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the packet's source
-tile or the own tile; domain is the access's domain. The address is that of the line for tag errors and of
-the access otherwise, except for data errors. A data error is reported by its bank with the RAM location
-{way, set, row, word, 3'b0} of the word as its address: word in bits [4:3], row in bit 5, the set in bits
-[14:6] ([12:6] at the layout size) and the way above it. ``ERR_FIRST_CLASS`` keeps the class of the first
-error logged while no status bit was set.
+source of the first error since the status bit was last cleared. The source is {scrub, requester[1:0],
+tile[6:0], domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the
+packet's source tile or the own tile; domain is the access's domain. The scrub bit is set only by the
+patrol scrubber, whose reports have every other source bit zero. The address is that of the line for tag
+errors and of the access otherwise, except for data errors. A data error is reported by its bank with the
+RAM location {way, set, row, word, 3'b0} of the word as its address: word in bits [4:3], row in bit 5, the
+set in bits [14:6] ([12:6] at the layout size) and the way above it. ``ERR_FIRST_CLASS`` keeps the class of
+the first error logged while no status bit was set.
 
 A bank op makes at most one data error report. When its row holds both kinds, the uncorrectable error is
 reported and the correctable one is not, and the word reported is the lowest word of that kind. A read
 whose row was forwarded from an op ahead of it reports nothing.
 
 The patrol scrubber reports like a bank op, in the classes ECC_CORRECTED and ECC_UNCORRECTED, with source
-0x1fff. Its data errors carry the RAM location as above. A tag entry it finds bad is reported at the RAM
-location of the line, {way, set, 6'b0}, and never at the line's address. Its reports also count in
+0x2000 (the scrub bit alone). Its data errors carry the RAM location as above. A tag entry it finds bad is
+reported at the RAM location of the line, {way, set, 6'b0}, and never at the line's address. Its reports also count in
 ``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTED``, and raise the error interrupt through ``ERR_STATUS`` and
 ``ERR_IRQ_ENABLE`` like any other report.
 
@@ -1897,7 +1919,7 @@ ignored.
      - ERR_SOURCE(c)
      - RO
      - 0
-     - [12:11] requester, [10:4] tile, [3:0] domain
+     - [13] SCRUB, [12:11] requester, [10:4] tile, [3:0] domain
 
 Per-class registers exist for classes 0 to 11 (offsets 0x100 to 0x1bc). STATUS reads INIT_DONE = 1 whenever
 an access can complete, RECONF_BUSY while a reconfiguration runs, SPM_BUILD = 1 in the spm build, and

@@ -215,10 +215,11 @@ Bank pipeline (tag pipe and data bank)
    * - BP-13
      - scrub checks in the data bank: a corrected row written back and restored bit for bit, a row with an
        uncorrectable word left as it is, a row with both written back with the bad word still bad, no
-       response pushed, reports with the scrubber's source
+       response pushed, reports with the scrubber's source; on tile 127 a miss-unit read of domain 15
+       and a scrub check report sources that differ in the scrub bit alone
      - directed
-     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_scrub_repairs``, ``test_scrub_keeps_poison``;
-       data bank checker
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_scrub_repairs``, ``test_scrub_keeps_poison``,
+       ``test_scrub_source_distinct``; data bank checker
    * - BP-14
      - core ops refused at their line (both queue words in one store, part of a queue word, a dequeue
        answering to DRAM space, a control alias store naming a state below 4 or leaving QUEUE with reads
@@ -719,6 +720,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - directed
      - exists, ``dv/system/tb_queue_system.py`` ``QueueDequeuesAnsweringElsewhere``,
        ``QueueTransferDequeueToThirdTile``
+   * - TOP-QUEUE-STAMP
+     - local core dequeues answering to tile 0 while the queue tile's reply output gets no credit, so their
+       records wait; tile 0 reset at a new incarnation and the table entry refreshed before the deliveries
+       leave: each held delivery of a dequeue issued before the refresh reaches tile 0 with the old stamp and
+       is dropped as stale, and one issued after the refresh lands
+     - directed
+     - exists, ``dv/system/tb_queue_system.py`` ``QueueStampAtDequeue``; the core port's stamp also in
+       ``dv/unit/core_port/tb_core_port.py`` ``queue_stamp``
    * - TOP-QUEUE-WORDS
      - descriptor writes: exactly one whole enqueue or dequeue word, else SLVERR from the core and a failure
        ACK to a peer; other words plain data; a dequeue packet with an ack address, and a response address
@@ -730,6 +739,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        forgetting them, and leaving with items waiting, which stay in the body as plain data
      - directed
      - exists, ``dv/top/tb_queue_top.py`` ``QueueLeave``
+   * - TOP-QUEUE-LEAVE-PENDING
+     - with the reply output given no credit, a delivery read and an enqueue's body write wait behind a held
+       delivery; a control alias store to SCRATCHPAD waits until they are done, then the core's own data
+       over the body stays and the deliveries carry the items
+     - directed
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueLeaveWithRecordsPending``; in the tag pipe
+       ``queue_leave_records_pending``, in the event unit ``test_follow_entries`` (pending queries), in
+       NI-in ``queue_follow_and_refusal`` (the engine's line)
    * - TOP-COUNTER-LEAVE
      - a zero crossing while the transfer table is full, then an immediate state change of the counter line
      - directed

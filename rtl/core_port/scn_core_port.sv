@@ -57,7 +57,13 @@ module scn_core_port
     scn_bank_rsp_if.requester bank_rsp,
     scn_remote_if.core        remote,
     scn_miss_rsp_if.core      miss_rsp,
-    scn_err_if.reporter       err
+    scn_err_if.reporter       err,
+
+    // QUEUE STAMP, own incarnation and a table read port answered the next cycle
+    input  logic [IncarnationW-1:0] incarnation_i,
+    output logic                    inc_read_o,
+    output logic [       TileW-1:0] inc_read_tile_o,
+    input  logic [IncarnationW-1:0] inc_read_data_i
 );
 
   localparam int unsigned SlotW = $clog2(RobSlots);
@@ -402,6 +408,44 @@ module scn_core_port
 
   assign release_index = remote.rsp.tag[GuardLsb+:GuardW];
 
+  // QUEUE STAMP
+  // A dequeue is stamped with its response tile's incarnation as the table stands when it issues. The
+  // table is read for the head of the write buffer in every cycle, so a beat shaped like a dequeue
+  // waits one cycle when it has just reached the head.
+  localparam int unsigned WordBytes = WordW / 8;
+  localparam logic [RowBytes-1:0] DequeueStrobes = RowBytes'({WordBytes{1'b1}})
+      << (QueueDequeueWord * WordBytes);
+
+  logic        [       TileW-1:0] stamp_tile;
+  logic                           stamp_fresh_q;
+  logic                           stamp_wait;
+  logic                           stamp_carried;
+  logic        [IncarnationW-1:0] stamp;
+  queue_side_t                    stamp_side;
+
+  assign stamp_tile = beat_wdata[QueueDequeueWord*WordW+TileLsb+:TileW];
+  assign inc_read_o = (wbuf_count_q != '0);
+  assign inc_read_tile_o = stamp_tile;
+  assign stamp_wait = ((beat_wstrb & beat_lanes_q) == DequeueStrobes) && !stamp_fresh_q;
+  assign stamp_carried = !op_req.row && (op_req.strb == DequeueStrobes);
+  assign stamp = (stamp_tile == tile_id_i) ? incarnation_i : inc_read_data_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamp_fresh_q <= 1'b0;
+    end else begin
+      stamp_fresh_q <= (wbuf_count_q != '0) && !wbuf_pop;
+    end
+  end
+
+  assign stamp_side = '{
+          unused: '0,
+          source_tile: tile_id_i,
+          core: 1'b1,
+          ack_used: 1'b0,
+          incarnation: stamp
+      };
+
   // ISSUE
   logic              rob_ready;
   logic [ SlotW-1:0] rob_slot;
@@ -415,7 +459,7 @@ module scn_core_port
   logic              write_issue;
   logic [IndexW-1:0] op_index;
 
-  assign resources = beat_write_q ? ((wbuf_count_q != '0) && (!beat_first_q || write_ready))
+  assign resources = beat_write_q ? ((wbuf_count_q != '0) && (!beat_first_q || write_ready) && !stamp_wait)
       : rob_ready;
   assign go = beat_valid_q && resources;
   assign op_index = beat_write_q ? IndexW'(write_entry) : IndexW'(rob_slot);
@@ -432,6 +476,9 @@ module scn_core_port
     bank_req.req.rtag = '0;
     bank_req.req.rtag[WriteBit] = beat_write_q;
     bank_req.req.rtag[IndexW-1:0] = op_index;
+    if (stamp_carried) begin
+      bank_req.req.data[QueueSideSlot*WordW+:WordW] = WordW'(stamp_side);
+    end
   end
 
   assign remote.req_valid = go && remote_op && !exclusive && guard_free && !guard_match;
@@ -565,7 +612,7 @@ module scn_core_port
     if (issue && fault_logged) begin
       err.report.cls    <= ErrLocalAccess;
       err.report.addr   <= beat_addr_q;
-      err.report.source <= {ReqCore, tile_id_i, op_domain};
+      err.report.source <= report_source(ReqCore, tile_id_i, op_domain);
     end
   end
 

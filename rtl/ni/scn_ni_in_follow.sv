@@ -2,26 +2,26 @@
 module scn_ni_in_follow
   import scn_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [       TileW-1:0] tile_id_i,
-    input logic [IncarnationW-1:0] incarnation_i,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [TileW-1:0] tile_id_i,
 
     // Records from the event unit
     input  logic          record_valid_i,
     input  queue_follow_t record_i,
     output logic          record_ready_o,
 
-    // Incarnation table, answered the next cycle
-    output logic                    inc_read_o,
-    output logic [       TileW-1:0] inc_read_tile_o,
-    input  logic [IncarnationW-1:0] inc_read_data_i,
+    // Descriptor line of the record in work
+    output logic            busy_o,
+    output logic [WayW-1:0] busy_way_o,
+    output logic [SetW-1:0] busy_set_o,
 
     // Bank ops
     output logic                  op_valid_o,
     output logic      [BankW-1:0] op_bank_o,
     output bank_req_t             op_req_o,
     input  logic                  op_taken_i,
+    input  logic                  op_held_i,   // a taken op still waits in NI-in's port
 
     // Bank responses of follow-on ops
     input logic      rsp_valid_i,
@@ -41,8 +41,8 @@ module scn_ni_in_follow
 
   typedef enum logic [2:0] {
     FollowIdle,
-    FollowStamp,
     FollowIssue,
+    FollowLeave,
     FollowWait,
     FollowHead,
     FollowData
@@ -55,28 +55,11 @@ module scn_ni_in_follow
   logic                      poison_q;
 
   // RECORD
-  // A dequeue stamped here takes the own incarnation for the own window, else the table's entry for
-  // its response tile, which costs one cycle before the op issues.
-  queue_follow_t             taken;
-  queue_entry_t              offered;
-  logic          [TileW-1:0] offered_tile;
-  logic                      table_stamp;
-
-  assign offered = queue_entry_t'(record_i.value);
-  assign offered_tile = offered.addr[TileBit-1:TileLsb];
-  assign table_stamp = record_i.local_stamp && (offered_tile != tile_id_i);
-
-  always_comb begin
-    taken = record_i;
-    if (record_i.local_stamp && !table_stamp) begin
-      taken.value[PaddrW+:IncarnationW] = incarnation_i;
-    end
-  end
-
-  assign inc_read_o = (state_q == FollowIdle) && record_valid_i && table_stamp;
-  assign inc_read_tile_o = offered_tile;
-
+  // The record counts as pending until the crossbar takes its body write, or its read is answered.
   assign record_ready_o = (state_q == FollowIdle);
+  assign busy_o = (state_q == FollowIssue) || (state_q == FollowLeave) || (state_q == FollowWait);
+  assign busy_way_o = record_q.way;
+  assign busy_set_o = record_q.line_set;
 
   // BANK OP
   logic [WordSelW-1:0] word;
@@ -156,15 +139,17 @@ module scn_ni_in_follow
       unique case (state_q)
         FollowIdle: begin
           if (record_valid_i) begin
-            state_q <= table_stamp ? FollowStamp : FollowIssue;
+            state_q <= FollowIssue;
           end
-        end
-        FollowStamp: begin
-          state_q <= FollowIssue;
         end
         FollowIssue: begin
           if (op_taken_i) begin
-            state_q <= record_q.deliver ? FollowWait : FollowIdle;
+            state_q <= record_q.deliver ? FollowWait : FollowLeave;
+          end
+        end
+        FollowLeave: begin
+          if (!op_held_i) begin
+            state_q <= FollowIdle;
           end
         end
         FollowWait: begin
@@ -191,10 +176,7 @@ module scn_ni_in_follow
 
   always_ff @(posedge clk_i) begin
     if ((state_q == FollowIdle) && record_valid_i) begin
-      record_q <= taken;
-    end
-    if (state_q == FollowStamp) begin
-      record_q.value[PaddrW+:IncarnationW] <= inc_read_data_i;
+      record_q <= record_i;
     end
     if (answer) begin
       entry_q  <= queue_entry_t'(record_q.from_entry ? read_word : record_q.value);
@@ -204,7 +186,6 @@ module scn_ni_in_follow
   end
 
   logic unused;
-  assign unused = ^{record_q.local_stamp, entry_q.unused, offered.unused, offered.domain,
-                    offered.incarnation};
+  assign unused = ^{entry_q.unused};
 
 endmodule

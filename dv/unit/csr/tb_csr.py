@@ -18,6 +18,7 @@ from dv.model.csr import (
     REG,
     REPORTER_CLASSES,
     REPORT_W,
+    SOURCE_W,
     CsrModel,
     Inputs,
     Report,
@@ -61,7 +62,8 @@ def unpack_reports(valid, packed):
     for reporter in range(NUM_REPORTERS):
         if valid >> reporter & 1:
             word = packed >> (REPORT_W * reporter)
-            reports.append(Report(cls=(word >> 53) & 0xF, addr=(word >> 13) & ((1 << PADDR_W) - 1), source=word & 0x1FFF))
+            reports.append(Report(cls=(word >> (PADDR_W + SOURCE_W)) & 0xF, addr=(word >> SOURCE_W) & ((1 << PADDR_W) - 1),
+                                  source=word & ((1 << SOURCE_W) - 1)))
         else:
             reports.append(None)
     return reports
@@ -92,6 +94,8 @@ class Bench:
         dut.inc_read_tile_i.value = 0
         dut.inc_follow_read_i.value = 0
         dut.inc_follow_tile_i.value = 0
+        dut.inc_core_read_i.value = 0
+        dut.inc_core_tile_i.value = 0
         dut.lookup_addr.value = 0
         for name in SCRUB_INPUTS:
             getattr(dut, name).value = 0
@@ -129,6 +133,7 @@ class Bench:
                 reports=unpack_reports(int(dut.err_valid.value), int(dut.err_report.value)),
                 inc_read=int(dut.inc_read_tile_i.value) if int(dut.inc_read_i.value) else None,
                 inc_follow_read=int(dut.inc_follow_tile_i.value) if int(dut.inc_follow_read_i.value) else None,
+                inc_core_read=int(dut.inc_core_tile_i.value) if int(dut.inc_core_read_i.value) else None,
                 reconf_busy=int(dut.reconf_busy_i.value),
                 reconf_done=int(dut.reconf_done_i.value),
                 maint_busy=int(dut.maint_busy_i.value),
@@ -170,7 +175,11 @@ class Bench:
             if self.model.inc_follow_pending is not None:
                 got = int(dut.inc_follow_data_o.value)
                 expected = self.model.inc_follow_pending
-                assert got == expected, f"follow-on incarnation: got {got:#x}, expected {expected:#x}"
+                assert got == expected, f"NI-in stamp incarnation: got {got:#x}, expected {expected:#x}"
+            if self.model.inc_core_pending is not None:
+                got = int(dut.inc_core_data_o.value)
+                expected = self.model.inc_core_pending
+                assert got == expected, f"core port stamp incarnation: got {got:#x}, expected {expected:#x}"
             lookup_addr = int(dut.lookup_addr.value)
             got = int(dut.lookup_result.value)
             expected = self.model.art.lookup_packed(lookup_addr)
@@ -221,7 +230,7 @@ class Bench:
                         cls = rng.choice(allowed) if rng.random() < 0.9 else rng.randrange(NUM_ERR_CLASSES, 16)
                     if classes is not None:
                         cls = rng.choice(allowed)
-                    report = Report(cls=cls, addr=rng.getrandbits(PADDR_W), source=rng.getrandbits(13))
+                    report = Report(cls=cls, addr=rng.getrandbits(PADDR_W), source=rng.getrandbits(SOURCE_W))
                     packed |= report.pack() << (REPORT_W * reporter)
             dut.err_valid.value = valid
             dut.err_report.value = packed
@@ -261,6 +270,8 @@ class Bench:
             dut.inc_read_tile_i.value = rng.randrange(128)
             dut.inc_follow_read_i.value = int(rng.random() < rate)
             dut.inc_follow_tile_i.value = rng.randrange(128)
+            dut.inc_core_read_i.value = int(rng.random() < rate)
+            dut.inc_core_tile_i.value = rng.randrange(128)
 
     async def lookups(self):
         dut = self.dut
@@ -513,7 +524,7 @@ async def scrub_registers(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def incarnation_table(dut):
     """Table writes and reads with NI-out reads taking priority over INC_TABLE_DATA, and the queue
-    follow-on port reading beside both."""
+    stamp ports of NI-in and the core port reading beside both."""
     bench = Bench(dut, 24)
     await bench.start()
     rng = bench.rng
@@ -527,7 +538,7 @@ async def incarnation_table(dut):
             await bench.write("INC_TABLE_DATA", rng.getrandbits(32), rng.randrange(16))
         await bench.read("INC_TABLE_DATA")
     bench.stop_tasks()
-    # NI-out and the follow-on port read the entry being written in the same cycle and see the new value
+    # NI-out and the stamp ports read the entry being written in the same cycle and see the new value
     for _ in range(40):
         tile = rng.randrange(128)
         await RisingEdge(dut.clk_i)
@@ -535,11 +546,14 @@ async def incarnation_table(dut):
         dut.inc_read_tile_i.value = tile
         dut.inc_follow_read_i.value = 1
         dut.inc_follow_tile_i.value = tile
+        dut.inc_core_read_i.value = 1
+        dut.inc_core_tile_i.value = tile
         await bench.write("INC_TABLE_INDEX", tile)
         await bench.write("INC_TABLE_DATA", rng.getrandbits(8))
     # NI-out reading every cycle holds the APB read off
     await RisingEdge(dut.clk_i)
     dut.inc_follow_read_i.value = 0
+    dut.inc_core_read_i.value = 0
     dut.inc_read_i.value = 1
     waits_before = bench.ready_low_cycles
     read = cocotb.start_soon(bench.read("INC_TABLE_DATA"))

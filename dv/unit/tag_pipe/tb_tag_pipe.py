@@ -44,7 +44,7 @@ OKAY, ERROR, ECC, MISSED = range(4)
 # Error classes
 ERR_CORRECTED, ERR_UNCORRECTED, ERR_LOCAL, ERR_SLOTS = 0, 1, 2, 9
 # Error log source of the scrubber's reports
-SCRUB_SOURCE = (1 << (2 + TILE_W + 4)) - 1
+SCRUB_SOURCE = 1 << (2 + TILE_W + 4)
 
 FULL_ROW = (1 << ROW_BYTES) - 1
 RAM_DATA_OPS = (D_READ, D_MERGE, D_WRITE, D_ADD, D_COMMAND, D_ZERO)
@@ -76,10 +76,10 @@ def queue_meta(head, count, code):
 class Follow:
     """Expected follow-on record of a queue op."""
 
+    line_set: int = 0
     deliver: int = 0
     from_entry: int = 0
     failure: int = 0
-    own_stamp: int = 0
     addr: int = 0
     way: int = 0
     owner: int = 0
@@ -87,10 +87,10 @@ class Follow:
 
     def pack(self):
         return (
-            self.deliver << 115
-            | self.from_entry << 114
-            | self.failure << 113
-            | self.own_stamp << 112
+            self.line_set << 115
+            | self.deliver << 114
+            | self.from_entry << 113
+            | self.failure << 112
             | self.addr << 72
             | self.way << 68
             | self.owner << 64
@@ -192,6 +192,7 @@ class EventAnswer:
     busy: bool = False
     xfer_grant: bool = False
     follow_grant: bool = False
+    follow_pending: bool = False
 
 
 @dataclass
@@ -285,7 +286,7 @@ class TagModel:
             state, meta = lines[way]
             slot = meta & (SLOTS - 1)
             busy = state == COUNTER and (answer.busy or slot in pending_adds)
-            busy = busy or (state == QUEUE and queue_fields(meta)[1] < 0)
+            busy = busy or (state == QUEUE and (queue_fields(meta)[1] < 0 or answer.follow_pending))
             code = op.data & 7
             if code not in (0, 1):
                 exp.resp = ERROR
@@ -436,6 +437,9 @@ class TagModel:
                     exp.nack = True
                 elif state == QUEUE and queue_fields(meta)[1] < 0 and target != QUEUE:
                     exp.resp = ERROR
+                elif state == QUEUE and answer.follow_pending:
+                    # A late body write or delivery read of the line would meet its next use
+                    exp.nack = True
                 elif target == COUNTER:
                     exp.slot_claim = True
                     if answer.slot_grant:
@@ -514,7 +518,7 @@ class TagModel:
             return None
         entries = 8 << code
         line = self.line_addr(op)
-        follow = Follow(way=op.way, owner=op.owner)
+        follow = Follow(line_set=op.bank_set << 3 | BANK, way=op.way, owner=op.owner)
 
         def entry_addr(index):
             return line + 64 + 8 * (index % entries)
@@ -537,16 +541,14 @@ class TagModel:
         else:
             response = (op.data >> 64) & MASK40
             side = (op.data >> 192) & MASK64
-            # A response in any tile window. The stamp is taken here for a local core dequeue and for a
-            # packet that answers to another tile than its source; otherwise it is the packet's.
+            # A response in any tile window. The core port and NI-in stamp the dequeue as it issues and pass
+            # the stamp in the side word.
             ok = response >> 39 and (core or not (side >> 8) & 1)
-            stamp_here = core or (response >> 32) & 0x7F != (side >> 10) & 0x7F
-            stamp = 0 if stamp_here else side & 0xFF
+            stamp = side & 0xFF
             if not ok:
                 exp.resp = ERROR
                 return None
             follow.value = op.owner << 48 | stamp << 40 | (response & ~7)
-            follow.own_stamp = int(stamp_here)
             if count > 0:
                 follow.deliver = 1
                 follow.addr = entry_addr(head)
@@ -580,6 +582,7 @@ class Bench:
         self.p_busy = 0.3
         self.p_xfer = 0.6
         self.p_follow = 0.7
+        self.p_pending = 0.0
         self.p_idle = 0.0
         self.scrub_on = False
         self.scrub_grants = []
@@ -756,7 +759,9 @@ class Bench:
         answer.busy = self.rng.random() < self.p_busy
         answer.xfer_grant = self.rng.random() < self.p_xfer
         answer.follow_grant = self.rng.random() < self.p_follow
+        answer.follow_pending = self.rng.random() < self.p_pending
         dut = self.dut
+        dut.follow_pending_i.value = int(answer.follow_pending)
         dut.slot_grant_i.value = int(answer.slot_grant)
         dut.slot_none_free_i.value = int(answer.slot_none_free)
         dut.slot_granted_i.value = answer.slot_granted
@@ -896,6 +901,9 @@ class Bench:
                 assert line == want, f"slot line {line:#x}, expected {want:#x}"
                 if answer.slot_grant:
                     self.pool.discard(answer.slot_granted)
+            if op.op in (B_CTRL_WRITE, B_MAINT):
+                query = (int(dut.follow_query_way_o.value), int(dut.follow_query_set_o.value))
+                assert query == (op.way, op.bank_set), f"pending query for {query}: {tag}"
             if exp.slot_free is not None or (exp.nack and op.op == B_CTRL_WRITE):
                 busy_slot = int(dut.busy_slot_o.value)
                 want = exp.slot_free
@@ -1393,6 +1401,7 @@ async def tag_ecc_cached(dut):
 async def random_traffic(dut):
     """Random ops on a few sets from random content, with a reset in mid-traffic."""
     bench = await setup(dut, int(os.environ.get("TAG_PIPE_SEED", "17")))
+    bench.p_pending = 0.2
     rng = bench.rng
     tags = [rng.randrange(1 << TAG_W) for _ in range(6)]
     for phase in range(3):
@@ -1535,6 +1544,42 @@ async def queue_leave_parked(dut):
 
 
 @cocotb.test()
+async def queue_leave_records_pending(dut):
+    """Review row R36: while the event unit reports a follow-on record of the line, a control alias store
+    that leaves QUEUE or sets it up again is nacked and replayed, and the walk's ops are refused; once no
+    record waits, both proceed. Each asks for the line by its own way and set."""
+    bank_set, way = 9, 13
+    bench = await queue_setup(dut, 27, bank_set, way, 1)
+    bench.push(enqueue(bank_set, way, 0x55))
+    await bench.drain()
+    bench.p_pending = 1.0
+    nacks = bench.stats.nacks
+    bench.push(ctrl_write(bank_set, way, SCRATCHPAD))
+    for _ in range(12):
+        await bench.cycle()
+    assert bench.stats.nacks >= nacks + 2, "the store left QUEUE with a record pending"
+    assert bench.model.lines[bank_set][way][0] == QUEUE
+    bench.p_pending = 0.0
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (SCRATCHPAD, 0)
+
+    bench.push(ctrl_write(bank_set, way, QUEUE, size_code=1))
+    await bench.drain()
+    bench.p_pending = 1.0
+    errors = bench.stats.resps.get(ERROR, 0)
+    bench.push(ctrl_write(bank_set, way, QUEUE, size_code=2))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
+    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=1))
+    for _ in range(12):
+        await bench.cycle()
+    assert bench.model.lines[bank_set][way] == (QUEUE, 1 << 20)
+    bench.p_pending = 0.0
+    await bench.drain()
+    assert bench.stats.resps.get(ERROR, 0) == errors + 2, "a walk op passed with a record pending"
+    assert bench.model.lines[bank_set][way] == (QUEUE, 2 << 20)
+
+
+@cocotb.test()
 async def queue_replies_and_plain_words(dut):
     """Replies never meet a queue rule (design review R7): an RDATA row on the enqueue word answers an
     error. Plain words merge, reads return rows, and a reserved NI-in write that is no queue op gives
@@ -1559,22 +1604,22 @@ async def queue_replies_and_plain_words(dut):
 
 @cocotb.test()
 async def queue_dequeues_stamped_here(dut):
-    """A local core dequeue may answer to another tile, and a core remote dequeue is carried out: both are
-    stamped at this tile unless a core remote dequeue answers to its own source tile, whose stamp it
-    carries. A core remote dequeue with an ack address still breaks the line rule."""
+    """A local core dequeue may answer to another tile, and a core remote dequeue is carried out: each
+    parks with the stamp its side word carries, which the core port or NI-in took as the dequeue issued,
+    wherever it answers. A core remote dequeue with an ack address still breaks the line rule."""
     bank_set, way = 52, 3
     bench = await queue_setup(dut, 26, bank_set, way, 0)
     peer = 1 << 39 | 0x21 << 32 | 0x2000
     third = 1 << 39 | 0x44 << 32 | 0x3008
     core_side = 1 << 9 | 0x21 << 10
-    bench.push(dequeue(bank_set, way, peer, requester=CORE))
+    bench.push(dequeue(bank_set, way, peer, requester=CORE, side=core_side | 0x6A))
     bench.push(dequeue(bank_set, way, peer + 8, requester=NI_IN, side=core_side | 0x6B))
     bench.push(dequeue(bank_set, way, third, requester=NI_IN, side=core_side | 0x6C))
     bench.push(dequeue(bank_set, way, own_address(0x100), requester=NI_IN, side=core_side | 0x6D))
     bench.push(dequeue(bank_set, way, peer + 16, requester=NI_IN, side=core_side | 1 << 8 | 0x6E))
     await bench.drain()
-    stamps = [(follow.own_stamp, (follow.value >> 40) & 0xFF, follow.value & MASK40) for follow in bench.follows]
-    assert stamps == [(1, 0, peer), (0, 0x6B, peer + 8), (1, 0, third), (1, 0, own_address(0x100))]
+    stamps = [((follow.value >> 40) & 0xFF, follow.value & MASK40) for follow in bench.follows]
+    assert stamps == [(0x6A, peer), (0x6B, peer + 8), (0x6C, third), (0x6D, own_address(0x100))]
     assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -4
     assert bench.stats.resps.get(ERROR, 0) == 1
 
@@ -1583,7 +1628,7 @@ async def queue_dequeues_stamped_here(dut):
 async def queue_failure_keeps_stamp(dut):
     """Protocol model counterexample, reply to a third tile: reads from other tiles fill the ring with
     parked reads, then a network dequeue whose response address lies on a third tile gets the failure value
-    with its own domain, stamped at this tile because the response is not on the packet's source tile."""
+    with its own domain and the stamp NI-in gave it, because the response is not on the packet's source tile."""
     bank_set, way = 50, 2
     bench = await queue_setup(dut, 25, bank_set, way, 0)
     for n in range(8):
@@ -1595,8 +1640,8 @@ async def queue_failure_keeps_stamp(dut):
     bench.push(op)
     await bench.drain()
     failed = bench.follows[-1]
-    assert failed.deliver and failed.failure and failed.own_stamp
-    assert failed.value == 9 << 48 | (third & ~7)
+    assert failed.deliver and failed.failure
+    assert failed.value == 9 << 48 | stamp << 40 | (third & ~7)
     assert queue_fields(bench.model.lines[bank_set][way][1])[1] == -8
 async def scrub_pass(bench, limit=20000):
     """Cycles until the scrubber has checked every row of the bank once more."""
