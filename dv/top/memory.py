@@ -37,6 +37,19 @@ class Burst:
     resp: int = OKAY
     beats: list = field(default_factory=list)
     due: int = 0
+    beat_resps: list = field(default_factory=list)  # per read beat, from the error map
+
+
+@dataclass
+class FailedTransaction:
+    """A transaction the memory answered with an error: a read with at least one failed beat, or a write."""
+
+    cycle: int
+    write: bool
+    ident: int
+    addr: int
+    nbytes: int
+    resp: int
 
 
 def _oldest_per_id(bursts):
@@ -50,6 +63,17 @@ def _oldest_per_id(bursts):
     return oldest
 
 
+def _rows(burst):
+    """Bus rows of a burst's beats, in beat order."""
+    size = 1 << burst.size
+    addr = burst.addr
+    rows = []
+    for _ in range(burst.length + 1):
+        rows.append(addr - addr % BUS_BYTES)
+        addr = addr - addr % size + size
+    return rows
+
+
 # MEMORY
 
 
@@ -60,6 +84,8 @@ class MemorySide:
     any order across IDs, with random backpressure on all five channels. A reset of the tile alone changes
     nothing here: the memory answers every transaction it took, and the tile's isolator takes what the tile
     no longer wants. The port monitor, when attached, counts those responses and the closing beats.
+    Faults and the error map make chosen transactions answer SLVERR or DECERR, and every such answer is kept
+    in failed.
     """
 
     def __init__(self, dut, latency=150, busy=0.0, seed=1, log=None):
@@ -78,6 +104,8 @@ class MemorySide:
             logging.getLogger(f"cocotb.{dut._name}.m_axi_{name}").setLevel(logging.WARNING)
         self.mem = SparseMemory(2**39)
         self.faults = []  # MemoryFault of the reference model, each with its own count
+        self.errors = {}  # 32-byte row -> (resp, reads, writes), until cleared
+        self.failed = []  # FailedTransaction of every error answered, faults and error map alike
         self.monitor = None
         self.cycle = 0
         self.reads = []  # scheduled read bursts
@@ -133,6 +161,27 @@ class MemorySide:
                 return fault.resp
         return OKAY
 
+    # ERROR MAP
+    # Unlike a fault, which answers a whole burst, an entry of the map fails exactly the read beats of its
+    # rows, and every write burst that covers one of them. A failed write stores nothing.
+
+    def set_errors(self, base, limit, resp, reads=True, writes=False):
+        for row in range(base - base % BUS_BYTES, limit, BUS_BYTES):
+            self.errors[row] = (resp, reads, writes)
+
+    def clear_errors(self, base, limit):
+        for row in range(base - base % BUS_BYTES, limit, BUS_BYTES):
+            self.errors.pop(row, None)
+
+    def _row_error(self, row, write):
+        resp, reads, writes = self.errors.get(row, (OKAY, False, False))
+        return resp if (writes if write else reads) else OKAY
+
+    def failures(self, base, limit, since=0, write=None):
+        """Transactions answered with an error that touch [base, limit), from cycle since on."""
+        return [item for item in self.failed if item.cycle >= since and item.addr < limit
+                and base < item.addr + item.nbytes and (write is None or item.write == write)]
+
     # CYCLE
 
     async def _run(self):
@@ -155,6 +204,10 @@ class MemorySide:
             nbytes = (burst.length + 1) << burst.size
             start = burst.addr - burst.addr % (1 << burst.size)
             burst.resp = self._fault(start, nbytes, False)
+            burst.beat_resps = [burst.resp or self._row_error(row, False) for row in _rows(burst)]
+            failed = [resp for resp in burst.beat_resps if resp != OKAY]
+            if failed:
+                self.failed.append(FailedTransaction(self.cycle, False, burst.ident, start, nbytes, failed[0]))
             self.reads.append(burst)
         while not self.aw.empty():
             aw = self.aw.recv_nowait()
@@ -162,6 +215,10 @@ class MemorySide:
             nbytes = (burst.length + 1) << burst.size
             start = burst.addr - burst.addr % (1 << burst.size)
             burst.resp = self._fault(start, nbytes, True)
+            for row in _rows(burst):
+                burst.resp = burst.resp or self._row_error(row, True)
+            if burst.resp != OKAY:
+                self.failed.append(FailedTransaction(self.cycle, True, burst.ident, start, nbytes, burst.resp))
             self.writes.append(burst)
 
     def _take_data(self):
@@ -218,7 +275,7 @@ class MemorySide:
             r = self.r._transaction_obj()
             r.rid = burst.ident
             r.rdata = int.from_bytes(self.mem.read(row, BUS_BYTES), "little")
-            r.rresp = burst.resp
+            r.rresp = burst.beat_resps[index]
             r.rlast = int(index == burst.length)
             self.r.send_nowait(r)
             addr = addr - addr % size + size

@@ -66,6 +66,34 @@ async def latency_order_and_errors(dut):
 
 
 @cocotb.test()
+async def error_map_rows(dut):
+    """The error map fails the read beats of its rows only, and a whole write burst that covers one of them,
+    which then stores nothing; cleared rows answer OKAY again."""
+    master, memory, monitor = await start(dut, busy=0.2)
+    base = BASE + 0x2000
+    rng = random.Random(9)
+    image = bytes(rng.randrange(256) for _ in range(128))
+    memory.write(base, image)
+    burst = {"cache": 0b0011, "prot": AxiProt(0), "size": 5}
+    memory.set_errors(base + 0x20, base + 0x40, SLVERR)
+    memory.set_errors(base + 0x60, base + 0x61, DECERR, reads=False, writes=True)
+    answer = await master.read(base, 128, arid=17, **burst)
+    item = [item for item in monitor.history if item.channel == "ar"][-1]
+    assert item.resp == [OKAY, SLVERR, OKAY, OKAY], f"read beats answered {item.resp}"
+    assert answer.data[:32] + answer.data[64:] == image[:32] + image[64:]
+    answer = await master.write(base, bytes(128), awid=17, **burst)
+    assert answer.resp == DECERR and memory.read(base, 128) == image, "a failed write burst stored bytes"
+    answer = await master.write(base, bytes(64), awid=18, **burst)
+    assert answer.resp == OKAY and memory.read(base, 64) == bytes(64)
+    assert [(item.write, item.addr, item.resp) for item in memory.failures(base, base + 128)] == [
+        (False, base, SLVERR), (True, base, DECERR)]
+    memory.clear_errors(base, base + 128)
+    answer = await master.read(base, 128, arid=19, **burst)
+    assert answer.resp == OKAY and answer.data == bytes(64) + image[64:]
+    assert len(memory.failed) == 2 and not monitor.violations, monitor.violations[:3]
+
+
+@cocotb.test()
 async def monitor_finds_reset_breaches(dut):
     """Nothing isolates this loop, so a master reset with reads outstanding and a write beat offered breaks
     the reset rules: the monitor flags the beat withdrawn and the new address issued while old responses are
