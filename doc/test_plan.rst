@@ -967,8 +967,31 @@ written into memory at start-up and after a reset of the tile, when its cache ho
      - a lock of a random way 5 to 15 over sets 0 to 15 while the cached zones carry traffic, the new lines
        read zero, are written and read back after up to 2,000 cycles, then the unlock, after which the
        region faults
+   * - refill_error
+     - cached loads and stores on lines whose refill reads fail on one or both rows, some loads waiting in
+       one MSHR together: loads of those lines answer SLVERR, stores OKAY, and memory then holds the stores,
+       or keeps its older copy when the line's writes fail too; the lines are read again once memory answers
+   * - writeback_error
+     - stores to lines whose writes fail, then an eviction, a clean (with or without invalidate) or a lock
+       walk writes them back: memory keeps its older copy, which a later load returns
+   * - dram_error
+     - a transfer from own non-cacheable zones with failing source rows into a zone of the own or another
+       tile: exactly the packets holding a byte of a failed row are poisoned and answered by failure ACKs, one
+       local access error per failed burst, the counter short by those packets' bytes with its sticky error;
+       or a transfer into own non-cacheable zones whose write bursts over failing rows fail, store nothing
+       and credit nothing
+   * - uncached_error
+     - non-cacheable loads and stores of every size in a zone with failing rows: exactly the beats of those
+       rows answer SLVERR, are logged and change nothing, the other beats take effect
 
-In the run with two spm tiles (tiles 2 and 3) the spm tiles run every kind but cached and walk, and
+The four error kinds give the memory side an error map over DRAM their op owns, and take it away before
+the op ends. A row of the map answers SLVERR or DECERR on every read beat of it and on every write burst
+that covers it, and a failed write stores nothing. Where the specification leaves the count of failed
+transactions to timing (refills that stores merge into, evictions), the op counts the errors the memory
+side answered and expects exactly that many local access errors.
+
+In the run with two spm tiles (tiles 2 and 3) the spm tiles run every kind but cached, walk and the four
+error kinds, and
 their DRAM transfers reach the memory tile model on the network: a DRAM source sends READs there, whose
 RDATAs credit the ack counter on the destination tile, and a DRAM destination sends WRITEs acknowledged
 after the memory tile has stored them.

@@ -132,6 +132,9 @@ class CoreMonitor:
         self.reset_violations = []
         self.closed_until_walk = True
         self.reset_cycles = 0
+        # Where a memory port monitor watches the memory port, it checks that port's reset rules, under which
+        # an address or a write beat owed at the reset stays offered in the reset and the walk.
+        self.memory_port_monitored = False
 
     def pin(self, name):
         return getattr(self.dut, self.prefix + name)
@@ -164,8 +167,9 @@ class CoreMonitor:
             self.b.append((cycle, int(self.pin("s_axi_bid").value), int(self.pin("s_axi_bresp").value)))
 
     def _check_closed(self, cycle, rst_n):
-        names = ["s_axi_bvalid", "s_axi_rvalid", "noc_out_valid", "m_axi_awvalid", "m_axi_wvalid",
-                 "m_axi_arvalid", "irq_o"]
+        names = ["s_axi_bvalid", "s_axi_rvalid", "noc_out_valid", "irq_o"]
+        if not self.memory_port_monitored:
+            names += ["m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid"]
         if not rst_n:
             names += ["s_axi_awready", "s_axi_wready", "apb_pready"]
         for name in names:

@@ -78,6 +78,7 @@ class RandomSystem(FourTileTest):
             memories[tile] = MemorySide(pins, latency=MEMORY_LATENCY, busy=self.memory_busy, seed=env.seed * 4 + tile,
                                         log=env.log)
             monitors[tile] = MemoryPortMonitor(pins, log=env.log)
+            env.tiles[tile].monitor.memory_port_monitored = True
         await bring_up(env)
         traffic = SystemTraffic(env, env.seed, mix=self.mix, operations=self.operations, workers=self.workers,
                                 resets=self.resets, reset_gap=self.reset_gap, memories=memories,

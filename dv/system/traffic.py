@@ -48,6 +48,7 @@ from .software import (
     set_table,
     tile_regions,
 )
+from .traffic_memory import MEMORY_ERROR_KINDS, MemoryErrorTraffic
 
 ZONE = 256
 ZONES = WAY_BYTES // ZONE
@@ -107,10 +108,14 @@ DEFAULT_MIX = {
     "queue": 2,
     "walk": 0.7,
     "queue_far": 0,
+    "refill_error": 0.4,
+    "writeback_error": 0.4,
+    "dram_error": 0.4,
+    "uncached_error": 0.4,
 }
 
 # Kinds that need a memory port, and so run on cache-build tiles only
-MEMORY_PORT_KINDS = ("cached", "walk")
+MEMORY_PORT_KINDS = ("cached", "walk", *MEMORY_ERROR_KINDS)
 
 
 class Cut(Exception):
@@ -252,7 +257,7 @@ class TransferLedger:
 # TRAFFIC
 
 
-class SystemTraffic:
+class SystemTraffic(MemoryErrorTraffic):
     """Workers on every tile draw operations from the mix, and a reset runs beside them.
 
     A 256-byte zone of a data region belongs to one operation at a time, so the order of the ops on its bytes

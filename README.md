@@ -168,7 +168,7 @@ may be up to two cycles late.
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
 - The random four-tile run has no full queues, no malformed or poisoned packets (they are in the directed
-  network tests), no memory error responses, and no core DRAM loads or stores on spm tiles.
+  network tests), and no core DRAM loads or stores on spm tiles.
   `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
   version.
 - Remote core dequeues are not in the rumur message model.
