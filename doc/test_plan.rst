@@ -988,7 +988,8 @@ The four error kinds give the memory side an error map over DRAM their op owns, 
 the op ends. A row of the map answers SLVERR or DECERR on every read beat of it and on every write burst
 that covers it, and a failed write stores nothing. Where the specification leaves the count of failed
 transactions to timing (refills that stores merge into, evictions), the op counts the errors the memory
-side answered and expects exactly that many local access errors.
+side answered and expects exactly that many local access errors. With one worker per tile, a diagnosis
+setting, each of these ops also compares the tile's local access error count with its own errors as it ends.
 
 In the run with two spm tiles (tiles 2 and 3) the spm tiles run every kind but cached, walk and the four
 error kinds, and
