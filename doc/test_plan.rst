@@ -827,8 +827,9 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``, and
        its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; on four
        tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds on four cache tiles, two seeds
-       on two cache and two spm tiles), ``RandomSystemLong`` (slow) and ``RandomQueueFar`` (two seeds,
-       expected to fail, see Known issues in the README)
+       on two cache and two spm tiles), ``RandomSystemLong`` (slow), ``RandomQueueFar`` (two seeds,
+       expected to fail, see Known issues in the README) and ``RandomMemoryErrors`` (the memory error kinds
+       with local traffic, seed 8, expected to fail, see Known issues in the README)
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed

@@ -109,3 +109,13 @@ class RandomQueueFar(RandomSystem):
     operations = 4
     resets = 0
     watchdog_cycles = 120000
+
+
+@pyuvm.test()
+class RandomMemoryErrors(RandomSystem):
+    """The memory error kinds beside local traffic on every tile, with one tile reset."""
+
+    mix = {"refill_error": 2, "writeback_error": 2, "dram_error": 2, "uncached_error": 2, "local": 1}
+    operations = 8
+    reset_gap = (800, 3000)
+    watchdog_cycles = 120000

@@ -60,6 +60,9 @@ QUEUE_TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
+    "RandomMemoryErrors seed 8": "the bank crossbar checker's a_request_held fails for the core requester of "
+    "tile 3 one cycle into its reset in mid-traffic, with non-cacheable DRAM loads of the core in flight, "
+    "although a reset of one tile alone may cut any traffic",
 }
 
 

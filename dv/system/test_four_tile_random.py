@@ -13,6 +13,11 @@ def test_four_tile_random_queue_far(seed):
     run(["RandomQueueFar"], seed=seed, module=RANDOM_MODULE)
 
 
+@pytest.mark.parametrize("seed", [known_seed(f"RandomMemoryErrors seed {seed}", seed) for seed in (8,)])
+def test_four_tile_random_memory_errors(seed):
+    run(["RandomMemoryErrors"], seed=seed, module=RANDOM_MODULE)
+
+
 @pytest.mark.slow
 @pytest.mark.parametrize("seed", SLOW_SEEDS)
 def test_four_tile_random_long(seed):

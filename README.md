@@ -167,6 +167,9 @@ may be up to two cycles late.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
+- The bank crossbar's checker stops the random four-tile run `RandomMemoryErrors` on seed 8 (an expected
+  failure): its assertion that a core request is held until taken fails one cycle into a reset of tile 3,
+  while that tile's core has non-cacheable DRAM loads in flight.
 - The random four-tile run has no full queues, no malformed or poisoned packets (they are in the directed
   network tests), and no core DRAM loads or stores on spm tiles.
   `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
