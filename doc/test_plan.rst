@@ -829,7 +829,7 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds on four cache tiles, two seeds
        on two cache and two spm tiles), ``RandomSystemLong`` (slow), ``RandomQueueFar`` (two seeds,
        expected to fail, see Known issues in the README) and ``RandomMemoryErrors`` (the memory error kinds
-       with local traffic, seed 8, expected to fail, see Known issues in the README)
+       with local traffic, seeds 8 and 15, expected to fail, see Known issues in the README)
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed

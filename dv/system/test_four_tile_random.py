@@ -13,7 +13,7 @@ def test_four_tile_random_queue_far(seed):
     run(["RandomQueueFar"], seed=seed, module=RANDOM_MODULE)
 
 
-@pytest.mark.parametrize("seed", [known_seed(f"RandomMemoryErrors seed {seed}", seed) for seed in (8,)])
+@pytest.mark.parametrize("seed", [known_seed(f"RandomMemoryErrors seed {seed}", seed) for seed in (8, 15)])
 def test_four_tile_random_memory_errors(seed):
     run(["RandomMemoryErrors"], seed=seed, module=RANDOM_MODULE)
 
