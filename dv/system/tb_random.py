@@ -78,6 +78,7 @@ class RandomSystem(FourTileTest):
             memories[tile] = MemorySide(pins, latency=MEMORY_LATENCY, busy=self.memory_busy, seed=env.seed * 4 + tile,
                                         log=env.log)
             monitors[tile] = MemoryPortMonitor(pins, log=env.log)
+            env.tiles[tile].monitor.memory_port_monitored = True
         await bring_up(env)
         traffic = SystemTraffic(env, env.seed, mix=self.mix, operations=self.operations, workers=self.workers,
                                 resets=self.resets, reset_gap=self.reset_gap, memories=memories,
@@ -107,4 +108,14 @@ class RandomQueueFar(RandomSystem):
     mix = {"queue_far": 3, "local": 1, "push": 1}
     operations = 4
     resets = 0
+    watchdog_cycles = 120000
+
+
+@pyuvm.test()
+class RandomMemoryErrors(RandomSystem):
+    """The memory error kinds beside local traffic on every tile, with one tile reset."""
+
+    mix = {"refill_error": 2, "writeback_error": 2, "dram_error": 2, "uncached_error": 2, "local": 1}
+    operations = 8
+    reset_gap = (800, 3000)
     watchdog_cycles = 120000

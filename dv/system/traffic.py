@@ -50,6 +50,7 @@ from .software import (
 )
 from .traffic_packets import PacketErrorTraffic
 from .traffic_queues import QueueAndMemoryTraffic
+from .traffic_memory import MEMORY_ERROR_KINDS, MemoryErrorTraffic
 
 ZONE = 256
 ZONES = WAY_BYTES // ZONE
@@ -114,10 +115,14 @@ DEFAULT_MIX = {
     "stale": 0.8,
     "queue_full": 0.6,
     "core_dram": 2,
+    "refill_error": 0.4,
+    "writeback_error": 0.4,
+    "dram_error": 0.4,
+    "uncached_error": 0.4,
 }
 
 # Kinds that need a memory port, and so run on cache-build tiles only
-MEMORY_PORT_KINDS = ("cached", "walk")
+MEMORY_PORT_KINDS = ("cached", "walk", *MEMORY_ERROR_KINDS)
 
 
 class Cut(Exception):
@@ -259,7 +264,7 @@ class TransferLedger:
 # TRAFFIC
 
 
-class SystemTraffic(PacketErrorTraffic, QueueAndMemoryTraffic):
+class SystemTraffic(PacketErrorTraffic, QueueAndMemoryTraffic, MemoryErrorTraffic):
     """Workers on every tile draw operations from the mix, and a reset runs beside them.
 
     A 256-byte zone of a data region belongs to one operation at a time, so the order of the ops on its bytes

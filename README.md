@@ -164,9 +164,15 @@ may be up to two cycles late.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
-- The random four-tile run has no memory error responses. Its stale replies are checked as a lower bound
-  only, and a packet closed by the network at a sender's reset was not seen in the runs made, so that
-  prediction is covered by the injected cut packets alone.
+- The bank crossbar's checker stops the random four-tile run `RandomMemoryErrors` on seed 8 (an expected
+  failure): its assertion that a core request is held until taken fails one cycle into a reset of tile 3,
+  while that tile's core has non-cacheable DRAM loads in flight.
+- A local access error seems to be lost when one bank's refill read and write-back get error responses in the
+  same cycle: on seed 15 of `RandomMemoryErrors` (an expected failure) the two tiles where this happened
+  each logged one error fewer than memory answered, and the tiles where it did not logged them all.
+- The random four-tile run checks its stale replies as a lower bound only, and a packet closed by the
+  network at a sender's reset was not seen in the runs made, so that prediction is covered by the injected
+  cut packets alone.
   `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
   version.
 - Remote core dequeues are not in the rumur message model.
