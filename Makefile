@@ -29,8 +29,9 @@ test:
 	rm -rf $(BUILD_DIR)/coverage
 	SCN_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile --no-loadscope-reorder -m "not slow" --durations=15 dv
 
+# Spread by test rather than by file, so the seeds of one file run on several workers.
 test-slow:
-	$(PYTHON) -m pytest -q -m slow dv
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist load -m slow -rfExX --durations=0 dv
 
 # ELABORATION CHECKS
 # Fails on a latch, a combinational loop, an undriven or a multiply driven net.

@@ -21,6 +21,7 @@ QUEUE_MODULE = "dv.system.tb_queue_system"
 RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SEEDS", "1,2,3").split(",")]
 MIXED_RANDOM_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_MIXED_SEEDS", "1,2").split(",")]
 SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_SLOW_SEEDS", "11,12,13,14").split(",")]
+MIXED_SLOW_SEEDS = [int(seed) for seed in os.environ.get("SCN_SYSTEM_MIXED_SLOW_SEEDS", "11,12").split(",")]
 TOPLEVEL = "four_tile_tb"
 
 NETWORK_TESTS = [

@@ -3,6 +3,7 @@ import pytest
 from .test_four_tile import (
     MIXED_MODULE,
     MIXED_RANDOM_SEEDS,
+    MIXED_SLOW_SEEDS,
     MIXED_TESTS,
     RANDOM_MODULE,
     known,
@@ -24,3 +25,9 @@ def test_four_tile_mixed(name):
 @pytest.mark.parametrize("seed", MIXED_RANDOM_SEEDS)
 def test_four_tile_random_mixed(seed):
     run(["RandomSystemShort"], seed=seed, module=RANDOM_MODULE, mixed=True)
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("seed", MIXED_SLOW_SEEDS)
+def test_four_tile_random_mixed_long(seed):
+    run(["RandomSystemLong"], seed=seed, module=RANDOM_MODULE, mixed=True)
