@@ -827,8 +827,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - exists for one tile's core traffic, ``dv/top/tb_cache_top.py`` ``RandomShort``, ``RandomLong``, and
        its cached traffic, ``dv/top/tb_cache_memory.py`` ``CachedRandomShort``, ``CachedRandomLong``; on four
        tiles, ``dv/system/tb_random.py`` ``RandomSystemShort`` (three seeds on four cache tiles, two seeds
-       on two cache and two spm tiles), ``RandomSystemLong`` (slow) and ``RandomQueueFar`` (two seeds,
-       expected to fail, see Known issues in the README)
+       on two cache and two spm tiles), ``RandomSystemLong`` (slow, four seeds on four cache tiles, two on
+       two cache and two spm tiles) and ``RandomQueueFar`` (two seeds)
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed

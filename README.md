@@ -98,12 +98,39 @@ packages and runs the checks that CI runs.
 | `make coverage` | line and branch coverage of the shipped RTL and the test plan's cover points, from the data that `make test` records; exclusions with their reasons in `dv/coverage_exclusions.txt`, known shortfalls in `dv/coverage_shortfalls.txt` |
 | `make formal` | SymbiYosys proofs in `dv/formal`: order in the bank FIFO and the crossbar queues (bounded), credits of the link (unbounded) |
 | `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt` |
-| `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI |
+| `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI; lists expected failures with their reasons and the time of every run |
 | `make model` | the two rumur protocol models, outside CI |
 | `make synth` | the full-size cache build through the OpenROAD flow on ASAP7, unit by unit, timed at the slow corner before placement; prints cells per unit and slack per unit, outside CI |
 | `make pnr` | layout of units at 128 KiB through the same flow, outside CI |
 
 The test command used by CI is `bash .ci/run`.
+
+## Long runs
+
+We ran every test of `make test-slow` against this version, one or two at a time, on an eight-core machine
+shared with other builds (a load of 5 to 55), so the times are upper bounds. Every run passed. The four-tile
+runs went at 1,000 to 1,500 simulated ns per second when the load was lowest and at about 270 when it was
+highest, and a four-tile build took about 40 minutes under that load.
+
+| Run | Seeds | Result | Run time per seed, build excluded (s) |
+|---|---|---|---|
+| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 543, 497, 484, 352 |
+| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 210, 137 |
+| four-tile `QueueWrapLargeAcrossTiles` | | passed | 54 |
+| cache top `CachedRandomLong` | 21, 22 | passed | 1,634, 937 |
+| cache top `RandomLong` | 11, 12, 13, 14 | passed | 254, 354, 316, 335 |
+| spm top `SpmRandomLong` | 11, 12 | passed | 301, 220 |
+| crossbar `bank_throughput` | | passed | 20 |
+
+Outside the suite's seeds, `RandomSystemShort` passed seeds 4 to 12 on four cache tiles (71 to 112 s each)
+and seeds 3 to 6 on two cache and two spm tiles, `RandomSystemLong` passed seeds 15 and 16 on four cache
+tiles and seed 13 on two cache and two spm tiles, and `RandomQueueFar`'s mix with one tile reset passed seeds
+3 to 6. With the default mix given in `SCN_SYSTEM_MIX`, five workers per tile, 60 operations each and up to
+eight resets, `RandomSystemLong` passed seed 21 on four cache tiles and seed 22 on two cache and two spm
+tiles, six resets each.
+
+`make test-slow` spreads the runs over `JOBS` workers. On eight free cores we expect it to end well within an
+hour, the longest run being `CachedRandomLong` seed 21, so it keeps every run.
 
 ## Measured results
 
@@ -169,8 +196,6 @@ may be up to two cycles late.
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
 - The random four-tile run has no full queues, no malformed or poisoned packets (they are in the directed
   network tests), no memory error responses, and no core DRAM loads or stores on spm tiles.
-  `CachedRandomLong` and `RandomSystemLong` (`make test-slow`) have not been run to completion against this
-  version.
 - Remote core dequeues are not in the rumur message model.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
