@@ -64,9 +64,9 @@ class RandomSystem(FourTileTest):
         if os.environ.get("SCN_SYSTEM_MIX"):
             self.mix = {kind: float(weight) for kind, weight in
                         (item.split("=") for item in os.environ["SCN_SYSTEM_MIX"].split(","))}
-            self.resets = int(os.environ.get("SCN_SYSTEM_RESETS", self.resets))
-            self.operations = int(os.environ.get("SCN_SYSTEM_OPERATIONS", self.operations))
-            self.workers = int(os.environ.get("SCN_SYSTEM_WORKERS", self.workers))
+        self.resets = int(os.environ.get("SCN_SYSTEM_RESETS", self.resets))
+        self.operations = int(os.environ.get("SCN_SYSTEM_OPERATIONS", self.operations))
+        self.workers = int(os.environ.get("SCN_SYSTEM_WORKERS", self.workers))
         env.log.info("network latency %d, jitter %d, input stall %.1f, memory busy %.1f", self.latency,
                      self.jitter, self.stall, self.memory_busy)
         memories, monitors = {}, {}
