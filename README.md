@@ -128,7 +128,9 @@ tiles and seed 13 on two cache and two spm tiles, and `RandomQueueFar`'s mix wit
 3 to 6. With five workers per tile, 60 operations each and up to eight resets (`SCN_SYSTEM_WORKERS`,
 `SCN_SYSTEM_OPERATIONS` and `SCN_SYSTEM_RESETS`), `RandomSystemLong` passed seed 21 on four cache tiles and seed 22 on two cache and two spm
 tiles, six resets each. A mix of queues, far queues, counters, pushes and local traffic, four workers per
-tile and three resets, passed seed 23 on four cache tiles.
+tile and three resets, passed seed 23 on four cache tiles, and the same without far queues but with DRAM
+transfers passed seed 24 on two cache and two spm tiles. `CachedRandomLong` passed seed 23 in 534 s at a low
+load.
 
 `make test-slow` spreads the runs over `JOBS` workers. On eight free cores we expect it to end well within an
 hour, the longest run being `CachedRandomLong` seed 21, so it keeps every run.
