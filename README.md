@@ -122,15 +122,15 @@ highest, and a four-tile build took about 40 minutes under that load.
 | spm top `SpmRandomLong` | 11, 12 | passed | 301, 220 |
 | crossbar `bank_throughput` | | passed | 20 |
 
-Outside the suite's seeds, `RandomSystemShort` passed seeds 4 to 12 on four cache tiles (71 to 112 s each)
-and seeds 3 to 6 on two cache and two spm tiles, `RandomSystemLong` passed seeds 15 and 16 on four cache
-tiles and seed 13 on two cache and two spm tiles, and `RandomQueueFar`'s mix with one tile reset passed seeds
-3 to 6. With five workers per tile, 60 operations each and up to eight resets (`SCN_SYSTEM_WORKERS`,
-`SCN_SYSTEM_OPERATIONS` and `SCN_SYSTEM_RESETS`), `RandomSystemLong` passed seed 21 on four cache tiles and seed 22 on two cache and two spm
-tiles, six resets each. A mix of queues, far queues, counters, pushes and local traffic, four workers per
-tile and three resets, passed seed 23 on four cache tiles, and the same without far queues but with DRAM
-transfers passed seed 24 on two cache and two spm tiles. `CachedRandomLong` passed seed 23 in 534 s at a low
-load.
+Outside the suite's seeds, `RandomSystemShort` passed seeds 4 to 12 on four cache tiles (71 to 112 s each) and
+seeds 3 to 6 on two cache and two spm tiles, `RandomSystemLong` passed seeds 15 and 16 on four cache tiles and
+seed 13 on two cache and two spm tiles, and `RandomQueueFar`'s mix with one tile reset passed seeds 3 to 6.
+With five workers per tile, 60 operations each and up to eight resets (`SCN_SYSTEM_WORKERS`,
+`SCN_SYSTEM_OPERATIONS` and `SCN_SYSTEM_RESETS`), `RandomSystemLong` passed seed 21 on four cache tiles and
+seed 22 on two cache and two spm tiles, six resets each. A mix of queues, far queues, counters, pushes and
+local traffic, four workers per tile and three resets, passed seed 23 on four cache tiles, and the same
+without far queues but with DRAM transfers passed seed 24 on two cache and two spm tiles. `CachedRandomLong`
+passed seed 23 in 534 s at a low load.
 
 `make test-slow` spreads the runs over `JOBS` workers. On eight free cores we expect it to end well within an
 hour, the longest run being `CachedRandomLong` seed 21, so it keeps every run.
