@@ -107,8 +107,10 @@ The test command used by CI is `bash .ci/run`.
 
 ## Long runs
 
-We ran every test of `make test-slow` against this version, one or two at a time, on an eight-core machine
-shared with other builds (a load of 5 to 55), so the times are upper bounds. Every run passed. The four-tile
+We ran every test of `make test-slow` one or two at a time, on an eight-core machine shared with other
+builds (a load of 5 to 55), so the times are upper bounds. Every run passed. These runs were made before the
+core port's lookup stage, the queue changes of review rows R36, R41 and R42, and the packet, queue and memory
+error kinds of the random four-tile run were added. The four-tile
 runs went at 1,000 to 1,500 simulated ns per second when the load was lowest and at about 270 when it was
 highest, and a four-tile build took about 40 minutes under that load.
 
