@@ -148,8 +148,8 @@ hour, the longest run being `CachedRandomLong` seed 21, so it keeps every run.
 | 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 27.3 B/cycle from the first to the last read beat, 24.2 from the fire to the counter at zero (missed, see known issues); 28.3 B/cycle at the NI-out unit | cache top `DramToScratchpad64KiB`, NI-out `test_ni_out_dma`, `make test` |
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
-| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,076,498 in all; region table 34,818; five units past the limit | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -468 ps, core port, before the changes of this version | `make synth` |
+| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,117,935 in all; region table 34,674; five units past the limit, before review rows R36, R41 and R42 | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -313 ps, miss unit (missed, see known issues), before review rows R36, R41 and R42 | `make synth` |
 | layout of the register block at 128 KiB, both corners | every net routed, no DRC violation, no negative setup or hold slack | 20,210 cells, routed with 0 DRC violations, worst setup slack +20 ps, no setup or hold violation, before the second and third incarnation-table ports | `make pnr PNR_UNITS=scn_csr_pnr` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.5% of lines, 99.3% of branches; 8 of 16 cover points missed | `make test`, then `make coverage` |
 
@@ -158,24 +158,23 @@ may be up to two cycles late.
 
 ## Known issues
 
-- The full-size cache build missed 360 MHz before placement by 468 ps at the slow corner in the last
-  `make synth` run, which was made before the memory-port isolator, the second and third incarnation-table
-  ports, the wider bank requests and the core port's lookup stage of this version. The failing endpoints lay in the
-  core port (worst -468 ps) and NI-out (worst -334 ps): a core-port beat address through the region table
-  lookup and the core-port decode into the write tracker, the reorder buffer, or NI-out's capture of a core
-  remote op. The core port now looks up each beat one cycle before it issues it, so those paths start at the
-  lookup stage's registers, while the lookup of a burst's first beat in its handshake cycle starts at the AXI
-  address inputs and carries their input delay. No synthesis has been run since, so the figure waits for the
-  next `make synth`. Two earlier attempts did not close it: a false path from the tile-number strap took
-  257 ps off the worst path, and a priority-tree select in the region table gained 124 ps in a unit run but
-  added 5,600 cells, so it was not kept.
-- Five units are past the 40,000-cell layout limit at full size: the crossbar (249,666 cells, most of them
-  its 32 request queues with 256-bit rows in flops), the miss unit (140,663), NI-out (90,147), NI-in
-  (53,767) and the core port (42,977). `make pnr` has routed one unit, the register block, and that run was
-  made before its second and third incarnation-table read ports were added, and before its wrapper brought out the
-  reconfiguration abort ports and the maintenance registers of the cache build. The region table and the
-  bank have not been laid out (their wrappers elaborate with slang and Yosys), and the gate-level checks of
-  a synthesized netlist (one top-level test, and leaving reset from X in Icarus) have not been run.
+- The full-size cache build misses 360 MHz before placement by 313 ps at the slow corner in the last
+  `make synth` run, made with the core port's lookup stage but before the changes for review rows R36, R41
+  and R42. The core port and NI-out, which failed by 468 and 334 ps before the stage, no longer appear among
+  the 5,000 worst endpoints. The failing endpoints now lie in the miss unit (worst -313 ps, 2,150 failing),
+  the tag pipes (worst -180 ps), the event unit (-102 ps) and the register block (-37 ps, one endpoint); the
+  worst path runs from a tag pipe's blocked-set register through the miss unit's set match into its load
+  capture registers. Three attempts were made: a false path from the tile-number strap took 257 ps off the
+  worst path, a priority-tree select in the region table gained 124 ps in a unit run but added 5,600 cells,
+  so it was not kept, and the core port's lookup stage removed the core-port paths.
+- Five units are past the 40,000-cell layout limit at full size: the crossbar (261,790 cells, most of them its
+  32 request queues with 256-bit rows in flops), the miss unit (147,802), NI-out (90,278), NI-in (53,186) and
+  the core port (45,750); the event unit (39,976) is just below it. `make pnr` has routed one unit, the
+  register block, and that run was made before its second and third incarnation-table read ports were added,
+  and before its wrapper brought out the reconfiguration abort ports and the maintenance registers of the
+  cache build. The region table and the bank have not been laid out (their wrappers elaborate with slang and
+  Yosys), and the gate-level checks of a synthesized netlist (one top-level test, and leaving reset from X in
+  Icarus) have not been run.
 - The DRAM streaming target is missed. `DramToScratchpad64KiB` streams 27.3 bytes per cycle from the first
   to the last read beat (24.2 from the fire to the counter at zero) and is kept as an expected failure. Each
   256-byte packet loops back through the own link as nine flits, which caps the path at 28.4, and NI-out's
