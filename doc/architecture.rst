@@ -332,10 +332,10 @@ the core hit timing of the bank pipeline holds. The lookup stage takes the next 
 its beat issues, so beats still issue one per cycle.
 
 A beat keeps the result it was looked up with until it issues, and a table commit applies from the next beat
-the stage takes. Its bank request therefore stays valid until the crossbar takes it, as the crossbar asks,
-and the interface rule that an access past its lookup completes under the old entry holds. The lookup in the
-handshake cycle starts at the AXI address inputs, so that path carries the input delay of the ports in
-front of it.
+the stage takes. Its bank request therefore stays valid until the crossbar takes it or a reset of the tile
+cuts it, as the crossbar asks, and the interface rule that an access past its lookup completes under the old
+entry holds. The lookup in the handshake cycle starts at the AXI address inputs, so that path carries the
+input delay of the ports in front of it.
 
 
 Event unit

@@ -499,7 +499,9 @@ Miss unit and reconfiguration (cache build)
        with its payload
      - directed, random
      - exists, ``dv/top/tb_cache_memory.py`` ``ResetMidMiss`` (dirty victims evicted under held write data,
-       so write-back bursts are open at the reset), ``DramTransferReset``;
+       so write-back bursts are open at the reset), ``ResetOfOneCycleUnderLoads`` (a reset of one cycle
+       while non-cacheable loads wait on the memory port and a core request waits at the crossbar),
+       ``DramTransferReset``;
        ``dv/unit/mem_isolator/tb_mem_isolator.py`` ``RandomResets``, ``ResetWithAddressHeld``,
        ``SliceCost``; the port monitor checks the AXI rules across every reset
    * - MS-6

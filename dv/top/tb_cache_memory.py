@@ -2,7 +2,7 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBurstType
 
 from dv.model import registers as reg
@@ -768,6 +768,52 @@ class ResetMidMiss(CacheTest):
             assert cut, "no write burst was open at the memory port when the reset came"
         assert env.port.discarded, "no response of a transaction from before a reset reached the isolator"
         assert env.port.zero_beats, "no cut write burst was closed with zero-strobe beats"
+
+
+@pyuvm.test()
+class ResetOfOneCycleUnderLoads(CacheTest):
+    """MS-5, shortest reset: non-cacheable loads wait on the memory port and the core's bank request waits at
+    the crossbar when a reset of one cycle comes; the tile reopens and serves loads again."""
+
+    memory_busy = 0.5
+
+    def core_request_waiting(self):
+        xbar = self.env.dut.u_tile.u_xbar
+        return int(xbar.req_valid[0].value) and not int(xbar.req_ready[0].value)
+
+    async def body(self):
+        env = self.env
+        dut = env.dut
+        await env.reset()
+        await self.open_dram(cached=False)
+        rng = random.Random(env.seed + 11)
+        rows = [UNCACHED_BASE + 0x2000 + 256 * index for index in range(48)]
+        for row in rows:
+            self.fill(row, 32, rng)
+        for index, row in enumerate(rows):
+            self.issue_read(row, 32, ident=index % 8)
+        for _ in range(4000):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if self.core_request_waiting() and env.port.reads:
+                break
+        else:
+            raise AssertionError("the core's bank request never waited with loads open on the memory port")
+
+        # rst_ni low for the one rising edge that follows
+        await FallingEdge(dut.clk_i)
+        env.drive_reset(True)
+        await RisingEdge(dut.clk_i)
+        env.reset_models()
+        env.drive_reset(False)
+        await env.wait_open()
+        await self.open_dram(cached=False)
+        for row in rows[:8]:
+            answer = await self.read(row, 32)
+            assert answer.resp == OKAY
+        await env.settle()
+        await self.memory_quiet()
+        assert env.port.discarded, "no response of a load from before the reset reached the isolator"
 
 
 # RANDOM

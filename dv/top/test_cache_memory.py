@@ -26,6 +26,7 @@ TESTS = [
     "MemoryErrors",
     "RefillErrorKeepsStores",
     "ResetMidMiss",
+    "ResetOfOneCycleUnderLoads",
     "CachedRandomShort",
     "DramToScratchpad64KiB",
     "DramTransfersBackpressure",

@@ -41,10 +41,11 @@ module scn_bank_xbar_checker
     logic                  return_waiting_q;
     bank_rsp_t             row_q;
 
+    // A reset edge cuts a waiting handshake, so the flags clear with it even in a reset of one cycle.
     always_ff @(posedge clk_i) begin
-      request_waiting_q <= req_valid[r] && !req_ready[r];
+      request_waiting_q <= rst_ni && req_valid[r] && !req_ready[r];
       bank_q <= req_bank[r];
-      return_waiting_q <= rsp_valid[r] && !rsp_ready[r];
+      return_waiting_q <= rst_ni && rsp_valid[r] && !rsp_ready[r];
       row_q <= rsp_row[r];
     end
 

@@ -192,9 +192,6 @@ may be up to two cycles late.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
-- The bank crossbar's checker stops the random four-tile run `RandomMemoryErrors` on seed 8 (an expected
-  failure): its assertion that a core request is held until taken fails one cycle into a reset of tile 3,
-  while that tile's core has non-cacheable DRAM loads in flight.
 - A local access error seems to be lost when one bank's refill read and write-back get error responses in the
   same cycle: on seed 15 of `RandomMemoryErrors` (an expected failure) the two tiles where this happened
   each logged one error fewer than memory answered, and the tiles where it did not logged them all.
