@@ -42,7 +42,7 @@ module scn_core_port_checker
     input logic             go,
     input logic             local_op,
     input logic             exclusive,
-    input logic             sel_write,
+    input logic             beat_write_q,
     input logic             stamp_carried,
     input logic [TileW-1:0] stamp_tile,
     input logic             inc_read_o,
@@ -211,7 +211,7 @@ module scn_core_port_checker
   // A dequeue leaves with the table answer for its own response tile, read in the cycle before
   a_stamp_fresh :
   assert property (@(posedge clk_i) disable iff (!live)
-      go && local_op && !exclusive && sel_write && stamp_carried
+      go && local_op && !exclusive && beat_write_q && stamp_carried
       |-> $past(
       inc_read_o
   ) && ($past(
