@@ -550,10 +550,14 @@ which keeps the capture multiplexers to one or a few inputs per class:
      - REMOTE_ACCESS, REPLY_DROPPED, STALE_REPLY, POISON, MALFORMED
    * - network output
      - LOCAL_ACCESS (failed DRAM bursts), STALE_REPLY, TIMEOUT, COMMAND_REFUSED
-   * - miss unit
+   * - miss unit, reads and writes (two)
      - LOCAL_ACCESS
 
 A unit that raises a class outside this table must be added to it; the log checker flags such a report.
+
+The miss unit reports failed reads and failed writes on separate ports, because one read and one write
+response can end in the same cycle, also for the same bank. Its checker asserts that every failed read or
+write is reported in the next cycle.
 
 
 RAMs

@@ -516,9 +516,11 @@ Miss unit and reconfiguration (cache build)
    * - MS-8
      - memory responses SLVERR and DECERR on refills and non-cacheable beats: SLVERR to every waiting beat, a
        local access error logged, nothing installed, the next access refills again; stores merged into a
-       failed refill reach memory under their strobes
+       failed refill reach memory under their strobes; one error logged per failed transaction, also when a
+       bank's refill and write-back fail in the same cycle
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``, ``RefillErrorKeepsStores``
+     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``, ``RefillErrorKeepsStores``;
+       ``dv/unit/miss/tb_miss.py`` ``MemoryErrors``, ``ReadAndWriteErrorMeet``
    * - MS-9
      - three times as many misses in flight as MSHRs: at most 16 refills outstanding, every beat answered
        right

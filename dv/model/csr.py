@@ -6,13 +6,13 @@ from dv.model.art import REGION_MIN_LOG2, Region, RegionTable
 
 ID_VALUE = 0x5C4E0100
 NUM_ERR_CLASSES = 12
-NUM_REPORTERS = 21
+NUM_REPORTERS = 22
 NUM_BANKS = 8
 
 # Classes each reporter raises, as the architecture note lists them: the core port, eight tag pipes,
-# eight data banks, the event unit, NI-in, NI-out and the miss unit.
+# eight data banks, the event unit, NI-in, NI-out and the miss unit's reads and writes.
 _ECC = (0, 1)
-REPORTER_CLASSES = [(2,)] + [_ECC + (2, 9)] * 8 + [_ECC] * 8 + [(10,), (3, 4, 5, 6, 7), (2, 5, 8, 11), (2,)]
+REPORTER_CLASSES = [(2,)] + [_ECC + (2, 9)] * 8 + [_ECC] * 8 + [(10,), (3, 4, 5, 6, 7), (2, 5, 8, 11), (2,), (2,)]
 COUNT_MAX = 0xFFFF
 ADDR_W = 40
 SOURCE_W = 14  # {scrub, requester, tile, domain}

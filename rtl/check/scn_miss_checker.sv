@@ -53,7 +53,13 @@ module scn_miss_checker
     input logic op_grant_valid,
     input logic op_take,
     input logic [$clog2(NumBanks + 2)-1:0] op_grant,
-    input bank_req_t op_req[NumBanks]
+    input bank_req_t op_req[NumBanks],
+
+    // ERROR REPORTS
+    input logic [NumBanks-1:0] read_error,
+    input logic [NumBanks-1:0] write_error,
+    input logic                read_report_valid_q,
+    input logic                write_report_valid_q
 );
 
   localparam int unsigned MissIds = 1 << MshrW;
@@ -173,6 +179,27 @@ module scn_miss_checker
   a_read_after_write :
   assert property (ar_miss |-> !read_hits_write)
   else $error("miss unit: read of a line whose write is outstanding");
+
+  // ERROR REPORTS
+  // Each reporter carries one error a cycle, so two slices ending the same kind together would merge.
+  a_read_error_one_slice :
+  assert property ($onehot0(read_error))
+  else $error("miss unit: read errors of two banks in one cycle");
+
+  a_write_error_one_slice :
+  assert property ($onehot0(write_error))
+  else $error("miss unit: write errors of two banks in one cycle");
+
+  a_read_error_reported :
+  assert property ((read_error != '0) |=> read_report_valid_q)
+  else $error("miss unit: read error not reported");
+
+  a_write_error_reported :
+  assert property ((write_error != '0) |=> write_report_valid_q)
+  else $error("miss unit: write error not reported");
+
+  c_read_and_write_error :
+  cover property ((read_error & write_error) != '0);
 
   // CLAIMS
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_claim

@@ -56,9 +56,10 @@ module scn_err_log
         end
       end
       ErrLocalAccess: begin
-        sources[ErrCore]  = 1'b1;
+        sources[ErrCore] = 1'b1;
         sources[ErrNiOut] = 1'b1;
-        sources[ErrMiss]  = 1'b1;
+        sources[ErrMissRead] = 1'b1;
+        sources[ErrMissWrite] = 1'b1;
         for (int unsigned bank = 0; bank < NumBanks; bank++) begin
           sources[ErrTagBase+bank] = 1'b1;
         end

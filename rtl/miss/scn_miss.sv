@@ -39,7 +39,8 @@ module scn_miss
     scn_dma_if.mem dma,
 
     // ERROR LOG
-    scn_err_if.reporter err,
+    scn_err_if.reporter read_err,
+    scn_err_if.reporter write_err,
 
     // MEMORY PORT
     output logic [  MemIdW-1:0] m_axi_awid,
@@ -119,9 +120,11 @@ module scn_miss
   logic                     store_error     [NumBanks];
   logic      [ ReqTagW-1:0] store_rtag      [NumBanks];
   logic                     store_taken     [NumBanks];
-  logic                     slice_error     [NumBanks];
+  logic      [NumBanks-1:0] read_error;
+  logic      [  PaddrW-1:0] read_error_addr [NumBanks];
+  logic      [NumBanks-1:0] write_error;
+  logic      [  PaddrW-1:0] write_error_addr[NumBanks];
   logic                     slice_maint_done[NumBanks];
-  logic      [  PaddrW-1:0] slice_error_addr[NumBanks];
 
   // AXI MASTER SIGNALS
   logic                     miss_ar_valid;
@@ -186,51 +189,53 @@ module scn_miss
     scn_miss_slice #(
         .Bank(bank)
     ) u_slice (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .pipe            (pipes[bank]),
-        .block_valid_i   (block_valid_i),
-        .block_way_i     (block_way_i),
-        .block_set_i     (block_set_i),
-        .block_set_mask_i(block_set_mask_i),
-        .op_valid_o      (op_valid[bank]),
-        .op_ready_i      (op_ready[bank]),
-        .op_req_o        (op_req[bank]),
-        .op_rsp_valid_i  (op_rsp_valid[bank]),
-        .op_rsp_i        (bank_rsp.rsp),
-        .ar_valid_o      (ar_valid[bank]),
-        .ar_ready_i      (ar_ready[bank]),
-        .ar_mshr_o       (ar_mshr[bank]),
-        .ar_addr_o       (ar_addr[bank]),
-        .ar_line_o       (ar_line[bank]),
-        .r_valid_i       (r_valid[bank]),
-        .r_mshr_i        (miss_r_id[MshrSelW-1:0]),
-        .r_data_i        (miss_r_data),
-        .r_last_i        (miss_r_last),
-        .r_error_i       (miss_r_error),
-        .aw_valid_o      (aw_valid[bank]),
-        .aw_ready_i      (aw_ready[bank]),
-        .aw_store_o      (aw_store[bank]),
-        .aw_line_o       (aw_line[bank]),
-        .aw_addr_o       (aw_addr[bank]),
-        .wb_row_o        (wb_row[bank]),
-        .wb_poison_o     (wb_poison[bank]),
-        .store_data_o    (store_data[bank]),
-        .store_strb_o    (store_strb[bank]),
-        .b_valid_i       (b_valid[bank]),
-        .b_store_i       (miss_b_id[BankW]),
-        .b_error_i       (miss_b_error),
-        .answerable_o    (answerable[bank]),
-        .answer_error_o  (answer_error[bank]),
-        .loads_pending_i (loads_pending[bank]),
-        .buffer_row_o    (buffer_row[bank]),
-        .store_done_o    (store_done[bank]),
-        .store_error_o   (store_error[bank]),
-        .store_rtag_o    (store_rtag[bank]),
-        .store_taken_i   (store_taken[bank]),
-        .maint_done_o    (slice_maint_done[bank]),
-        .error_o         (slice_error[bank]),
-        .error_addr_o    (slice_error_addr[bank])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .pipe              (pipes[bank]),
+        .block_valid_i     (block_valid_i),
+        .block_way_i       (block_way_i),
+        .block_set_i       (block_set_i),
+        .block_set_mask_i  (block_set_mask_i),
+        .op_valid_o        (op_valid[bank]),
+        .op_ready_i        (op_ready[bank]),
+        .op_req_o          (op_req[bank]),
+        .op_rsp_valid_i    (op_rsp_valid[bank]),
+        .op_rsp_i          (bank_rsp.rsp),
+        .ar_valid_o        (ar_valid[bank]),
+        .ar_ready_i        (ar_ready[bank]),
+        .ar_mshr_o         (ar_mshr[bank]),
+        .ar_addr_o         (ar_addr[bank]),
+        .ar_line_o         (ar_line[bank]),
+        .r_valid_i         (r_valid[bank]),
+        .r_mshr_i          (miss_r_id[MshrSelW-1:0]),
+        .r_data_i          (miss_r_data),
+        .r_last_i          (miss_r_last),
+        .r_error_i         (miss_r_error),
+        .aw_valid_o        (aw_valid[bank]),
+        .aw_ready_i        (aw_ready[bank]),
+        .aw_store_o        (aw_store[bank]),
+        .aw_line_o         (aw_line[bank]),
+        .aw_addr_o         (aw_addr[bank]),
+        .wb_row_o          (wb_row[bank]),
+        .wb_poison_o       (wb_poison[bank]),
+        .store_data_o      (store_data[bank]),
+        .store_strb_o      (store_strb[bank]),
+        .b_valid_i         (b_valid[bank]),
+        .b_store_i         (miss_b_id[BankW]),
+        .b_error_i         (miss_b_error),
+        .answerable_o      (answerable[bank]),
+        .answer_error_o    (answer_error[bank]),
+        .loads_pending_i   (loads_pending[bank]),
+        .buffer_row_o      (buffer_row[bank]),
+        .store_done_o      (store_done[bank]),
+        .store_error_o     (store_error[bank]),
+        .store_rtag_o      (store_rtag[bank]),
+        .store_taken_i     (store_taken[bank]),
+        .maint_done_o      (slice_maint_done[bank]),
+        .read_error_o      (read_error[bank]),
+        .read_error_addr_o (read_error_addr[bank]),
+        .write_error_o     (write_error[bank]),
+        .write_error_addr_o(write_error_addr[bank])
     );
   end
 
@@ -595,54 +600,50 @@ module scn_miss
   end
 
   // ERROR REPORT
-  // At most one read and one write response end per cycle; a write error meeting a read error is
-  // reported one cycle later.
-  logic              report_valid_q;
-  logic [PaddrW-1:0] report_addr_q;
-  logic              held_valid_q;
-  logic [PaddrW-1:0] held_addr_q;
-  logic              error_now;
-  logic [PaddrW-1:0] error_addr;
-  logic              error_second;
-  logic [PaddrW-1:0] error_second_addr;
+  // At most one read and one write response end per cycle, and each kind has its own reporter, so a
+  // bank whose refill and write-back fail together loses neither report.
+  logic              read_report_valid_q;
+  logic [PaddrW-1:0] read_report_addr_q;
+  logic              write_report_valid_q;
+  logic [PaddrW-1:0] write_report_addr_q;
+  logic [PaddrW-1:0] read_report_addr;
+  logic [PaddrW-1:0] write_report_addr;
 
   always_comb begin
-    error_now = 1'b0;
-    error_addr = '0;
-    error_second = 1'b0;
-    error_second_addr = '0;
+    read_report_addr  = '0;
+    write_report_addr = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (slice_error[bank]) begin
-        if (error_now) begin
-          error_second = 1'b1;
-          error_second_addr = slice_error_addr[bank];
-        end else begin
-          error_now  = 1'b1;
-          error_addr = slice_error_addr[bank];
-        end
-      end
+      read_report_addr |= {PaddrW{read_error[bank]}} & read_error_addr[bank];
+      write_report_addr |= {PaddrW{write_error[bank]}} & write_error_addr[bank];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      report_valid_q <= 1'b0;
-      held_valid_q   <= 1'b0;
+      read_report_valid_q  <= 1'b0;
+      write_report_valid_q <= 1'b0;
     end else begin
-      report_valid_q <= error_now || held_valid_q;
-      held_valid_q   <= held_valid_q ? error_now : error_second;
+      read_report_valid_q  <= |read_error;
+      write_report_valid_q <= |write_error;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    report_addr_q <= held_valid_q ? held_addr_q : error_addr;
-    held_addr_q   <= held_valid_q ? error_addr : error_second_addr;
+    read_report_addr_q  <= read_report_addr;
+    write_report_addr_q <= write_report_addr;
   end
 
-  assign err.valid = report_valid_q;
-  assign err.report = '{
+  assign read_err.valid = read_report_valid_q;
+  assign read_err.report = '{
           cls: ErrLocalAccess,
-          addr: report_addr_q,
+          addr: read_report_addr_q,
+          source: report_source(ReqMiss, tile_id_i, DomainW'(0))
+      };
+
+  assign write_err.valid = write_report_valid_q;
+  assign write_err.report = '{
+          cls: ErrLocalAccess,
+          addr: write_report_addr_q,
           source: report_source(ReqMiss, tile_id_i, DomainW'(0))
       };
 

@@ -69,8 +69,10 @@ module scn_miss_slice
     output logic maint_done_o,  // a clean's write-back line was released
 
     // ERROR EVENTS
-    output logic              error_o,
-    output logic [PaddrW-1:0] error_addr_o
+    output logic              read_error_o,
+    output logic [PaddrW-1:0] read_error_addr_o,
+    output logic              write_error_o,
+    output logic [PaddrW-1:0] write_error_addr_o
 );
 
   localparam int unsigned Mshrs = MshrsPerBank;
@@ -627,15 +629,14 @@ module scn_miss_slice
 
   // ERROR EVENTS
   // A refill or non-cacheable read is reported at its last beat, a store or write-back at its response.
-  logic [MshrSelW-1:0] error_mshr;
-
-  assign error_mshr = (b_valid_i && b_store_i) ? writer_q : r_mshr_i;
-  assign error_o = (r_valid_i && r_last_i && (r_error_i || error_q[r_mshr_i]))
-      || (b_valid_i && b_error_i);
-  assign error_addr_o = (b_valid_i && b_error_i && !b_store_i) ? line_addr(
-      wb_tag_q, wb_set_q
+  // A read and a write can end in the same cycle, so each has its own output.
+  assign read_error_o = r_valid_i && r_last_i && (r_error_i || error_q[r_mshr_i]);
+  assign read_error_addr_o = line_addr(tag_q[r_mshr_i], set_q[r_mshr_i]);
+  assign write_error_o = b_valid_i && b_error_i;
+  assign write_error_addr_o = b_store_i ? line_addr(
+      tag_q[writer_q], set_q[writer_q]
   ) : line_addr(
-      tag_q[error_mshr], set_q[error_mshr]
+      wb_tag_q, wb_set_q
   );
 
   // WRITE-BACK LINE FOR MAINTENANCE

@@ -491,8 +491,9 @@ package scn_pkg;
   localparam int unsigned ErrEvent = ErrDataBase + NumBanks;
   localparam int unsigned ErrNiIn = ErrEvent + 1;
   localparam int unsigned ErrNiOut = ErrNiIn + 1;
-  localparam int unsigned ErrMiss = ErrNiOut + 1;
-  localparam int unsigned NumErrReporters = ErrMiss + 1;
+  localparam int unsigned ErrMissRead = ErrNiOut + 1;
+  localparam int unsigned ErrMissWrite = ErrMissRead + 1;
+  localparam int unsigned NumErrReporters = ErrMissWrite + 1;
 
   // PATROL SCRUBBER
   localparam int unsigned ScrubIntervalW = 16;

@@ -500,8 +500,10 @@ module scn_tile
     assign maint_refused = maint_start;
     assign miss_rsp.valid = 1'b0;
     assign miss_rsp.rsp = '0;
-    assign err_reports[ErrMiss].valid = 1'b0;
-    assign err_reports[ErrMiss].report = '0;
+    assign err_reports[ErrMissRead].valid = 1'b0;
+    assign err_reports[ErrMissRead].report = '0;
+    assign err_reports[ErrMissWrite].valid = 1'b0;
+    assign err_reports[ErrMissWrite].report = '0;
     assign walk_req.valid = 1'b0;
     assign walk_req.bank = '0;
     assign walk_req.req = '0;
@@ -607,7 +609,8 @@ module scn_tile
         .maint_refused_o   (maint_refused),
         .core_rsp          (miss_rsp),
         .dma               (dma),
-        .err               (err_reports[ErrMiss]),
+        .read_err          (err_reports[ErrMissRead]),
+        .write_err         (err_reports[ErrMissWrite]),
         .m_axi_awid        (m_axi_awid),
         .m_axi_awaddr      (m_axi_awaddr),
         .m_axi_awlen       (m_axi_awlen),

@@ -86,8 +86,10 @@ module miss_tb
     input logic [SetW-1:0] block_set,
     input logic [SetW-1:0] block_set_mask,
 
-    output logic              err_valid,
-    output logic [PaddrW-1:0] err_addr,
+    output logic              read_err_valid,
+    output logic [PaddrW-1:0] read_err_addr,
+    output logic              write_err_valid,
+    output logic [PaddrW-1:0] write_err_addr,
 
     // MEMORY PORT
     output logic [  MemIdW-1:0] m_axi_awid,
@@ -142,7 +144,8 @@ module miss_tb
   scn_bank_rsp_if walk_rsp ();
   scn_miss_rsp_if miss_rsp ();
   scn_dma_if dma ();
-  scn_err_if miss_err ();
+  scn_err_if read_err ();
+  scn_err_if write_err ();
 
   // CORE REQUESTER
   assign bank_req[ReqCore].valid = core_valid;
@@ -308,7 +311,8 @@ module miss_tb
       .maint_refused_o   (maint_refused),
       .core_rsp          (miss_rsp),
       .dma               (dma),
-      .err               (miss_err),
+      .read_err          (read_err),
+      .write_err         (write_err),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
       .m_axi_awlen       (m_axi_awlen),
@@ -351,7 +355,9 @@ module miss_tb
   assign answer_tag = miss_rsp.rsp.tag;
   assign answer_error = miss_rsp.rsp.error;
   assign answer_data = miss_rsp.rsp.data;
-  assign err_valid = miss_err.valid;
-  assign err_addr = miss_err.report.addr;
+  assign read_err_valid = read_err.valid;
+  assign read_err_addr = read_err.report.addr;
+  assign write_err_valid = write_err.valid;
+  assign write_err_addr = write_err.report.addr;
 
 endmodule

@@ -23,6 +23,7 @@ FULL_STRB = (1 << ROW_BYTES) - 1
 LOAD_SLOTS = 16
 STORE_TAGS = 16
 WRITE_BIT = 0x80
+DMA_ID = 0x10  # memory port ID bit of NI-out's DRAM bursts
 OKAY = 0
 WATCHDOG = 150000
 
@@ -137,6 +138,9 @@ class Bench:
         self.walk_waiting = {}
         self.dma = DmaDriver(self)
         self.error_reports = 0
+        self.memory_errors = 0  # failed miss unit transactions, counted at the memory port
+        self.read_failed = set()  # read IDs with an error beat before their last
+        self.error_meetings = 0  # cycles in which one bank's read and write failed together
 
     async def start(self, busy=0.2):
         dut = self.dut
@@ -238,11 +242,31 @@ class Bench:
             await ReadOnly()
             self._walk_cycle()
             self.dma.sample()
-            self.error_reports += int(dut.err_valid.value)
+            self.error_reports += int(dut.read_err_valid.value) + int(dut.write_err_valid.value)
+            self._count_memory_errors()
             if current is not None and int(dut.core_ready.value):
                 self._accept(current)
                 current = None
             self._sample_returns()
+
+    def _count_memory_errors(self):
+        """A read fails at its last beat if any beat failed, a write at its response; DRAM bursts are left out."""
+        dut = self.dut
+        read_bank = write_bank = None
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and not int(dut.m_axi_rid.value) & DMA_ID:
+            read_id = int(dut.m_axi_rid.value)
+            if int(dut.m_axi_rresp.value) != OKAY:
+                self.read_failed.add(read_id)
+            if int(dut.m_axi_rlast.value) and read_id in self.read_failed:
+                self.read_failed.discard(read_id)
+                self.memory_errors += 1
+                read_bank = read_id >> 1
+        if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value) and not int(dut.m_axi_bid.value) & DMA_ID:
+            if int(dut.m_axi_bresp.value) != OKAY:
+                self.memory_errors += 1
+                write_bank = int(dut.m_axi_bid.value) % NUM_BANKS
+        if read_bank is not None and read_bank == write_bank:
+            self.error_meetings += 1
 
     def _take_tag(self, op):
         if op.write:
@@ -742,9 +766,57 @@ class MemoryErrors(MissTest):
         # a good line in between still refills
         bench.push(Op(good, False))
         await bench.drain()
-        assert bench.error_reports >= 6, f"{bench.error_reports} error reports for six failed transactions"
+        assert bench.error_reports == bench.memory_errors >= 6, (
+            f"{bench.error_reports} error reports for {bench.memory_errors} failed transactions")
         # nothing was installed: the same loads fail again
         for index in range(4):
             op = Op(bad + LINE_BYTES * index, False)
             op.error = True
             bench.push(op)
+
+
+@pyuvm.test()
+class ReadAndWriteErrorMeet(MissTest):
+    """A bank's failed refill ends in the cycle its victim's write-back fails: both are logged."""
+
+    seed_offset = 8
+
+    async def body(self):
+        bench = self.bench
+        base = 0xB_0000_0000 + 3 * NUM_BANKS * LINE_BYTES
+        set_stride = LINE_BYTES << SET_W
+        lines = [base + set_stride * index for index in range(17)]
+        # every way of the set dirty, then all of it failing in memory
+        for line in lines[:16]:
+            bench.fill(line, LINE_BYTES)
+            bench.push(random_store(bench.rng, line))
+        await bench.drain()
+        # stores are answered as they merge, so the last refills are still out
+        await ClockCycles(bench.dut.clk_i, 4 * MEMORY_LATENCY)
+        bench.memory.set_bad([(base, lines[-1] + LINE_BYTES)])
+
+        # hold the read data and write responses until both are queued, then free them so that the
+        # refill's last beat and the write-back's response meet
+        read_channel = bench.memory.read_if.r_channel
+        write_channel = bench.memory.write_if.b_channel
+        for channel in (read_channel, write_channel):
+            channel.clear_pause_generator()
+            channel.pause = True
+        op = Op(lines[-1], False)
+        op.error = True
+        bench.push(op)
+        for _ in range(MEMORY_LATENCY * 4):
+            await FallingEdge(bench.dut.clk_i)
+            if read_channel.count() == 2 and write_channel.count() == 1:
+                break
+        else:
+            raise AssertionError("refill data and write-back response not both queued")
+        read_channel.pause = False
+        await FallingEdge(bench.dut.clk_i)
+        write_channel.pause = False
+        await bench.drain()
+
+        assert bench.error_meetings == 1, f"{bench.error_meetings} cycles with a read and a write error of one bank"
+        assert bench.error_reports == bench.memory_errors == 2, (
+            f"{bench.error_reports} error reports for {bench.memory_errors} failed transactions")
+
