@@ -856,7 +856,7 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        ``RandomSystemShort`` (three seeds on four cache tiles, two seeds on two cache and two spm tiles),
        ``RandomSystemLong`` (slow, four seeds on four cache tiles, two on two cache and two spm tiles),
        ``RandomQueueFar`` (two seeds) and ``RandomMemoryErrors`` (the memory error kinds with local traffic,
-       seeds 8 and 15, expected to fail, see Known issues in the README)
+       seeds 8 and 15, seed 8 expected to fail, see Known issues in the README)
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed

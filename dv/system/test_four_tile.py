@@ -65,9 +65,6 @@ KNOWN_ISSUES = {
     "RandomMemoryErrors seed 8": "the bank crossbar checker's a_request_held fails for the core requester of "
     "tile 3 one cycle into its reset in mid-traffic, with non-cacheable DRAM loads of the core in flight, "
     "although a reset of one tile alone may cut any traffic",
-    "RandomMemoryErrors seed 15": "tiles 2 and 3 each log one local access error fewer than the memory "
-    "errors they were answered; on each, one bank's refill read and write-back got their error responses "
-    "in the same cycle, and the specification counts every error reported in one cycle",
 }
 
 

@@ -195,9 +195,6 @@ may be up to two cycles late.
 - The bank crossbar's checker stops the random four-tile run `RandomMemoryErrors` on seed 8 (an expected
   failure): its assertion that a core request is held until taken fails one cycle into a reset of tile 3,
   while that tile's core has non-cacheable DRAM loads in flight.
-- A local access error seems to be lost when one bank's refill read and write-back get error responses in the
-  same cycle: on seed 15 of `RandomMemoryErrors` (an expected failure) the two tiles where this happened
-  each logged one error fewer than memory answered, and the tiles where it did not logged them all.
 - The random four-tile run checks its stale replies as a lower bound only, and a packet closed by the
   network at a sender's reset was not seen in the runs made, so that prediction is covered by the injected
   cut packets alone.
