@@ -518,9 +518,11 @@ Miss unit and reconfiguration (cache build)
    * - MS-8
      - memory responses SLVERR and DECERR on refills and non-cacheable beats: SLVERR to every waiting beat, a
        local access error logged, nothing installed, the next access refills again; stores merged into a
-       failed refill reach memory under their strobes
+       failed refill reach memory under their strobes; one error logged per failed transaction, also when a
+       bank's refill and write-back fail in the same cycle
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``, ``RefillErrorKeepsStores``
+     - exists, ``dv/top/tb_cache_memory.py`` ``MemoryErrors``, ``RefillErrorKeepsStores``;
+       ``dv/unit/miss/tb_miss.py`` ``MemoryErrors``, ``ReadAndWriteErrorMeet``
    * - MS-9
      - three times as many misses in flight as MSHRs: at most 16 refills outstanding, every beat answered
        right
@@ -856,7 +858,7 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        ``RandomSystemShort`` (three seeds on four cache tiles, two seeds on two cache and two spm tiles),
        ``RandomSystemLong`` (slow, four seeds on four cache tiles, two on two cache and two spm tiles),
        ``RandomQueueFar`` (two seeds) and ``RandomMemoryErrors`` (the memory error kinds with local traffic,
-       seeds 8 and 15, expected to fail, see Known issues in the README)
+       seeds 8 and 15)
    * - TOP-REGION
      - region table over APB, and a permission change committed while reads and writes run
      - directed

@@ -62,9 +62,6 @@ QUEUE_TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "RandomMemoryErrors seed 15": "tiles 2 and 3 each log one local access error fewer than the memory "
-    "errors they were answered; on each, one bank's refill read and write-back got their error responses "
-    "in the same cycle, and the specification counts every error reported in one cycle",
 }
 
 

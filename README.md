@@ -195,9 +195,6 @@ may be up to two cycles late.
 - While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
   bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
   low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
-- A local access error seems to be lost when one bank's refill read and write-back get error responses in the
-  same cycle: on seed 15 of `RandomMemoryErrors` (an expected failure) the two tiles where this happened
-  each logged one error fewer than memory answered, and the tiles where it did not logged them all.
 - The random four-tile run checks its stale replies as a lower bound only, and a packet closed by the
   network at a sender's reset was not seen in the runs made, so that prediction is covered by the injected
   cut packets alone.
