@@ -48,7 +48,8 @@ through `sw/include/scn_regs.h`.
   reconfiguration walk and the memory port, and starts with all 512 KiB as scratchpad.
 - Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
   with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
-  exclusive accesses answered OKAY with no write. In the spm build, DRAM-space beats go to the memory tile
+  exclusive accesses answered OKAY with no write. Each beat is looked up one cycle before it issues, in its
+  handshake cycle when the port is idle, so a hit still answers in six cycles. In the spm build, DRAM-space beats go to the memory tile
   named in `MEMORY_TILE` as remote ops.
 - Miss unit (cache build): a write-back, non-blocking L2 with 16 MSHRs (two per bank) that merge missing
   stores into a 64-byte line buffer under a byte mask, missing loads answered from the buffer after the
@@ -66,8 +67,9 @@ through `sw/include/scn_regs.h`.
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
   acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
   reads in the body, used by local and remote cores and by packets, with deliveries on the reply class to
-  any tile, stamped as the dequeue issues from read ports of the incarnation table of their own. Core ops that a line refuses are
-  logged with the access's domain at the beat address.
+  any tile, stamped as the dequeue issues from read ports of the incarnation table of their own. A line
+  leaves QUEUE only once no follow-on record of it waits. Core ops that a line refuses are logged with the
+  access's domain at the beat address.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
   words that stay uncorrectable under narrow stores, and write-backs that leave a row with a bad word
   unwritten. A patrol scrubber in every bank, set up in `SCRUB_CONTROL`, checks data rows and tag entries in
@@ -82,7 +84,8 @@ through `sw/include/scn_regs.h`.
   with a memory tile model on the network, carry remote stores and loads, command-buffer RDMA in every
   direction with acknowledgments landing in counters, DRAM transfers, queues with readers and writers on
   several tiles, and a random mix of all of it with cached traffic, reconfiguration walks, faults,
-  timeouts, malformed, poisoned and stale packets, and tile resets.
+  timeouts, malformed, poisoned and stale packets, full and empty queues, core DRAM loads and stores on
+  every tile, memory error responses, and tile resets.
 
 ## Build and test
 
@@ -151,7 +154,7 @@ hour, the longest run being `CachedRandomLong` seed 21, so it keeps every run.
 | cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,117,935 in all; region table 34,674; five units past the limit, before review rows R36, R41 and R42 | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -313 ps, miss unit (missed, see known issues), before review rows R36, R41 and R42 | `make synth` |
 | layout of the register block at 128 KiB, both corners | every net routed, no DRC violation, no negative setup or hold slack | 20,210 cells, routed with 0 DRC violations, worst setup slack +20 ps, no setup or hold violation, before the second and third incarnation-table ports | `make pnr PNR_UNITS=scn_csr_pnr` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.5% of lines, 99.3% of branches; 8 of 16 cover points missed | `make test`, then `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines, 99.5% of branches, four-tile benches not counted; 8 of 16 cover points missed | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -204,13 +207,15 @@ may be up to two cycles late.
 - Of the 47 planted faults in `dv/mutants.tsv`, 24 are in control logic and 23 in data paths. M44 survives
   because it is equivalent (a one-bit pointer), shown with Yosys's equivalence passes rather than eqy, and is
   waived in `dv/mutants_waived.txt`.
-- A CI run on a clean clone took 33 minutes on eight cores: lint, elaboration and the proofs 2 minutes,
-  `make test` 24 minutes (217 passed, 1 listed expected failure, with coverage), `make coverage` seconds and
-  the planted faults 7 minutes (46 of 47 killed, one waived). That is past the half-hour aim, and most of it
-  is the two four-tile builds; a two-core machine will take longer.
+- A CI run of `.ci/run` on a clean clone with an empty HOME took 24 minutes on eight cores: lint,
+  elaboration and the proofs 2 minutes, `make test` 15 minutes (223 passed, 1 listed expected failure, with
+  coverage), `make coverage` seconds and the planted faults 8 minutes (46 of 47 killed, one waived). The
+  longest part is the two four-tile builds; a two-core machine will take longer.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
-  outside the figures. A whole `make test` with coverage hit 99.5% of the lines (4,054 of 4,073) and 99.3%
-  of the branches (1,480 of 1,490) of the shipped RTL; the lines not hit are listed by `make coverage`.
+  outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
+  hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
+  99.7% of the lines (4,130 of 4,144) and 99.5% of the branches (1,491 of 1,498) of the shipped RTL from the
+  unit and single-tile tests; the lines not hit are listed by `make coverage`.
 - Eight of the test plan's 16 cover points are missed: seven have no cover property yet (CV-2, CV-5, CV-7,
   CV-8, CV-10, CV-13, CV-16), and no test drives a crossbar head to the full starvation bound (CV-3). They
   stand in `dv/coverage_shortfalls.txt`.
