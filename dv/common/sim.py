@@ -110,7 +110,7 @@ def run(
                 sources=[str(path) for path in sources],
                 hdl_toplevel=toplevel,
                 build_dir=str(build_dir),
-                build_args=build_args + ["--build-jobs", str(os.cpu_count() or 2)],
+                build_args=build_args + ["--build-jobs", os.environ.get("SCN_BUILD_JOBS", str(os.cpu_count() or 2))],
                 defines=defines or {},
                 timescale=("1ns", "1ps"),
             )
