@@ -11,17 +11,34 @@ FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SCN_ROOT)/syn/config.mk 
 
 .PHONY: synth pnr
 
-# Whole cache build at full size, timed at the slow corner before placement. Units stay separate
-# blocks so that ABC maps one at a time; the flattened tile, about 475,000 gates in one network, had
-# not finished mapping after half an hour.
-FULL = $(call FLOW,full) DESIGN_NAME=scn_cache_top SCN_BUILD=cache SCN_SETS=512 SYNTH_HIERARCHICAL=1
-FULL_REPORTS = $(WORK)/full/reports/asap7/scn_cache_top/full
-FULL_LOGS = $(WORK)/full/logs/asap7/scn_cache_top/full
+# Both builds at full size, timed at the slow corner before placement. Units stay separate blocks so
+# that ABC maps one at a time; the flattened tile, about 475,000 gates in one network, had not finished
+# mapping after half an hour. SYNTH_SETS smaller than 512 keeps the logic and shrinks the RAMs.
+BUILDS ?= cache spm
+TOP_cache := scn_cache_top
+TOP_spm := scn_spm_top
+SYNTH_SETS ?= 512
+VARIANT := $(if $(filter 512,$(SYNTH_SETS)),full,sets$(SYNTH_SETS))
+FULL = $(call FLOW,$(VARIANT)) DESIGN_NAME=$(TOP_$(1)) SCN_BUILD=$(1) SCN_SETS=$(SYNTH_SETS) SYNTH_HIERARCHICAL=1
+REPORTS = $(WORK)/$(VARIANT)/reports/asap7/$(TOP_$(1))/$(VARIANT)/synth_stat.txt
+TIMING = $(WORK)/$(VARIANT)/logs/asap7/$(TOP_$(1))/$(VARIANT)/1_3_synth_timing.log
 
-synth:
-	$(FULL) synth
-	$(FULL) run RUN_SCRIPT=$(SCN_ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
-	python3 $(SCN_ROOT)/syn/synth_summary.py $(FULL_REPORTS)/synth_stat.txt $(FULL_LOGS)/1_3_synth_timing.log
+define SYNTH_RUN
+	$(call FULL,$(1)) synth
+	$(call FULL,$(1)) run RUN_SCRIPT=$(SCN_ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
+endef
+
+.PHONY: synth-cache synth-spm
+
+synth: $(addprefix synth-,$(BUILDS))
+	$(foreach build,$(BUILDS),python3 $(SCN_ROOT)/syn/synth_summary.py $(TOP_$(build)) $(call REPORTS,$(build)) \
+	  $(call TIMING,$(build)) &&) true
+
+synth-cache:
+	$(call SYNTH_RUN,cache)
+
+synth-spm:
+	$(call SYNTH_RUN,spm)
 
 # Unit by unit at 128 KiB behind the flat-port tops in wrappers/, every net routed, both corners
 PNR_UNITS ?= scn_art_pnr scn_csr_pnr scn_bank_pnr

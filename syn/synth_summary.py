@@ -1,12 +1,11 @@
 #!/usr/bin/env python3
-"""Cells per unit from the Yosys statistics and the slow-corner slack from the timing log of make synth."""
+"""Cells and slow-corner slack per unit of one build, from the Yosys statistics and the timing log of make synth."""
 
 import re
 import sys
 from collections import defaultdict
 from pathlib import Path
 
-TOP = "scn_cache_top"
 TILE = "u_tile"
 NUMBER = r"-?\d+(?:\.\d+)?"
 
@@ -33,7 +32,7 @@ def unit_of(path):
     return TILE
 
 
-def unit_cells(text):
+def unit_cells(text, top):
     """Cells per unit path and the module type of each unit."""
     blocks = re.split(r"^=== (\S+) ===$", text, flags=re.M)
     cells = defaultdict(int)
@@ -45,7 +44,7 @@ def unit_cells(text):
         if not match and not re.search(r"^\s*\d+\s+\S+\s+submodules$", body, re.M):
             fail(f"no cell count for module {name}")
         module, _, path = name.partition("$")
-        path = path.removeprefix(TOP + ".") if path else ""
+        path = path.removeprefix(top + ".") if path else ""
         unit = unit_of(path) if path else "top"
         cells[unit] += int(match.group(1)) if match else 0
         if path == unit:
@@ -86,12 +85,14 @@ def timing(text):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: synth_summary.py synth_stat.txt synth_timing.log")
-    cells, types = unit_cells(read(sys.argv[1]))
-    values, endpoints, starts = timing(read(sys.argv[2]))
+    if len(sys.argv) != 4:
+        fail("usage: synth_summary.py top synth_stat.txt synth_timing.log")
+    top = sys.argv[1]
+    cells, types = unit_cells(read(sys.argv[2]), top)
+    values, endpoints, starts = timing(read(sys.argv[3]))
 
     total, flops, macros = values["size"]
+    print(f"\n{top}")
     print(f"cells {total} (flops {flops}, macros {macros})")
     print(f"slow corner before placement: worst slack {values['wns'][0]} ps, total negative slack {values['tns'][0]} ps")
 
@@ -110,6 +111,8 @@ def main():
     for unit, slacks in sorted(per_unit.items(), key=lambda item: min(item[1])):
         failing = sum(slack < 0 for slack in slacks)
         print(f"  {unit:<28} {min(slacks):>7.0f} ps, {failing} failing")
+    for unit in sorted(set(cells) - set(per_unit) - {"top"}):
+        print(f"  {unit:<28} {endpoints[-1][0]:>7.0f} ps or more, no endpoint among them")
 
     print("\nten worst paths")
     for slack, endpoint in endpoints[:10]:

@@ -13,6 +13,7 @@ module scn_tag_decode
     // Tag set as seen by this op
     input tag_payload_t [NumWays-1:0] payload_i,
     input logic         [NumWays-1:0] poison_i,
+    input logic         [NumWays-1:0] match_i,    // tag compare, taken in T1
 
     // Counter adds of this bank in D1 and D2
     input logic [1:0]                   pending_add_valid_i,
@@ -82,12 +83,14 @@ module scn_tag_decode
   if (Spm) begin : g_no_compare
     assign match   = '0;
     assign hit_way = '0;
+    logic unused_match;
+    assign unused_match = ^match_i;
   end else begin : g_compare
+    assign match = match_i;
+
     always_comb begin
       hit_way = '0;
       for (int unsigned w = 0; w < NumWays; w++) begin
-        match[w] = (payload_i[w].state inside {StClean, StDirty, StEvicting})
-            && (payload_i[w].tag == req_i.tag);
         if (match[w]) begin
           hit_way |= WayW'(w);
         end
@@ -103,6 +106,7 @@ module scn_tag_decode
   // bank's MSHRs. Locked and EVICTING ways are never victims.
   logic                    victim_found;
   logic [        WayW-1:0] victim_way;
+  logic [     NumWays-1:0] victim_onehot;
   logic [        WayW-1:0] touch_way;
   logic [MshrsPerBank-1:0] mshr_match;
   logic [MshrsPerBank-1:0] mshr_free;
@@ -134,19 +138,21 @@ module scn_tag_decode
   if (Spm) begin : g_no_replace
     assign victim_found = 1'b0;
     assign victim_way = '0;
+    assign victim_onehot = '0;
     assign plru_o = plru_i;
     logic unused_replace;
     assign unused_replace = ^{wb_free_i, blocked_i, touch_way};
   end else begin : g_replace
     scn_miss_replace u_replace (
-        .payload_i  (payload_i),
-        .blocked_i  (blocked_i),
-        .wb_free_i  (wb_free_i),
-        .plru_i     (plru_i),
-        .found_o    (victim_found),
-        .victim_o   (victim_way),
-        .touch_way_i(touch_way),
-        .plru_o     (plru_o)
+        .payload_i      (payload_i),
+        .blocked_i      (blocked_i),
+        .wb_free_i      (wb_free_i),
+        .plru_i         (plru_i),
+        .found_o        (victim_found),
+        .victim_o       (victim_way),
+        .victim_onehot_o(victim_onehot),
+        .touch_way_i    (touch_way),
+        .plru_o         (plru_o)
     );
   end
 
@@ -159,8 +165,27 @@ module scn_tag_decode
 
   assign way = req_i.uncached ? '0 : req_i.cached ? (allocate ? victim_way : hit_way) : req_i.way;
   assign touch_way = way;
-  assign current = payload_i[way];
-  assign current_poison = poison_i[way];
+
+  // The same way one-hot, so the entry is picked by an and-or rather than behind the encoded way
+  logic [NumWays-1:0] way_onehot;
+
+  always_comb begin
+    if (req_i.uncached) begin
+      way_onehot = NumWays'(1);
+    end else if (!req_i.cached) begin
+      way_onehot = NumWays'(1) << req_i.way;
+    end else if (allocate) begin
+      way_onehot = victim_onehot;
+    end else begin
+      way_onehot = hit ? match : NumWays'(1);
+    end
+    current = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      current |= way_onehot[w] ? payload_i[w] : '0;
+    end
+  end
+
+  assign current_poison = |(poison_i & way_onehot);
 
   // STORE SHAPE
   logic          [CommandArgs-1:0] args_full;

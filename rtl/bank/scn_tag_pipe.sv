@@ -122,6 +122,9 @@ module scn_tag_pipe
     end
   end
 
+  // The miss unit decodes its reconfiguration block for this set and registers it for T2.
+  assign miss.blocked_set = t1_req.bank_set;
+
   // T1 CORRECTION
   tag_payload_t [NumWays-1:0] read_payload;
   logic         [NumWays-1:0] read_corrected;
@@ -183,6 +186,18 @@ module scn_tag_pipe
 
   assign t1_corrected = |t1_corrected_ways;
 
+  // T1 TAG COMPARE
+  // Compared against the set as T1 sees it. In T2 only the way that the op ahead writes can differ, and
+  // that op's set is compared here too.
+  logic [NumWays-1:0] t1_match;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      t1_match[w] = (t1_payload[w].state inside {StClean, StDirty, StEvicting})
+          && (t1_payload[w].tag == t1_req.tag);
+    end
+  end
+
   // T1 TO T2
   logic                       t2_valid;
   logic                       t2_scrub;
@@ -193,6 +208,8 @@ module scn_tag_pipe
   logic         [NumWays-1:0] t2_corrected_ways;
   logic                       t2_read_corrected;
   logic                       t2_read_uncorrectable;
+  logic         [NumWays-1:0] t2_read_match;
+  logic                       t2_same_set;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -213,6 +230,8 @@ module scn_tag_pipe
       t2_corrected_ways     <= t1_corrected_ways;
       t2_read_corrected     <= t1_corrected;
       t2_read_uncorrectable <= t1_uncorrectable;
+      t2_read_match         <= t1_match;
+      t2_same_set           <= t1_req.bank_set == t2_req.bank_set;
     end
   end
 
@@ -223,8 +242,19 @@ module scn_tag_pipe
   logic                       t2_corrected;
   logic                       t2_uncorrectable;
   logic                       t2_bypass;
+  logic         [NumWays-1:0] t2_match;
+  tag_payload_t               d1_meta;
+  logic         [   WayW-1:0] d1_way;
 
-  assign t2_bypass = d1_write && (d1_set == t2_req.bank_set);
+  assign t2_bypass = d1_write && t2_same_set;
+
+  always_comb begin
+    t2_match = t2_read_match;
+    if (t2_bypass) begin
+      t2_match[d1_way] = (d1_meta.state inside {StClean, StDirty, StEvicting})
+          && (d1_meta.tag == t2_req.tag);
+    end
+  end
   assign t2_payload = t2_bypass ? d1_payload : t2_read_payload;
   assign t2_poison = t2_bypass ? d1_poison : t2_read_poison;
   assign t2_corrected = !t2_bypass && t2_read_corrected;
@@ -246,7 +276,6 @@ module scn_tag_pipe
     end
   end
 
-  assign miss.blocked_set = t2_req.bank_set;
 
   // T2 DECODE
   logic                            d1_add;
@@ -273,6 +302,7 @@ module scn_tag_pipe
       .req_i              (t2_req),
       .tile_id_i          (tile_id_i),
       .payload_i          (t2_payload),
+      .match_i            (t2_match),
       .poison_i           (t2_poison),
       .pending_add_valid_i({d2_add, d1_add}),
       .pending_add_slot_i ({d2_add_slot, d1_add_slot}),
@@ -454,6 +484,8 @@ module scn_tag_pipe
     if (t2_valid) begin
       d1_set <= t2_req.bank_set;
       d1_payload <= t2_next_payload;
+      d1_meta <= t2_meta;
+      d1_way <= t2_way;
       d1_poison <= t2_poison & ~(NumWays'(t2_heal) << t2_way);
       d1_slot_freed <= t2_slot_freed;
       d1_add_slot <= t2_op.slot;

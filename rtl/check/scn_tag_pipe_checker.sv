@@ -24,6 +24,7 @@ module scn_tag_pipe_checker
     input bank_req_t                  t2_req_i,
     input tag_payload_t [NumWays-1:0] t2_payload_i,
     input logic         [NumWays-1:0] t2_poison_i,
+    input logic         [NumWays-1:0] t2_match_i,
 
     input logic     data_valid_i,
     input data_op_t data_op_i,
@@ -118,6 +119,14 @@ module scn_tag_pipe_checker
   a_cached_hit_tag :
   assert property (@(posedge clk_i) cached_access |-> (t2_payload_i[data_way].tag == t2_req_i.tag));
 
+  // The compare taken in T1 must hold for the set as T2 sees it
+  for (genvar w = 0; w < NumWays; w++) begin : g_match
+    a_match_from_t1 :
+    assert property (@(posedge clk_i) t2_valid_i |-> t2_match_i[w]
+        == ((t2_payload_i[w].tag == t2_req_i.tag)
+        && (t2_payload_i[w].state inside {StClean, StDirty, StEvicting})));
+  end
+
   // BYPASS
   // The RAM returns the old word for writes of this cycle and of the two before, so the T2 view of
   // a set must equal the newest of those writes to it.
@@ -203,6 +212,7 @@ bind scn_tag_pipe scn_tag_pipe_checker u_checker (
     .t2_req_i         (t2_req),
     .t2_payload_i     (t2_payload),
     .t2_poison_i      (t2_poison),
+    .t2_match_i       (t2_match),
     .data_valid_i     (data_pipe.valid),
     .data_op_i        (data_pipe.op),
     .walking_i        (walking),

@@ -7,8 +7,8 @@ interface scn_miss_bank_if;
   logic                           wb_free;  // the bank's write-back line can take a dirty victim
   logic        [        TagW-1:0] wb_tag;  // line in the write-back line while it is not free
   logic        [    BankSetW-1:0] wb_set;
-  logic        [     NumWays-1:0] blocked_ways;  // reconfiguration, for the set in T2
-  logic        [    BankSetW-1:0] blocked_set;  // set in T2, for the block decode
+  logic        [     NumWays-1:0] blocked_ways;  // reconfiguration, for the set in T2, registered
+  logic        [    BankSetW-1:0] blocked_set;  // set in T1, for the block decode
   logic                           claim;
   miss_claim_t                    claim_info;
 

@@ -487,11 +487,34 @@ module scn_miss
   logic [LoadSlots-1:0] load_ready;
   logic [LoadSlots-1:0] load_claim   [ NumBanks];
 
+  // Load claims are registered before they take a slot, so the T2 decision ends here. The registered
+  // claim already holds its MSHR as a waiting load.
+  logic [ NumBanks-1:0] park_valid_q;
+  logic [ MshrSelW-1:0] park_mshr_q  [ NumBanks];
+  logic                 park_row_q   [ NumBanks];
+  logic [  ReqTagW-1:0] park_rtag_q  [ NumBanks];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+    end else begin
+      park_valid_q <= claim_valid & ~claim_write & ~claim_maint;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      park_mshr_q[bank] <= claim_mshr[bank];
+      park_row_q[bank]  <= claim_row[bank];
+      park_rtag_q[bank] <= claim_rtag[bank];
+    end
+  end
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_load_claim
     always_comb begin
       load_claim[bank] = '0;
-      if (claim_valid[bank] && !claim_write[bank] && !claim_maint[bank]) begin
-        load_claim[bank][claim_rtag[bank][LoadSlotW-1:0]] = 1'b1;
+      if (park_valid_q[bank]) begin
+        load_claim[bank][park_rtag_q[bank][LoadSlotW-1:0]] = 1'b1;
       end
     end
   end
@@ -502,7 +525,7 @@ module scn_miss
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int m = 0; m < Mshrs; m++) begin
-        loads_pending[bank][m] = 1'b0;
+        loads_pending[bank][m] = park_valid_q[bank] && (park_mshr_q[bank] == MshrSelW'(m));
         for (int slot = 0; slot < LoadSlots; slot++) begin
           if (load_valid_q[slot] && (load_bank_q[slot] == BankW'(bank))
               && (load_mshr_q[slot] == MshrSelW'(m))) begin
@@ -591,9 +614,9 @@ module scn_miss
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (load_claim[bank][slot]) begin
           load_bank_q[slot] <= BankW'(bank);
-          load_mshr_q[slot] <= claim_mshr[bank];
-          load_row_q[slot]  <= claim_row[bank];
-          load_rtag_q[slot] <= claim_rtag[bank];
+          load_mshr_q[slot] <= park_mshr_q[bank];
+          load_row_q[slot]  <= park_row_q[bank];
+          load_rtag_q[slot] <= park_rtag_q[bank];
         end
       end
     end

@@ -7,8 +7,9 @@ module scn_miss_replace
     input logic                       wb_free_i,  // a dirty victim needs the write-back line
     input logic         [  PlruW-1:0] plru_i,
 
-    output logic            found_o,
-    output logic [WayW-1:0] victim_o,
+    output logic               found_o,
+    output logic [   WayW-1:0] victim_o,
+    output logic [NumWays-1:0] victim_onehot_o,
 
     input  logic [ WayW-1:0] touch_way_i,
     output logic [PlruW-1:0] plru_o
@@ -62,6 +63,36 @@ module scn_miss_replace
       end
     end
   end
+
+  // SAME CHOICE, ONE-HOT
+  // Every node's direction is found at once, so the one-hot victim takes no serial walk.
+  function automatic logic leaf_bit(int unsigned way, int unsigned position);
+    return 1'((NumWays + way) >> position);
+  endfunction
+
+  logic [2*NumWays-1:1] node_ok;
+  logic [  NumWays-1:1] node_right;
+  logic [  NumWays-1:0] tree_onehot;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      node_ok[NumWays+w] = eligible[w];
+    end
+    for (int unsigned node = NumWays - 1; node >= 1; node--) begin
+      node_ok[node] = node_ok[2*node] || node_ok[2*node+1];
+      node_right[node] = node_ok[2*node+1] && (plru_i[node-1] || !node_ok[2*node]);
+    end
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      tree_onehot[w] = 1'b1;
+      for (int unsigned level = 0; level < Levels; level++) begin
+        if (node_right[(NumWays+w)>>(Levels-level)] != leaf_bit(w, Levels - 1 - level)) begin
+          tree_onehot[w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign victim_onehot_o = (empty != '0) ? (empty & (~empty + 1'b1)) : tree_onehot;
 
   assign found_o = |eligible;
 

@@ -142,16 +142,26 @@ module scn_miss_slice
 
   assign pipe.wb_free = !wb_valid_q;
 
-  logic [SetW-1:0] t2_set;
+  // BLOCKED WAYS
+  // Matched against the set in T1 and registered for T2, so the set match is off the victim choice. A
+  // block is seen one op later than it is raised, and the walk's first op comes well after that.
+  logic [   SetW-1:0] t1_set;
+  logic [NumWays-1:0] blocked_q;
 
-  assign t2_set = {pipe.blocked_set, BankW'(Bank)};
+  assign t1_set = {pipe.blocked_set, BankW'(Bank)};
 
-  always_comb begin
-    pipe.blocked_ways = '0;
-    if (block_valid_i && (((t2_set ^ block_set_i) & block_set_mask_i) == '0)) begin
-      pipe.blocked_ways[block_way_i] = 1'b1;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+    end else begin
+      blocked_q <= '0;
+      if (block_valid_i && (((t1_set ^ block_set_i) & block_set_mask_i) == '0)) begin
+        blocked_q[block_way_i] <= 1'b1;
+      end
     end
   end
+
+  assign pipe.blocked_ways = blocked_q;
 
   // CLAIM
   miss_claim_t             claim;
@@ -169,8 +179,43 @@ module scn_miss_slice
   assign claim_dirty = pipe.claim && claim.alloc && !claim.uncached
       && (claim.victim.state == StDirty);
 
-  logic claim_clean;
-  logic wb_take;
+  logic                claim_clean;
+  logic                wb_take;
+
+  // STORE CAPTURE
+  // Line buffer bytes and marks are written one cycle after the claim, so the T2 decision does not reach
+  // them. The MSHR is not filled, flushed or answered from in that cycle.
+  logic                capture_valid_q;
+  logic                capture_alloc_q;
+  logic                capture_write_q;
+  logic [MshrSelW-1:0] capture_mshr_q;
+  logic                capture_row_q;
+  logic [RowBytes-1:0] capture_strb_q;
+  logic [    RowW-1:0] capture_data_q;
+  logic [   Mshrs-1:0] capture_hit;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      capture_valid_q <= 1'b0;
+    end else begin
+      capture_valid_q <= (|claim_hit) && (claim.alloc || claim.write);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    capture_alloc_q <= claim.alloc;
+    capture_write_q <= claim.write;
+    capture_mshr_q  <= claim.mshr;
+    capture_row_q   <= claim.row;
+    capture_strb_q  <= claim.strb;
+    capture_data_q  <= claim.data;
+  end
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      capture_hit[m] = capture_valid_q && (capture_mshr_q == MshrSelW'(m));
+    end
+  end
 
   assign claim_clean = pipe.claim && claim.maint;
   assign wb_take = claim_dirty || claim_clean;
@@ -191,7 +236,7 @@ module scn_miss_slice
 
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
-      fill_ready[m] = valid_q[m] && !uncached_q[m] && !open_q[m] && !fill1_q[m];
+      fill_ready[m] = valid_q[m] && !uncached_q[m] && !open_q[m] && !fill1_q[m] && !capture_hit[m];
     end
   end
 
@@ -313,7 +358,7 @@ module scn_miss_slice
     for (int m = Mshrs - 1; m >= 0; m--) begin
       has_stores[m] = |{mask_q[m][0], mask_q[m][1]};
       flush_want[m] = valid_q[m] && !uncached_q[m] && error_q[m] && data_q[m] && !open_q[m]
-          && has_stores[m] && !flush_sent_q[m];
+          && has_stores[m] && !flush_sent_q[m] && !capture_hit[m];
       aw_want[m] = ((valid_q[m] && uncached_q[m] && write_q[m] && ar_wait_q[m]) || flush_want[m])
           && !writer_busy_q && !wb_conflict(tag_q[m], set_q[m]);
       if (aw_want[m]) begin
@@ -375,7 +420,7 @@ module scn_miss_slice
   // ANSWERS
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
-      answerable_o[m]   = valid_q[m] && data_q[m] && (uncached_q[m] || !open_q[m]);
+      answerable_o[m] = valid_q[m] && data_q[m] && (uncached_q[m] || !open_q[m]) && !capture_hit[m];
       answer_error_o[m] = error_q[m];
     end
   end
@@ -519,8 +564,9 @@ module scn_miss_slice
       end
       for (int row = 0; row < RowsPerLine; row++) begin
         for (int lane = 0; lane < RowBytes; lane++) begin
-          if (claim_hit[m] && claim.write && (claim.row == 1'(row)) && claim.strb[lane]) begin
-            buffer_q[m][row][lane*8+:8] <= claim.data[lane*8+:8];
+          if (capture_hit[m] && capture_write_q && (capture_row_q == 1'(row))
+              && capture_strb_q[lane]) begin
+            buffer_q[m][row][lane*8+:8] <= capture_data_q[lane*8+:8];
           end else if (r_valid_i && (r_mshr_i == MshrSelW'(m))
                        && (uncached_q[m] ? (row_q[m] == 1'(row)) : (r_row == 1'(row)))
                        && !mask_q[m][row][lane]) begin
@@ -541,10 +587,10 @@ module scn_miss_slice
     end else begin
       for (int m = 0; m < Mshrs; m++) begin
         for (int row = 0; row < RowsPerLine; row++) begin
-          if (claim_hit[m] && claim.alloc) begin
-            mask_q[m][row] <= (claim.write && (claim.row == 1'(row))) ? claim.strb : '0;
-          end else if (claim_hit[m] && claim.write && (claim.row == 1'(row))) begin
-            mask_q[m][row] <= mask_q[m][row] | claim.strb;
+          if (capture_hit[m] && capture_alloc_q) begin
+            mask_q[m][row] <= (capture_write_q && (capture_row_q == 1'(row))) ? capture_strb_q : '0;
+          end else if (capture_hit[m] && capture_write_q && (capture_row_q == 1'(row))) begin
+            mask_q[m][row] <= mask_q[m][row] | capture_strb_q;
           end
         end
       end
