@@ -106,9 +106,10 @@ Stages
      - grant among the bank's queue heads; the tag RAM read address is driven from the granted op
    * - T1
      - tag set arrives; all 16 entries are corrected; bypass of the set written in D1 this cycle and of
-       metadata from ops ahead in T2 and D1 to the same set
+       metadata from ops ahead in T2 and D1 to the same set; tag compare of all 16 ways
    * - T2
-     - state decode (locked) or compare (cached); event rule; nack decision; counter slot and transfer slot
+     - state decode (locked) or hit (cached), with the compare of the one way that the op ahead writes
+       redone; event rule; nack decision; counter slot and transfer slot
        claims; the data op for the data bank
    * - D1
      - tag write of the re-encoded entry; data RAM read and correction; the response enters the bank's
@@ -121,7 +122,8 @@ Stages
 Every data write, full or partial, happens in D3, so writes retire in grant order. A read uses the RAM in
 D1, a full row write in D3 and a read-modify-write in both. A D1 read of a half row that an op in D2 or D3
 is about to write takes that op's new row by forwarding. Ops back to back on one set see the tag and
-metadata of the ops ahead through the T1 bypass.
+metadata of the ops ahead through the T1 bypass. The op ahead in T2 writes at most one way of the set, so
+T2 redoes the compare of that way only, and whether the two ops share a set is also found in T1.
 
 Data ops
 --------
@@ -436,7 +438,7 @@ A cached op compares the tags of the unlocked ways. The miss decision is taken i
 against a view of the two MSHRs and the one write-back line that belong to that bank, so the eight pipes
 never claim the same entry and no allocator is shared. The view comes straight from the miss unit's
 registers, and a claim made in T2 writes those registers at the end of the same cycle, so the op in T2 one
-cycle later sees it and no bypass is needed. A miss either merges into the bank's
+cycle later sees it and no bypass is needed. Only the wide captures wait a cycle, as described below. A miss either merges into the bank's
 MSHR already holding the line or takes a free one together with a victim, chosen by tree pseudo-LRU among
 the ways that are unlocked, not EVICTING and not blocked by reconfiguration; an empty way goes first. Each
 MSHR has a 64-byte line buffer with a byte mask: a store that misses merges there and completes, and the
@@ -446,9 +448,12 @@ a load waits in an MSHR, younger core stores to its line are nacked (with the yo
 and T1), so the load cannot return their data.
 
 The MSHR closes in two steps. The last refill beat marks the data complete, and the open flag falls one
-cycle later, once the victim is copied out. An op in T2 that still sees the MSHR open writes its merge or
-its load slot at the end of that cycle, and the fill op reads the buffer and the byte mask only in a cycle
-in which the MSHR is already closed, so it carries every merge. An op that sees it closed is nacked. The
+cycle later, once the victim is copied out. An op in T2 that still sees the MSHR open claims it at the end
+of that cycle. To keep the T2 decision off the wide registers, its bytes and marks land in the line buffer
+one cycle later, and a load takes its load slot one cycle later, its registered claim holding the MSHR as
+a waiting load meanwhile. In the cycle the bytes land, the MSHR is not filled, flushed or answered from.
+The fill op reads the buffer and the byte mask only in a cycle in which the MSHR is already closed and
+every merge has landed, so it carries every merge. An op that sees it closed is nacked. The
 fill writes row 0 first and row 1 second, and only the row 1 op writes the tag entry, so the way stays
 EVICTING, with the victim's tag or the new one, until both rows are in. The miss checker asserts that a fill op
 leaves only a closed MSHR.
@@ -494,6 +499,10 @@ the region's sets, waits until no MSHR targets it there, walks the sets and then
 was checked. To unlock, it checks the active entry, removes it first, so later accesses fault, then walks
 the sets and unblocks allocation. Either start is refused when the entry breaks the kind, size, alignment
 or window rules of a scratchpad entry or names way 0, and only one reconfiguration runs at a time.
+
+The miss unit matches the block against the set in T1 and registers the blocked ways for T2, so an op sees
+a block one cycle after it is raised, still before the walk's first op, which passes the crossbar first.
+An allocation made in that cycle is one the walk finds like any made before the block.
 
 The walk issues one maintenance op by set and way per line through the miss unit's requester, one per cycle
 when the bank keeps up. A lock op makes the line a zeroed SCRATCHPAD line. An unlock op makes a locked line

@@ -23,7 +23,7 @@ module scn_tag_decode
     input logic                    slot_grant_i,
     input logic                    slot_none_free_i,
     input logic [CounterSlotW-1:0] slot_granted_i,
-    input logic                    busy_i,
+    input logic                    busy_i,            // asked in T1
     input logic                    xfer_grant_i,
     input logic                    follow_grant_i,
     input logic                    follow_pending_i,  // a follow-on record of this line waits
@@ -39,7 +39,6 @@ module scn_tag_decode
     // Event unit claims
     output logic                             slot_claim_o,
     output logic          [      PaddrW-1:0] slot_line_o,
-    output logic          [CounterSlotW-1:0] busy_slot_o,
     output logic                             xfer_claim_o,
     output logic                             slot_free_o,
     output logic          [CounterSlotW-1:0] slot_freed_o,
@@ -268,7 +267,6 @@ module scn_tag_decode
   // BUSY SLOT
   logic slot_busy;
 
-  assign busy_slot_o = counter_meta.slot;
   assign slot_busy = busy_i
       || (pending_add_valid_i[0] && (pending_add_slot_i[0] == counter_meta.slot))
       || (pending_add_valid_i[1] && (pending_add_slot_i[1] == counter_meta.slot));

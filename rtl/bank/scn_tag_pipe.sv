@@ -198,6 +198,12 @@ module scn_tag_pipe
     end
   end
 
+  // T1 BUSY QUERY
+  // Asked for the slot of the named way as T1 sees it and registered for T2. Only this bank's adds make
+  // a slot busy, and T2 checks those itself, so the answer can only be stale toward idle. A set the op
+  // ahead writes may hold another slot by T2, so it counts as busy.
+  assign event_port.busy_slot = CounterSlotW'(t1_payload[t1_req.way].tag);
+
   // T1 TO T2
   logic                       t2_valid;
   logic                       t2_scrub;
@@ -210,6 +216,7 @@ module scn_tag_pipe
   logic                       t2_read_uncorrectable;
   logic         [NumWays-1:0] t2_read_match;
   logic                       t2_same_set;
+  logic                       t2_read_busy;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -232,6 +239,7 @@ module scn_tag_pipe
       t2_read_uncorrectable <= t1_uncorrectable;
       t2_read_match         <= t1_match;
       t2_same_set           <= t1_req.bank_set == t2_req.bank_set;
+      t2_read_busy          <= event_port.busy;
     end
   end
 
@@ -309,7 +317,7 @@ module scn_tag_pipe
       .slot_grant_i       (event_port.slot_grant),
       .slot_none_free_i   (event_port.slot_none_free),
       .slot_granted_i     (event_port.slot_granted),
-      .busy_i             (event_port.busy),
+      .busy_i             (t2_read_busy || t2_bypass),
       .xfer_grant_i       (event_port.xfer_grant),
       .follow_grant_i     (event_port.follow_grant),
       .follow_pending_i   (event_port.follow_pending),
@@ -325,7 +333,6 @@ module scn_tag_pipe
       .plru_o             (t2_plru_next),
       .slot_claim_o       (event_port.slot_claim),
       .slot_line_o        (event_port.slot_line),
-      .busy_slot_o        (event_port.busy_slot),
       .xfer_claim_o       (event_port.xfer_claim),
       .slot_free_o        (t2_slot_free),
       .slot_freed_o       (t2_slot_freed),

@@ -23,6 +23,8 @@ module scn_event_checker
     input logic    [       NumCounterSlots-1:0] draining,
     input logic    [              PendingW-1:0] pending         [NumCounterSlots],
     input logic    [                PaddrW-1:0] line            [NumCounterSlots],
+    input logic    [       NumCounterSlots-1:0] claimed_q,
+    input logic    [                PaddrW-1:0] claim_line_q,
     input logic    [                PendingW:0] total           [NumCounterSlots],
     input logic    [       NumCounterSlots-1:0] overflow,
     input logic                                 notify_valid,
@@ -64,7 +66,7 @@ module scn_event_checker
     if (checks_on && claim_any) begin
       for (int slot = 0; slot < NumCounterSlots; slot++) begin
         a_one_line :
-        assert (!(in_use[slot] && (line[slot] == granted_line)))
+        assert (!(in_use[slot] && ((claimed_q[slot] ? claim_line_q : line[slot]) == granted_line)))
         else $error("event: line %h claims a second slot", granted_line);
       end
     end
@@ -194,6 +196,8 @@ bind scn_event scn_event_checker u_event_checker (
     .draining        (u_slots.draining),
     .pending         (u_slots.pending),
     .line            (u_slots.line),
+    .claimed_q       (u_slots.claimed_q),
+    .claim_line_q    (u_slots.claim_line_q),
     .total           (u_slots.total),
     .overflow        (u_slots.overflow),
     .notify_valid    (u_slots.notify_valid_o),

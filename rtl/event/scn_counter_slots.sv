@@ -155,10 +155,24 @@ module scn_counter_slots
     end
   end
 
+  // The line is written one cycle after the claim, so the grant reaches only the in-use flags. Nothing
+  // fires on a slot in its first cycle, so it is neither drained nor reported before its line is in.
+  logic [NumCounterSlots-1:0] claimed_q;
+  logic [         PaddrW-1:0] claim_line_q;
+
   always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+    end else begin
+      claimed_q <= claimed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    claim_line_q <= claim_line_i;
     for (int slot = 0; slot < NumCounterSlots; slot++) begin
-      if (claimed[slot]) begin
-        line[slot] <= claim_line_i;
+      if (claimed_q[slot]) begin
+        line[slot] <= claim_line_q;
       end
     end
   end

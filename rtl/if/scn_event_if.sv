@@ -13,7 +13,7 @@ interface scn_event_if;
   logic slot_free;
   logic [CounterSlotW-1:0] slot_freed;
 
-  // T2: may this slot leave COUNTER now
+  // T1: may this slot leave COUNTER, answered for T2
   logic [CounterSlotW-1:0] busy_slot;
   logic busy;  // fires pending, drain active or add in D1/D2
 

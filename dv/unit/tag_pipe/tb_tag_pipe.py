@@ -4,7 +4,7 @@ sequential model of the line states applied in grant order."""
 import os
 import random
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
 from cocotb.clock import Clock
@@ -147,6 +147,7 @@ class Op:
     seq: int = 0
     retries: int = 0
     grant_cycle: int = 0
+    busy: bool = False  # the event unit's answer while the op was in T1
 
 
 @dataclass
@@ -595,6 +596,7 @@ class Bench:
         self.t1 = None
         self.t2 = None
         self.d1_expect = None
+        self.written_set = None  # set the op now in D1 writes
         self.pending_adds = [None, None]
         self.writes = deque()
         self.pool = set(range(SLOTS))
@@ -793,6 +795,7 @@ class Bench:
 
         await ReadOnly()
         self.check_d1()
+        self.check_t1(answer)
         self.check_t2(answer)
 
         await RisingEdge(dut.clk_i)
@@ -845,6 +848,18 @@ class Bench:
                 self.stats.bypass_t1 += 1
         return not newer
 
+    def check_t1(self, answer):
+        """The busy query names the slot of the op's line as T1 sees it, and T2 takes the answer."""
+        op = self.t1
+        if op is None or isinstance(op, ScrubOp):
+            return
+        op.busy = answer.busy
+        state, meta = self.model.lines[op.bank_set][op.way]
+        if op.op in (B_CTRL_WRITE, B_MAINT) and state == COUNTER and not self.model.poison[op.bank_set][op.way]:
+            busy_slot = int(self.dut.busy_slot_o.value)
+            want = meta & (SLOTS - 1)
+            assert busy_slot == want, f"busy slot {busy_slot}, expected {want}: op seq {op.seq} {op}"
+
     def check_t2(self, answer):
         dut = self.dut
         nack = int(dut.nack_o.value)
@@ -856,6 +871,8 @@ class Bench:
         follow_release = int(dut.follow_release_o.value)
         op = self.t2
         self.d1_expect = None
+        written_set = self.written_set
+        self.written_set = None
         adds = [slot for slot in self.pending_adds if slot is not None]
         self.pending_adds = [None, self.pending_adds[0]]
 
@@ -876,10 +893,13 @@ class Bench:
             self.stats.scrubs += 1
             if exp.write:
                 self.writes.append((op.grant_cycle, op.bank_set))
+                self.written_set = op.bank_set
             self.d1_expect = exp
         else:
             assert int(dut.dp_scrub_o.value) == 0, "scrub flag on a queue op"
-            exp = self.model.decide(op.requester, op, answer, adds, self.from_ram(op))
+            # A set written by the op ahead may hold another slot than T1 asked for, so it counts as busy.
+            seen = replace(answer, busy=op.busy or written_set == op.bank_set)
+            exp = self.model.decide(op.requester, op, seen, adds, self.from_ram(op))
             exp.requester = op.requester
             exp.owner = access_domain(op) if op.requester == CORE else op.owner
             tag = f"op seq {op.seq} {op}"
@@ -904,12 +924,6 @@ class Bench:
             if op.op in (B_CTRL_WRITE, B_MAINT):
                 query = (int(dut.follow_query_way_o.value), int(dut.follow_query_set_o.value))
                 assert query == (op.way, op.bank_set), f"pending query for {query}: {tag}"
-            if exp.slot_free is not None or (exp.nack and op.op == B_CTRL_WRITE):
-                busy_slot = int(dut.busy_slot_o.value)
-                want = exp.slot_free
-                if want is None:
-                    want = self.model.lines[op.bank_set][op.way][1] & (SLOTS - 1)
-                assert busy_slot == want, f"busy slot {busy_slot}, expected {want}: {tag}"
             if exp.nack:
                 assert not valid, f"data op with nack: {tag}"
                 self.stats.nacks += 1
@@ -934,6 +948,7 @@ class Bench:
                 self.stats.resps[exp.resp] = self.stats.resps.get(exp.resp, 0) + 1
                 if exp.write:
                     self.writes.append((op.grant_cycle, op.bank_set))
+                    self.written_set = op.bank_set
                 if exp.dop == D_ADD:
                     self.pending_adds[0] = exp.slot
                 self.d1_expect = exp
