@@ -165,26 +165,35 @@ module scn_tag_decode
   assign way = req_i.uncached ? '0 : req_i.cached ? (allocate ? victim_way : hit_way) : req_i.way;
   assign touch_way = way;
 
-  // The same way one-hot, so the entry is picked by an and-or rather than behind the encoded way
-  logic [NumWays-1:0] way_onehot;
+  // The way of a cached op one-hot, so its entry is picked by an and-or behind the miss decision
+  logic         [NumWays-1:0] way_onehot;
+  tag_payload_t               chosen;
 
   always_comb begin
     if (req_i.uncached) begin
       way_onehot = NumWays'(1);
-    end else if (!req_i.cached) begin
-      way_onehot = NumWays'(1) << req_i.way;
     end else if (allocate) begin
       way_onehot = victim_onehot;
     end else begin
       way_onehot = hit ? match : NumWays'(1);
     end
-    current = '0;
+    chosen = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
-      current |= way_onehot[w] ? payload_i[w] : '0;
+      chosen |= way_onehot[w] ? payload_i[w] : '0;
     end
   end
 
-  assign current_poison = |(poison_i & way_onehot);
+  // Every other op names its way, and the rules of locked lines read that entry directly, so they
+  // do not wait for the miss decision.
+  tag_payload_t named;
+  logic         named_poison;
+  logic         by_address;
+
+  assign named = payload_i[req_i.way];
+  assign named_poison = poison_i[req_i.way];
+  assign by_address = req_i.cached || req_i.uncached;
+  assign current = by_address ? chosen : named;
+  assign current_poison = by_address ? |(poison_i & way_onehot) : named_poison;
 
   // STORE SHAPE
   logic          [CommandArgs-1:0] args_full;
@@ -206,7 +215,7 @@ module scn_tag_decode
     end
   end
 
-  assign args_after = current.tag[CommandArgs-1:0] | args_full;
+  assign args_after = named.tag[CommandArgs-1:0] | args_full;
   assign row_full = &req_i.strb;
   assign value_touched = |req_i.strb[CounterValueWord*WordBytes+:WordBytes];
   assign value_full = &req_i.strb[CounterValueWord*WordBytes+:WordBytes];
@@ -227,7 +236,7 @@ module scn_tag_decode
 
   assign alias_word_ok = |alias_word;
   assign alias_state   = line_state_e'(alias_value[StateW-1:0]);
-  assign counter_meta  = counter_meta_t'(current.tag);
+  assign counter_meta  = counter_meta_t'(named.tag);
 
   // QUEUE RULE
   queue_meta_t queue_meta;
@@ -240,9 +249,9 @@ module scn_tag_decode
   logic        queue_follows;  // a follow-on record of the line waits
   logic        queue_reserved;
 
-  assign queue_meta = queue_meta_t'(current.tag);
-  assign queue_parked = (current.state == StQueue) && (queue_meta.count < 0);
-  assign queue_follows = (current.state == StQueue) && follow_pending_i;
+  assign queue_meta = queue_meta_t'(named.tag);
+  assign queue_parked = (named.state == StQueue) && (queue_meta.count < 0);
+  assign queue_follows = (named.state == StQueue) && follow_pending_i;
   assign queue_reserved = (requester_i == ReqNiIn) && !req_i.rtag[NiInReplyTagBit]
       && req_i.rtag[NiInQueueTagBit];
 
@@ -376,11 +385,11 @@ module scn_tag_decode
       // Region walk by set and way: never nacked, a refused line is retried by the walk
       unique case (maint_op_e'(req_i.data[StateW-1:0]))
         MaintLock: begin
-          if (current_poison) begin
+          if (named_poison) begin
             next.state = StScratchpad;
             next.tag = '0;
             op = DopZero;
-          end else if ((current.state == StDirty) && !Spm) begin
+          end else if ((named.state == StDirty) && !Spm) begin
             // Written back and dropped, so a core store cannot make the line DIRTY again before the
             // walk's retry. Allocation into the way is blocked, so the retry finds it INVALID.
             resp = BrspError;
@@ -389,14 +398,14 @@ module scn_tag_decode
               claim_maint = 1'b1;
               next.state = StEvicting;
             end
-          end else if (current.state inside {StDirty, StEvicting}) begin
+          end else if (named.state inside {StDirty, StEvicting}) begin
             resp = BrspError;
           end else if (queue_parked || queue_follows) begin
             resp = BrspError;
-          end else if ((current.state == StCounter) && slot_busy) begin
+          end else if ((named.state == StCounter) && slot_busy) begin
             resp = BrspError;
           end else begin
-            slot_free_o = (current.state == StCounter);
+            slot_free_o = (named.state == StCounter);
             next.state = StScratchpad;
             next.tag = '0;
             op = DopZero;
@@ -404,13 +413,13 @@ module scn_tag_decode
         end
 
         MaintUnlock: begin
-          if (current_poison) begin
+          if (named_poison) begin
             next.state = StInvalid;
             next.tag   = '0;
-          end else if (((current.state == StCounter) && slot_busy) || queue_parked || queue_follows) begin
+          end else if (((named.state == StCounter) && slot_busy) || queue_parked || queue_follows) begin
             resp = BrspError;
-          end else if (state_locked(current.state)) begin
-            slot_free_o = (current.state == StCounter);
+          end else if (state_locked(named.state)) begin
+            slot_free_o = (named.state == StCounter);
             next.state = StInvalid;
             next.tag = '0;
           end
@@ -472,10 +481,10 @@ module scn_tag_decode
         end
       end
 
-    end else if (current_poison) begin
+    end else if (named_poison) begin
       resp = BrspEcc;
 
-    end else if (!state_locked(current.state)) begin
+    end else if (!state_locked(named.state)) begin
       resp = BrspError;
 
     end else begin
@@ -486,7 +495,7 @@ module scn_tag_decode
         end
 
         BopWrite: begin
-          unique case (current.state)
+          unique case (named.state)
             StScratchpad: begin
               op = row_full ? DopWrite : DopMerge;
             end
@@ -554,7 +563,7 @@ module scn_tag_decode
         end
 
         BopAckAdd: begin
-          if ((current.state == StCounter) && !req_i.row) begin
+          if ((named.state == StCounter) && !req_i.row) begin
             op   = DopAdd;
             strb = RowBytes'({WordBytes{1'b1}}) << (CounterValueWord * WordBytes);
             // A failure acknowledgment adds zero and marks the counter
@@ -579,9 +588,9 @@ module scn_tag_decode
         BopCtrlWrite: begin
           if (!core || !alias_word_ok || !state_locked(alias_state)) begin
             resp = BrspError;
-          end else if ((current.state == StCounter) && (alias_state == StCounter)) begin
+          end else if ((named.state == StCounter) && (alias_state == StCounter)) begin
             op = DopNone;
-          end else if ((current.state == StCounter) && slot_busy) begin
+          end else if ((named.state == StCounter) && slot_busy) begin
             nack = 1'b1;
           end else if (queue_parked && (alias_state != StQueue)) begin
             // Parked reads are finished requests that only the queue can answer.
@@ -601,7 +610,7 @@ module scn_tag_decode
               nack = 1'b1;
             end
           end else begin
-            slot_free_o = (current.state == StCounter);
+            slot_free_o = (named.state == StCounter);
             next.state = alias_state;
             next.tag = '0;
             if (alias_state == StQueue) begin
@@ -678,7 +687,7 @@ module scn_tag_decode
   // REFUSAL
   // A full queue and a denied counter slot answer SLVERR without a local access entry.
   assign refused_o = valid_i && core && !nack && (req_i.op != BopMaint) && (resp == BrspError)
-      && !slot_denied_o && !(queue_full && (req_i.op == BopWrite) && (current.state == StQueue));
+      && !slot_denied_o && !(queue_full && (req_i.op == BopWrite) && (named.state == StQueue) && !by_address);
   assign refused_addr_o = {
     !req_i.cached, req_i.tag, req_i.bank_set, BankW'(Bank), req_i.row, req_i.offset
   };
