@@ -238,7 +238,12 @@ denied while slots are free is a nack, and only a claim with no slot free is an 
 head 0, count 0 and the size code; the core port has already checked that the queue fits its region and
 refused size code 7. Leaving COUNTER asks the event unit whether the slot is busy (busy: nack) and frees it
 in D1. A slot counts as busy while it has pending fires, a drain in progress, or a counter op in D1 or D2,
-so a state change can never free a slot whose zero test is still to come.
+so a state change can never free a slot whose zero test is still to come. The question is asked in T1 for
+the slot of the way the op names, and T2 takes the registered answer. Only an add of the bank's own makes a
+slot busy, and T2 checks the bank's adds in D1 and D2 itself, so the answer can be stale only toward idle. A
+set that the op ahead writes may hold another slot by T2, so then the slot counts as busy. The rules of
+locked lines read the entry of the named way directly, so they do not wait for the tag compare and victim
+choice that pick the way of a cached op.
 
 A command argument word sets its flag when all eight of its bytes are written. The store that completes the
 four flags claims a transfer slot in T2, becomes a command op, and clears the flags in its own tag write. The
@@ -346,7 +351,9 @@ Event unit
 The event unit holds the 64 counter slots, each with the line address of its counter and a saturating
 pending-fire count, and the claim logic for counter and transfer slots. All eight tag pipes may claim in
 one cycle. The allocator grants one claim of each kind per cycle, rotating among the banks, and only
-while a slot is free, so two pipes never take the last slot.
+while a slot is free, so two pipes never take the last slot. A granted claim marks its slot in use at once
+and writes the slot's line address one cycle later, so the grant drives only the in-use flags. Nothing can
+fire on a slot in its first cycle, so its line is in before it can be drained or reported.
 Captured commands go to the network output in reserved transfer slots and never wait. For each pending fire
 the unit asks the network output to drain the slot: it reads the notification word and addresses and sends
 the notifications, then reports the drain done.
@@ -631,7 +638,8 @@ link 12; network 4; input buffer, decode, region check, two bank writes and the 
 Layout runs unit by unit at 128 KiB from one config and SDC, because a whole tile at that size is still far
 past what one run takes: a bank slice (tag pipe and data bank), the crossbar, the region table, the network
 output, the network input with ``scn_noc_if``, the event unit, the miss unit, the core port, and the
-registers with the reconfiguration unit. The full-size design is synthesized and timed whole, with every
+registers with the reconfiguration unit. Both builds are synthesized at full size and timed whole
+(``make synth``, which prints the cells and the worst slack of each unit of each build), with every
 unit kept as a block of its own so that ABC maps one unit at a time. Flattened, the tile reaches ABC as a
 single network of about 475,000 gates, and that run had not finished after half an hour. Two timing
 exceptions apply, each with its reason beside it in the constraints: a false path from ``tile_id_i``,
