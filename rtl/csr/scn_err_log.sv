@@ -88,24 +88,26 @@ module scn_err_log
 
     assign class_capture[cls] = class_hit[cls] & Sources;
 
-    logic [     HitsW-1:0] hits;
-    logic [    CountW-1:0] count_base;
-    logic [      CountW:0] count_sum;
-    logic                  capture;
-    logic [    PaddrW-1:0] first_addr;
-    logic [ErrSourceW-1:0] first_source;
+    logic [          HitsW-1:0] hits;
+    logic [         CountW-1:0] count_base;
+    logic [           CountW:0] count_sum;
+    logic                       capture;
+    logic [         PaddrW-1:0] first_addr;
+    logic [     ErrSourceW-1:0] first_source;
 
-    // Reporters of one cycle all count; the lowest-numbered source is captured.
+    // Reporters of one cycle all count; the lowest-numbered source is captured, picked one-hot so
+    // that no mux chain runs across the reporters.
+    logic [NumErrReporters-1:0] first;
+
+    assign hits  = HitsW'($countones(class_hit[cls]));
+    assign first = class_capture[cls] & (~class_capture[cls] + 1'b1);
+
     always_comb begin
-      hits = '0;
-      first_addr = '0;
+      first_addr   = '0;
       first_source = '0;
-      for (int reporter = NumErrReporters - 1; reporter >= 0; reporter--) begin
-        hits += HitsW'(class_hit[cls][reporter]);
-        if (class_capture[cls][reporter]) begin
-          first_addr   = report_i[reporter].addr;
-          first_source = report_i[reporter].source;
-        end
+      for (int unsigned reporter = 0; reporter < NumErrReporters; reporter++) begin
+        first_addr |= first[reporter] ? report_i[reporter].addr : '0;
+        first_source |= first[reporter] ? report_i[reporter].source : '0;
       end
     end
 
@@ -139,14 +141,17 @@ module scn_err_log
 
   // FIRST CLASS
   // Restarts once every status bit is clear, counting a clear and a new error of the same cycle.
-  err_class_e first_class_next;
+  // ErrEccCorrected is zero, so no report leaves it.
+  logic       [NumErrReporters-1:0] known_first;
+  err_class_e                       first_class_next;
+
+  assign known_first = report_known & (~report_known + 1'b1);
 
   always_comb begin
     first_class_next = ErrEccCorrected;
-    for (int reporter = NumErrReporters - 1; reporter >= 0; reporter--) begin
-      if (report_known[reporter]) begin
-        first_class_next = report_i[reporter].cls;
-      end
+    for (int unsigned reporter = 0; reporter < NumErrReporters; reporter++) begin
+      first_class_next = err_class_e'(first_class_next
+          | (known_first[reporter] ? report_i[reporter].cls : ErrEccCorrected));
     end
   end
 
