@@ -127,6 +127,16 @@ module scn_tag_pipe_checker
         && (t2_payload_i[w].state inside {StClean, StDirty, StEvicting})));
   end
 
+  // Tags are unique within a set, so the one-hot way pick of a cached op names one entry
+  a_one_match :
+  assert property (@(posedge clk_i) t2_valid_i |-> $onehot0(t2_match_i));
+
+  // Walk ops and other ops by set and way are never cached, so their rules read the named way
+  a_maint_named :
+  assert property (@(posedge clk_i) t2_valid_i && (t2_req_i.op == BopMaint)
+      && !((t2_requester_i == ReqMiss) && (maint_op_e'(t2_req_i.data[StateW-1:0])
+      inside {MaintClean, MaintInvalidate, MaintCleanInvalidate})) |-> !t2_req_i.cached);
+
   // BYPASS
   // The RAM returns the old word for writes of this cycle and of the two before, so the T2 view of
   // a set must equal the newest of those writes to it.
