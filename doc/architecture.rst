@@ -459,8 +459,8 @@ write-back line. Clean maintenance and a lock op of the reconfiguration walk tha
 the same state and the same write-back line, and end with a state-only op that makes the line CLEAN or
 INVALID. The lock op's write back ends INVALID, so core stores cannot keep the line DIRTY between the walk's
 retries. A refill or non-cacheable read of a line still in the write-back line waits for that write's
-BRESP. A row whose copy-out read answers uncorrectable is sent with no strobe, as NI-out does for a
-poisoned DRAM destination beat, because the bank response carries one error code per row and not per word.
+BRESP. The bank response flags each uncorrectable word of a row it read, and the write-back line keeps
+those flags, so a bad word is sent with its eight strobes off and the rest of the line is written.
 
 Maintenance by address also compares its tag and set with the bank's MSHRs and with the line held in the
 write-back line, which the miss unit presents to T2 beside the free flag. On a match T2 answers error, and

@@ -364,3 +364,11 @@ contain.
      - ``ERR_SOURCE`` has a SCRUB bit, bit 13. A scrubber report carries it alone (0x2000) and every other
        report has it clear, so no requester's report can carry the scrubber's source.
      - data bank ``test_scrub_source_distinct``; tag pipe ``scrub_walk``; cache top ``EccCachedScrub``
+   * - R43
+     - A clean writes back a DIRTY line whose row holds one uncorrectable word. The copy-out marks the whole
+       row bad, the row is sent with no strobe, and the stores that made the other three words of the row
+       dirty never reach memory.
+     - data corruption
+     - The bank response flags each uncorrectable word of the row it read. The write-back line keeps the
+       flags and sends a bad word with its eight strobes off, so only that word keeps memory's older copy.
+     - miss unit ``DirtyRowWithBadWord``; cache top ``EccBadWordWriteBack``, ``EccCachedLines``

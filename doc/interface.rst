@@ -728,9 +728,9 @@ or DIRTY, so beats to the old line are retried until then, and it takes the new 
 INVALID.
 
 A DIRTY victim is copied out right after it is chosen, in two row reads into the bank's write-back line,
-and written to memory as one two-beat burst with all strobes. A row that holds an uncorrectable word is
-sent with no strobe instead, so memory keeps its older copy of that row, and the other row is written as
-usual. The line stays in the write-back line until its write response arrives.
+and written to memory as one two-beat burst with all strobes, except the eight strobes of each word that
+the copy-out found uncorrectable. Memory keeps its older copy of such a word, and every other byte of the
+line is written. The line stays in the write-back line until its write response arrives.
 
 The MSHR reads its line as one two-beat burst. Memory data lands in the line buffer only under bytes that no
 store has written. When the burst is complete and a DIRTY victim has been copied out, the MSHR closes. A
@@ -1639,8 +1639,8 @@ Outcomes
        word is dropped (flags cleared, nothing sent)
      - ECC_UNCORRECTED
    * - uncorrectable data word in a DIRTY line written back (eviction, clean, lock walk)
-     - the row that holds it is sent with no strobe, so memory keeps its older copy of that row; the other
-       row is written. The copy-out's row read reports the word at its RAM location
+     - the word is sent with its eight strobes off, so memory keeps its older copy of those bytes, and every
+       other byte of the line is written. The copy-out's row read reports the word at its RAM location
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the

@@ -547,8 +547,9 @@ Miss unit and reconfiguration (cache build)
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``MaintenanceMeetsMiss``
    * - MS-13
-     - a DIRTY line with an uncorrectable word in row 0 is cleaned and invalidated: row 0 goes out with no
-       strobe and memory keeps its older copy, row 1 is written, and a reload returns exactly that
+     - a DIRTY line with an uncorrectable word in row 0 is cleaned and invalidated: the word goes out with no
+       strobe and memory keeps its older copy, every other byte is written, and a reload returns exactly
+       that
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``PoisonedWriteBack``
    * - MS-14
@@ -556,6 +557,12 @@ Miss unit and reconfiguration (cache build)
        banks: the hit of bank 0 answers only after the third miss takes its MSHR, the others at once
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``RetryHoldsBank``
+   * - MS-15
+     - DIRTY lines of four banks, each with one uncorrectable word in row 0 or row 1, cleaned: every other
+       byte reaches memory, memory keeps its older copy of the bad word, and each copy-out reports the word
+       once at its RAM location
+     - directed
+     - exists, ``dv/unit/miss/tb_miss.py`` ``DirtyRowWithBadWord``
    * - RC-1
      - converting a way to scratchpad while a refill targets it: the walk waits, no dirty data lost, the
        region faults until the commit
@@ -815,8 +822,9 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        uncorrectable word until the line is invalidated, evicted or its row stored whole, the write back of
        such a line, a bad tag entry failing its line's load and store with no refill
      - directed
-     - exists, ``dv/top/tb_ecc_top.py`` ``EccCachedLines``; what a write back carries for an uncorrectable
-       word is not specified, so the test takes memory's bytes for that word
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccCachedLines``, and ``EccBadWordWriteBack`` for the write back
+       of a dirty line with one uncorrectable word, by a clean and by an eviction, with the error log
+       holding exactly the copy-out's report
    * - TOP-ECC-QUEUE
      - flips in a queue's descriptor entry, descriptor row and body rows: correctable ones change no outcome
        and are logged; an item read from a body row with an uncorrectable word is delivered with its data

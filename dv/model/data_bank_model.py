@@ -67,6 +67,7 @@ class Expect:
         self.resp = None          # None: not checked (unknown row)
         self.data = None          # list of four words, None per unchecked word
         self.error = None         # (class, word) or None; "unknown" skips the check
+        self.poison = None        # words flagged uncorrectable in the response, None: not checked
         self.fire = False
         self.command = None       # (owner, size, source, dest, ack, poison)
 
@@ -161,10 +162,12 @@ class DataBankModel:
 
         if op.resp != BRSP_OKAY:
             expect.resp = op.resp
+            expect.poison = set()
         elif unknown_words and op.reads():
             expect.resp = None
         else:
             expect.resp = BRSP_ECC if failed else BRSP_OKAY
+            expect.poison = {w for w in poison if not overwritten[w]} if failed else set()
 
         if op.op == DOP_READ:
             expect.data = [None if (w in poison or words[w] is None) else words[w] for w in range(WORDS)]

@@ -439,7 +439,8 @@ class EccCachedModel(CachedTileModel):
     """The cached model with the outcomes of uncorrectable data words and tag entries of cached lines.
 
     A bad word lives in one row of the way that holds its line until the line leaves the cache. A write back
-    sends that row with no strobe, so memory keeps the row as it was before the line was written back.
+    sends that word with its strobes off, so memory keeps those eight bytes as they were before the line was
+    written back, and every other byte of the line is written.
     """
 
     def __init__(self, *args, **kwargs):
@@ -457,10 +458,12 @@ class EccCachedModel(CachedTileModel):
         self.bad_entries.add(line)
 
     def written_back(self, line):
-        """The line's dirty copy reached memory, except the rows with a bad word, which memory keeps."""
+        """The line's dirty copy reached memory, except its bad words, of which memory keeps the older copy."""
         for row in (line, line + ROW_BYTES):
             if row in self.bad_words:
-                self._dram_store(row, self.old_rows[row])
+                for word in self.bad_words[row][1]:
+                    span = slice(WORD_BYTES * word, WORD_BYTES * (word + 1))
+                    self._dram_store(row + span.start, self.old_rows[row][span])
 
     def evicted(self, line):
         """The line left the cache: a refill brings memory's bytes with good check bits."""
@@ -554,6 +557,20 @@ class EccCacheTest(EccChecks, CacheTest):
             env.model.written_back(line)
         wrong = env.model.settle()
         assert not wrong, f"the write back carried {wrong[0][1].hex()}, not {wrong[0][2].hex()}"
+
+    async def evict(self, line, rng):
+        """Conflicting misses evict the DIRTY line, which is written back once."""
+        env = self.env
+        set_index = (line >> 6) % SETS
+        others = [cached_line(set_index, tag) for tag in range(2, 22)]
+        self.fill_lines(others, rng)
+        writes = len(env.port.writes_to(line))
+        for index, other in enumerate(others):
+            self.issue_read(other, 64, ident=index % 8)
+        await env.settle()
+        await self.memory_quiet()
+        assert len(env.port.writes_to(line)) == writes + 1, "the dirty victim was not written back once"
+        env.model.evicted(line)
 
     async def copy_out_logged(self, cls, location):
         """The copy-out read the row with the flip in it, so it logged the word once."""
@@ -661,16 +678,7 @@ class EccCachedLines(EccCacheTest):
         self.ram.flip_word(line, way, 0, 2)
         model.poison_word(line, way, 0)
         await self.planted()
-        set_index = (line >> 6) % SETS
-        others = [cached_line(set_index, tag) for tag in range(2, 22)]
-        self.fill_lines(others, rng)
-        writes = len(env.port.writes_to(line))
-        for index, other in enumerate(others):
-            self.issue_read(other, 64, ident=index % 8)
-        await env.settle()
-        await self.memory_quiet()
-        assert len(env.port.writes_to(line)) == writes + 1, "the dirty victim was not written back once"
-        model.evicted(line)
+        await self.evict(line, rng)
         await self.copy_out_logged(ERR_ECC_UNCORRECTED, self.ram.ram_location(line, way, 0))
         await self.read(line, 64)
         await self.clear_counts()
@@ -716,6 +724,45 @@ class EccCachedLines(EccCacheTest):
             f"bad entry: ECC_UNCORRECTED count {count}, first at {first:#x} by {source:#x}")
         assert self.ram.judge_entry(bank, bank_set, way) == "uncorrectable"
         await env.settle()
+
+
+@pyuvm.test()
+class EccBadWordWriteBack(EccCacheTest):
+    """Dirty lines with one uncorrectable word each, written back by a clean and by an eviction: every other
+    byte of the line reaches memory, memory keeps its older copy of the bad word, and the error log holds
+    exactly the one report of each copy-out."""
+
+    async def body(self):
+        env = self.env
+        model = env.model
+        await self.setup()
+        rng = random.Random(env.seed + 43)
+        lines = [cached_line(21 + 2 * index, 1) for index in range(4)]
+        self.fill_lines(lines, rng)
+        for line in lines:
+            await self.write(line, bytes(rng.randrange(256) for _ in range(64)))
+        await self.installed()
+        await self.clear_counts()
+
+        for index, line in enumerate(lines):
+            way, state = self.way_of(line)
+            assert state == ST_DIRTY, f"line {line:#x} in state {state}"
+            row = line + ROW_BYTES * (index % 2)
+            word = (3 * index + 1) % 4
+            self.ram.flip_word(row, way, word, 2)
+            model.poison_word(row, way, word)
+            await self.planted()
+            if index % 2 == 0:
+                await self.write_back(line, bad=True)
+            else:
+                await self.evict(line, rng)
+            status = await env.regs.read(reg.ERR_STATUS, check=False)
+            assert status == 1 << ERR_ECC_UNCORRECTED, f"ERR_STATUS {status:#x} after the write back of {line:#x}"
+            await self.copy_out_logged(ERR_ECC_UNCORRECTED, self.ram.ram_location(row, way, word))
+            if index % 2:
+                # the refill reads memory's copy back: the written bytes and the older bad word
+                await self.read(line, 64)
+                await self.clear_counts()
 
 
 @pyuvm.test()

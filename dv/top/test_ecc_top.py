@@ -16,6 +16,7 @@ TESTS = {
     "EccCounterUnderScrub": RELEASE,
     "EccCachedLines": "reconfig,network,miss",
     "EccCachedScrub": "reconfig,network,miss",
+    "EccBadWordWriteBack": "reconfig,network,miss",
     "EccQueueLines": "reconfig,network,queues",
     "EccPacketWrite": "reconfig,network,queues",
 }

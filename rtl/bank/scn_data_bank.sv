@@ -258,6 +258,7 @@ module scn_data_bank
     response.requester = d1_op.requester;
     response.rtag = d1_op.rtag;
     response.resp = (ecc_failed && (d1_op.resp == BrspOkay)) ? BrspEcc : d1_op.resp;
+    response.poison = (ecc_failed && (d1_op.resp == BrspOkay)) ? (old_poison & ~overwritten) : '0;
     case (d1_op.op)
       DopRead: response.data = old_data;
       DopMeta: response.data = {WordsPerRow{WordW'(d1_meta)}};

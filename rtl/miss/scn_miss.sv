@@ -108,7 +108,7 @@ module scn_miss
   logic                     aw_line         [NumBanks];
   logic      [  PaddrW-1:0] aw_addr         [NumBanks];
   logic      [    RowW-1:0] wb_row          [NumBanks] [RowsPerLine];
-  logic                     wb_poison       [NumBanks] [RowsPerLine];
+  logic      [RowBytes-1:0] wb_strb         [NumBanks] [RowsPerLine];
   logic      [    RowW-1:0] store_data      [NumBanks] [RowsPerLine];
   logic      [RowBytes-1:0] store_strb      [NumBanks] [RowsPerLine];
   logic                     b_valid         [NumBanks];
@@ -217,7 +217,7 @@ module scn_miss
         .aw_line_o         (aw_line[bank]),
         .aw_addr_o         (aw_addr[bank]),
         .wb_row_o          (wb_row[bank]),
-        .wb_poison_o       (wb_poison[bank]),
+        .wb_strb_o         (wb_strb[bank]),
         .store_data_o      (store_data[bank]),
         .store_strb_o      (store_strb[bank]),
         .b_valid_i         (b_valid[bank]),
@@ -448,8 +448,7 @@ module scn_miss
   assign w_line = worder_line_q[worder_head_q];
   assign miss_w_valid = (worder_count_q != '0);
   assign miss_w_data = w_store ? store_data[w_bank][w_beat_q] : wb_row[w_bank][w_beat_q];
-  // A row that holds an uncorrectable word is not written, so memory keeps its older copy.
-  assign miss_w_strb = w_store ? store_strb[w_bank][w_beat_q] : (wb_poison[w_bank][w_beat_q] ? '0 : '1);
+  assign miss_w_strb = w_store ? store_strb[w_bank][w_beat_q] : wb_strb[w_bank][w_beat_q];
   assign miss_w_last = !w_line || w_beat_q;
   assign w_pop = miss_w_valid && miss_w_ready && miss_w_last;
 

@@ -123,7 +123,7 @@ module scn_miss_maint
 
   logic unused_rsp;
   assign unused_rsp = ^{
-    op_rsp_i.requester, op_rsp_i.rtag, op_rsp_i.data, addr_q[PaddrW-1], addr_q[SetLsb-1:0]
+    op_rsp_i.poison, op_rsp_i.requester, op_rsp_i.rtag, op_rsp_i.data, addr_q[PaddrW-1], addr_q[SetLsb-1:0]
   };
 
 endmodule

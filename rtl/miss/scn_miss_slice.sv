@@ -46,7 +46,7 @@ module scn_miss_slice
 
     // WRITE DATA, read while the write is outstanding
     output logic [    RowW-1:0] wb_row_o    [RowsPerLine],
-    output logic                wb_poison_o [RowsPerLine],  // row holds an uncorrectable word
+    output logic [RowBytes-1:0] wb_strb_o   [RowsPerLine],  // off for uncorrectable words
     output logic [    RowW-1:0] store_data_o[RowsPerLine],
     output logic [RowBytes-1:0] store_strb_o[RowsPerLine],
 
@@ -76,6 +76,7 @@ module scn_miss_slice
 );
 
   localparam int unsigned Mshrs = MshrsPerBank;
+  localparam int unsigned WordBytes = WordW / 8;
 
   // Op kinds in rtag[1:0]
   localparam logic [1:0] KindEvict0 = 2'd0;
@@ -121,7 +122,7 @@ module scn_miss_slice
   logic [RowsPerLine-1:0] wb_read_q;
   logic wb_aw_q;
   logic [RowW-1:0] wb_data_q[RowsPerLine];
-  logic wb_poison_q[RowsPerLine];
+  logic [WordsPerRow-1:0] wb_poison_q[RowsPerLine];
 
   logic wb_copied;
 
@@ -365,7 +366,16 @@ module scn_miss_slice
   end
 
   assign wb_row_o = wb_data_q;
-  assign wb_poison_o = wb_poison_q;
+
+  // An uncorrectable word is sent with its strobes off, so memory keeps its older copy of those bytes.
+  always_comb begin
+    for (int row = 0; row < RowsPerLine; row++) begin
+      for (int word = 0; word < WordsPerRow; word++) begin
+        wb_strb_o[row][word*WordBytes+:WordBytes] = {WordBytes{!wb_poison_q[row][word]}};
+      end
+    end
+  end
+
   // A store's one beat is its own row; a failed refill writes both rows under their masks.
   assign store_data_o[0] = buffer_q[writer_q][uncached_q[writer_q]?row_q[writer_q] : 1'b0];
   assign store_strb_o[0] = mask_q[writer_q][uncached_q[writer_q]?row_q[writer_q] : 1'b0];
@@ -623,7 +633,7 @@ module scn_miss_slice
     end
     if (rsp_line && (rsp_kind inside {KindEvict0, KindEvict1})) begin
       wb_data_q[rsp_kind[0]]   <= op_rsp_i.data;
-      wb_poison_q[rsp_kind[0]] <= (op_rsp_i.resp == BrspEcc);
+      wb_poison_q[rsp_kind[0]] <= (op_rsp_i.resp == BrspEcc) ? op_rsp_i.poison : '0;
     end
   end
 

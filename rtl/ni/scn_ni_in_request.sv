@@ -700,6 +700,6 @@ module scn_ni_in_request
 
   // Only the job index, slot and row of the return tag are used here
   logic unused;
-  assign unused = ^{job_head_valid, c_failure_unused, rsp_i.requester};
+  assign unused = ^{job_head_valid, c_failure_unused, rsp_i.requester, rsp_i.poison};
 
 endmodule

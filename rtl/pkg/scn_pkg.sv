@@ -275,10 +275,11 @@ package scn_pkg;
   } bank_resp_e;
 
   typedef struct packed {
-    requester_e         requester;
-    logic [ReqTagW-1:0] rtag;
-    bank_resp_e         resp;
-    logic [RowW-1:0]    data;
+    logic [WordsPerRow-1:0] poison;     // words that made a read answer BrspEcc
+    requester_e             requester;
+    logic [ReqTagW-1:0]     rtag;
+    bank_resp_e             resp;
+    logic [RowW-1:0]        data;
   } bank_rsp_t;
 
   // Slot rule inputs: which data RAM halves an op reads in D1 and writes in D3

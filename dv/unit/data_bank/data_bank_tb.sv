@@ -23,6 +23,7 @@ module data_bank_tb
     output logic [     ReqTagW-1:0] rsp_rtag,
     output logic [             1:0] rsp_resp,
     output logic [        RowW-1:0] rsp_data,
+    output logic [ WordsPerRow-1:0] rsp_poison,
     input  logic                    rsp_pop,
     output logic                    add_d1,
     output logic [CounterSlotW-1:0] add_d1_slot,
@@ -113,6 +114,7 @@ module data_bank_tb
   assign rsp_rtag = rsp.rtag;
   assign rsp_resp = rsp.resp;
   assign rsp_data = rsp.data;
+  assign rsp_poison = rsp.poison;
   assign add_d1 = events.add_d1;
   assign add_d1_slot = events.add_d1_slot;
   assign add_d2 = events.add_d2;

@@ -176,6 +176,12 @@ class Harness:
                 f"cycle {self.cycle}: op {op.op} rtag {op.rtag} resp {int(dut.rsp_resp.value)} "
                 f"expected {expect.resp}"
             )
+        if expect.poison is not None:
+            flags = sum(1 << word for word in expect.poison)
+            assert int(dut.rsp_poison.value) == flags, (
+                f"cycle {self.cycle}: op {op.op} rtag {op.rtag} flags words {int(dut.rsp_poison.value):#x}, "
+                f"expected {flags:#x}"
+            )
         data = int(dut.rsp_data.value)
         for word, value in enumerate(expect.data):
             if value is not None:

@@ -86,6 +86,12 @@ module miss_tb
     input logic [SetW-1:0] block_set,
     input logic [SetW-1:0] block_set_mask,
 
+    // BANK ERROR REPORTS
+    output logic [NumBanks-1:0]             tag_err_valid,
+    output logic [NumBanks-1:0]             data_err_valid,
+    output logic [NumBanks-1:0]             data_err_uncorrected,
+    output logic [NumBanks-1:0][PaddrW-1:0] data_err_addr,
+
     output logic              read_err_valid,
     output logic [PaddrW-1:0] read_err_addr,
     output logic              write_err_valid,
@@ -241,6 +247,13 @@ module miss_tb
   end
 
   assign ready = &bank_ready;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_err
+    assign tag_err_valid[bank] = tag_err[bank].valid;
+    assign data_err_valid[bank] = data_err[bank].valid;
+    assign data_err_uncorrected[bank] = (data_err[bank].report.cls == ErrEccUncorrected);
+    assign data_err_addr[bank] = data_err[bank].report.addr;
+  end
 
   // WALK
   assign walk_req.valid = walk_valid;

@@ -3,6 +3,7 @@
 import os
 import random
 from collections import deque
+from types import SimpleNamespace
 
 import cocotb
 import pyuvm
@@ -10,6 +11,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+
+from dv.common.ram_inject import RamInjector
 
 PERIOD_NS = 2
 MEMORY_LATENCY = 150
@@ -26,6 +29,8 @@ WRITE_BIT = 0x80
 DMA_ID = 0x10  # memory port ID bit of NI-out's DRAM bursts
 OKAY = 0
 WATCHDOG = 150000
+ST_DIRTY = 2
+WORD_BYTES = 8
 
 
 def pause_pattern(rng, busy):
@@ -820,3 +825,71 @@ class ReadAndWriteErrorMeet(MissTest):
         assert bench.error_reports == bench.memory_errors == 2, (
             f"{bench.error_reports} error reports for {bench.memory_errors} failed transactions")
 
+
+
+@pyuvm.test()
+class DirtyRowWithBadWord(MissTest):
+    """Cleans write back dirty lines that each hold one uncorrectable word: every other dirty byte reaches
+    memory, memory keeps its older copy of the bad word, and each copy-out reports that word once."""
+
+    seed_offset = 9
+
+    async def body(self):
+        bench = self.bench
+        dut = bench.dut
+        rng = bench.rng
+        ram = RamInjector(SimpleNamespace(u_tile=dut), 1 << SET_W)
+        reports = []
+
+        async def watch():
+            while True:
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+                tags = int(dut.tag_err_valid.value)
+                valid = int(dut.data_err_valid.value)
+                uncorrected = int(dut.data_err_uncorrected.value)
+                addrs = int(dut.data_err_addr.value)
+                width = len(dut.data_err_addr) // NUM_BANKS
+                for bank in range(NUM_BANKS):
+                    if tags >> bank & 1:
+                        reports.append(("tag", bank, 0))
+                    if valid >> bank & 1:
+                        kind = "uncorrected" if uncorrected >> bank & 1 else "corrected"
+                        reports.append((kind, bank, addrs >> (width * bank) & ((1 << width) - 1)))
+
+        cocotb.start_soon(watch())
+
+        # lines of four banks, both rows written whole, so they are DIRTY with no read of their rows
+        lines = [0xC_0000_0000 + LINE_BYTES * (index * 2 + 1) for index in range(4)]
+        for line in lines:
+            bench.fill(line, LINE_BYTES)
+            for row in range(2):
+                bench.push(Op(line + ROW_BYTES * row, True, FULL_STRB,
+                              bytes(rng.randrange(256) for _ in range(ROW_BYTES))))
+        await bench.drain()
+        await ClockCycles(dut.clk_i, 4 * MEMORY_LATENCY)
+
+        expected = []
+        for index, line in enumerate(lines):
+            bank, bank_set, tag, _ = split(line)
+            found = [way for way in range(16)
+                     if ram.read_entry(bank, bank_set, way) & ((1 << ram.tag_bits) - 1) == tag % (1 << ram.tag_bits)
+                     and ram.read_entry(bank, bank_set, way) >> ram.tag_bits & 7 == ST_DIRTY]
+            assert len(found) == 1, f"line {line:#x} DIRTY in {len(found)} ways"
+            row, word = index % 2, (index * 3) % 4
+            addr = line + ROW_BYTES * row
+            ram.flip_word(addr, found[0], word, 2)
+            bad = addr + WORD_BYTES * word
+            old = bytes(bench.memory.write_if.read(bad, WORD_BYTES))
+            expected.append(("uncorrected", bank, ram.ram_location(addr, found[0], word)))
+            for offset in range(WORD_BYTES):
+                bench.image[bad + offset] = old[offset]
+        await ClockCycles(dut.clk_i, 1)
+        reports.clear()
+
+        for line in lines:
+            await bench.maintain(line, clean=True, invalidate=False)
+        await ClockCycles(dut.clk_i, 4 * MEMORY_LATENCY)
+        for line in lines:
+            bench.check_memory_line(line, "write back of a row with a bad word")
+        assert sorted(reports) == sorted(expected), f"error reports {reports}, expected {expected}"

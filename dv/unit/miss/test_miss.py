@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 SETS = 128
 
 TESTS = ["StoreStream", "LoadBeforeStore", "SameBytesDuringRefill", "RandomEvictions", "NonCacheable", "Maintenance",
-         "WalkWritesBack", "MemoryErrors", "ReadAndWriteErrorMeet"]
+         "WalkWritesBack", "MemoryErrors", "ReadAndWriteErrorMeet", "DirtyRowWithBadWord"]
 
 
 def sources():

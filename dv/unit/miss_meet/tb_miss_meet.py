@@ -392,8 +392,9 @@ class RetryHoldsBank(MeetTest):
 
 @pyuvm.test()
 class PoisonedWriteBack(MeetTest):
-    """A DIRTY line with an uncorrectable word in row 0 is cleaned and invalidated: row 0 is written with no
-    strobe, so memory keeps its older copy, row 1 reaches memory, and a reload returns exactly that."""
+    """A DIRTY line with an uncorrectable word in row 0 is cleaned and invalidated: the word is written with
+    no strobe, so memory keeps its older copy, every other byte reaches memory, and a reload returns exactly
+    that."""
 
     seed_offset = 6
 
@@ -411,12 +412,13 @@ class PoisonedWriteBack(MeetTest):
         RamInjector(Hierarchy(bench.dut), SETS).flip_word(line, 0, 1, 2)
         await ClockCycles(bench.dut.clk_i, 2)
         await bench.maintain(line, clean=True, invalidate=True)
-        memory = bench.memory_line(line)
-        if memory[:ROW_BYTES] != older[:ROW_BYTES]:
-            bench._fail(f"row 0 with a bad word reached memory: {memory[:ROW_BYTES].hex()}, older "
-                        f"{older[:ROW_BYTES].hex()}")
-        if memory[ROW_BYTES:] != bench.image_line(line)[ROW_BYTES:]:
-            bench._fail(f"row 1 did not reach memory: {memory[ROW_BYTES:].hex()}")
-        for offset in range(ROW_BYTES):
+        bad = slice(8, 16)
+        for offset in range(bad.start, bad.stop):
             bench.image[line + offset] = older[offset]
+        memory = bench.memory_line(line)
+        if memory[bad] != older[bad]:
+            bench._fail(f"the bad word reached memory: {memory[bad].hex()}, older {older[bad].hex()}")
+        if memory != bench.image_line(line):
+            bench._fail(f"the good bytes did not reach memory: {memory.hex()}, expected "
+                        f"{bench.image_line(line).hex()}")
         bench.read_back([line])

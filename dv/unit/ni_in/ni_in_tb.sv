@@ -136,6 +136,7 @@ module ni_in_tb
 
   assign bank_rsp.valid = rsp_valid;
   assign bank_rsp.rsp = '{
+          poison: '0,
           requester: ReqNiIn,
           rtag: rsp_rtag,
           resp: bank_resp_e'(rsp_resp),

@@ -9,7 +9,7 @@ ROW_LSB, BANK_SET_LSB, TAG_LSB, WAY_LSB, CACHED_LSB, OP_LSB = 300, 301, 307, 331
 REQ_W = 356  # uncached flag at 339, then the beat offset, the access domain and the source tile on top
 # bank_rsp_t
 RSP_DATA_LSB, RSP_RESP_LSB, RSP_RTAG_LSB, RSP_REQUESTER_LSB = 0, 256, 258, 266
-RSP_W = 268
+RSP_W = 272  # uncorrectable word flags on top
 
 NUM_BANKS = 8
 QUEUE_DEPTH = 4
