@@ -428,6 +428,13 @@ same packets go to the memory tile instead.
 Core remote ops are non-posted. The core port keeps one per line in flight, reserves the buffer for a load's
 data before the READ leaves, and completes an op that has no reply within the timeout with an error.
 
+NI-out's completions and the miss unit's answers share one input of the reorder buffer and the write
+tracker. NI-out's go first because they always sink. A miss answer that is refused stops the issue of
+remote ops until it is taken, and the four line guards allow at most four remote ops in flight, so the
+answer is refused in at most four cycles in a row. Holding NI-out instead would cost it a buffer of four
+rows for replies that NI-in cannot hold back, while the stop costs a remote op a few cycles at issue, and
+only while a miss answer waits.
+
 
 Cache side
 ==========

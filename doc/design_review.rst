@@ -372,3 +372,13 @@ contain.
      - The bank response flags each uncorrectable word of the row it read. The write-back line keeps the
        flags and sends a bad word with its eight strobes off, so only that word keeps memory's older copy.
      - miss unit ``DirtyRowWithBadWord``; cache top ``EccBadWordWriteBack``, ``EccCachedLines``
+   * - R44
+     - Remote op completions go ahead of miss unit answers on the core port's shared return path, and each
+       completion frees a place for the next remote op. NI-out answers a remote store without
+       bytes in the cycle after it issues, so such stores fill the cycles between the completions of remote
+       loads, and nothing bounds how long a load answered by the miss unit waits behind the train.
+     - hang
+     - An answer of the miss unit that was refused stops the issue of remote ops until it is taken. At most
+       four remote ops are in flight, so it is refused in at most four cycles in a row, which the
+       specification states and the core port checker asserts.
+     - core port ``miss_answers_bounded``; cache top ``MissAnswersUnderRemoteReads``

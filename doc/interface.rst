@@ -767,6 +767,12 @@ the write of a failed refill of the bank is outstanding. A load answers when its
 when its B arrives, with SLVERR when the response was not OKAY (logged). Loads that waited and non-cacheable
 beats are answered through the core port's reorder buffer, so the AXI order per ID holds.
 
+These answers share one return path with the completions of remote ops, and a completion goes first. The
+core port has at most four remote ops in flight, and once an answer of the miss unit has been refused it
+issues no remote op until that answer is taken. A miss unit answer is therefore refused in at most four
+cycles in a row. A remote beat that reaches issue while an answer waits is held there, with the beats
+behind it.
+
 
 Line states
 ===========

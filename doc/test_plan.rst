@@ -318,6 +318,14 @@ Core port
        moved: the new way), and commits during a burst change nothing for a region they leave alone
      - directed
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``table_change_while_waiting``
+   * - CP-8
+     - remote op completions on the shared return path in every cycle while loads wait for the miss unit:
+       each miss unit answer is refused in at most four cycles in a row, every load returns its data; at the
+       top, held RDATAs and remote stores without bytes make a train of completions that meets a refill's
+       answers at every phase
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``miss_answers_bounded``; ``dv/top/tb_return_path.py``
+       ``MissAnswersUnderRemoteReads``; the core port checker asserts the bound
    * - CP-SPM
      - spm build: cacheable and non-cacheable DRAM beats become remote ops, one a line, and DRAM without a
        region or permission answers SLVERR with a log entry

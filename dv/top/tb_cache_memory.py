@@ -156,6 +156,11 @@ class CacheTest(CoreTest):
                                    Region(1, KIND_NONCACHEABLE, DRAM_LOG2, UNCACHED_BASE, 0, DOMAIN, 1, 1))
             await env.regs.commit(UNCACHED_INDEX)
 
+    async def open_remote_window(self):
+        """A non-cacheable entry over the whole window of the remote tile."""
+        await self.env.regs.program(REMOTE_INDEX, Region(1, KIND_NONCACHEABLE, 32, window(REMOTE_TILE), 0, DOMAIN, 1, 1))
+        await self.env.regs.commit(REMOTE_INDEX)
+
     def fill(self, addr, nbytes, rng):
         data = bytes(rng.randrange(256) for _ in range(nbytes))
         self.env.memory.write(addr, data)
@@ -1022,8 +1027,7 @@ class DramTransfersBackpressure(TransferTest):
         env.attach_remote_tile()
         await env.reset()
         await self.open_dram(cached=False)
-        await env.regs.program(REMOTE_INDEX, Region(1, KIND_NONCACHEABLE, 32, window(REMOTE_TILE), 0, DOMAIN, 1, 1))
-        await env.regs.commit(REMOTE_INDEX)
+        await self.open_remote_window()
         regions, control = await self.open_transfer_regions([1, 2])
         rng = random.Random(env.seed + 41)
         self.fill(UNCACHED_BASE, 0x4000, rng)

@@ -46,7 +46,11 @@ module scn_core_port_checker
     input logic             stamp_carried,
     input logic [TileW-1:0] stamp_tile,
     input logic             inc_read_o,
-    input logic [TileW-1:0] inc_read_tile_o
+    input logic [TileW-1:0] inc_read_tile_o,
+
+    // Miss answers on the shared return path
+    input logic miss_valid,
+    input logic miss_ready
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -217,6 +221,14 @@ module scn_core_port_checker
   ) && ($past(
       inc_read_tile_o
   ) == stamp_tile));
+
+  // MISS ANSWER WAIT
+  // A miss answer is refused in at most four cycles in a row, the bound of the shared return path
+  localparam int unsigned MissWaitBound = 4;
+
+  a_miss_answer_wait :
+  assert property (@(posedge clk_i) disable iff (!live)
+      (miss_valid && !miss_ready) [* MissWaitBound] |=> miss_ready);
 
 endmodule
 

@@ -458,6 +458,7 @@ module scn_core_port
   logic              read_issue;
   logic              write_issue;
   logic [IndexW-1:0] op_index;
+  logic              miss_waited_q;  // a miss answer was refused last cycle
 
   assign resources = beat_write_q ? ((wbuf_count_q != '0) && (!beat_first_q || write_ready) && !stamp_wait)
       : rob_ready;
@@ -481,7 +482,7 @@ module scn_core_port
     end
   end
 
-  assign remote.req_valid = go && remote_op && !exclusive && guard_free && !guard_match;
+  assign remote.req_valid = go && remote_op && !exclusive && guard_free && !guard_match && !miss_waited_q;
 
   always_comb begin
     remote.req = '0;
@@ -523,9 +524,13 @@ module scn_core_port
 
   // RETURNS
   // Miss unit answers share the remote return port and wait while NI-out returns, which always sinks.
+  // A miss answer that was refused stops the issue of remote ops until it is taken. Every NI-out return
+  // belongs to an op holding a guard, so at most four can still go ahead of it.
   logic        bank_read_return;
   logic        bank_write_return;
   logic        bank_error;
+  logic        miss_valid;
+  logic        miss_ready;
   logic        late_valid;
   remote_rsp_t late_rsp;
   logic        remote_read_return;
@@ -535,11 +540,21 @@ module scn_core_port
   assign bank_read_return = bank_rsp.valid && !bank_rsp.rsp.rtag[WriteBit];
   assign bank_write_return = bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit];
   assign bank_error = (bank_rsp.rsp.resp != BrspOkay);
-  assign miss_rsp.ready = !remote.rsp_valid;
+  assign miss_valid = miss_rsp.valid;
+  assign miss_ready = !remote.rsp_valid;
+  assign miss_rsp.ready = miss_ready;
   assign late_valid = remote.rsp_valid || miss_rsp.valid;
   assign late_rsp = remote.rsp_valid ? remote.rsp : miss_rsp.rsp;
   assign remote_read_return = late_valid && !late_rsp.tag[WriteBit];
   assign remote_write_return = late_valid && late_rsp.tag[WriteBit];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      miss_waited_q <= 1'b0;
+    end else begin
+      miss_waited_q <= miss_valid && !miss_ready;
+    end
+  end
 
   // A miss unit answer carries the bank op's rtag, with no guard
   logic unused_miss_tag;

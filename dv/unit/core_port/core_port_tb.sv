@@ -94,6 +94,13 @@ module core_port_tb
     input  logic [CoreTagW-1:0] remote_rsp_tag,
     input  logic [    RowW-1:0] remote_rsp_data,
 
+    // MISS UNIT ANSWERS
+    input  logic                miss_valid,
+    output logic                miss_ready,
+    input  logic [CoreTagW-1:0] miss_tag,
+    input  logic                miss_error,
+    input  logic [    RowW-1:0] miss_data,
+
     // ERROR LOG
     output logic                             err_valid,
     output logic [                      3:0] err_cls,
@@ -118,9 +125,12 @@ module core_port_tb
   scn_remote_if remote ();
   scn_miss_rsp_if miss_rsp ();
 
-  // No miss unit here
-  assign miss_rsp.valid = 1'b0;
-  assign miss_rsp.rsp   = '0;
+  // MISS UNIT ANSWERS
+  assign miss_rsp.valid = miss_valid;
+  assign miss_ready = miss_rsp.ready;
+  assign miss_rsp.rsp.tag = miss_tag;
+  assign miss_rsp.rsp.error = miss_error;
+  assign miss_rsp.rsp.data = miss_data;
   scn_err_if err ();
 
   // REGION TABLE

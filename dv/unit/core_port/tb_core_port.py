@@ -118,6 +118,14 @@ class Env:
         self.errors = []
         self.cycle = 0
         self.miss_on_cached = True
+        self.remote_delay = (3, 12)
+        # cached loads answered by a miss unit model instead of the bank
+        self.divert_cached = False
+        self.miss_delay = (10, 30)
+        self.miss_queue = []
+        self.miss_offer = None
+        self.miss_refused = 0
+        self.miss_waits = []
         self.ar_cycles = []
         self.r_cycles = []
         self.init_cycle = None
@@ -149,6 +157,10 @@ class Env:
         dut.remote_rsp_error.value = 0
         dut.remote_rsp_tag.value = 0
         dut.remote_rsp_data.value = 0
+        dut.miss_valid.value = 0
+        dut.miss_tag.value = 0
+        dut.miss_error.value = 0
+        dut.miss_data.value = 0
         dut.table_write.value = 0
         dut.incarnation_i.value = INCARNATION
         dut.inc_table_i.value = inc_table()
@@ -238,8 +250,10 @@ class Env:
                 queue.clear()
             self.remote_queue.clear()
             self.remote_lines.clear()
+            self.miss_queue.clear()
+            self.miss_offer = None
             return {"bank_ready": 0, "return_valid": 0, "remote_ready": 0,
-                    "remote_rsp_valid": 0}
+                    "remote_rsp_valid": 0, "miss_valid": 0}
         assert int(dut.return_ready.value) == 1, "return ready must stay high"
 
         if self.init_cycle is None and int(dut.init_done_i.value):
@@ -266,7 +280,11 @@ class Env:
             }
             # rows are driven from the cycle after the step that picks them
             due = self.cycle + 3 + self.rng.randint(*self.delay)
-            self.queues[op["bank"]].append((due, op))
+            if self.divert_cached and op["cached"] and op["op"] == BOP_READ:
+                data = bytes(self.row(("cached", op["tag"], op["set"], op["bank"], op["row"])))
+                self.miss_queue.append((self.cycle + self.rng.randint(*self.miss_delay), op["rtag"], data))
+            else:
+                self.queues[op["bank"]].append((due, op))
             self.ops.append(op)
 
         # RETURN ARBITER, ONE ROW A CYCLE, PER-BANK ORDER
@@ -295,7 +313,7 @@ class Env:
             line = op["addr"] >> 6
             assert line not in self.remote_lines, f"second op to line {op['addr']:#x} in flight"
             self.remote_lines.add(line)
-            self.remote_queue.append((self.cycle + self.rng.randint(3, 12), op))
+            self.remote_queue.append((self.cycle + self.rng.randint(*self.remote_delay), op))
             self.remote_ops.append(op)
         due = [entry for entry in self.remote_queue
                if entry[0] <= self.cycle and entry[1]["addr"] >> 6 not in self.remote_hold]
@@ -315,6 +333,25 @@ class Env:
             drive["remote_rsp_data"] = 0 if op["write"] else int.from_bytes(row, "little")
         else:
             drive["remote_rsp_valid"] = 0
+
+        # MISS UNIT ANSWERS, one at a time, held until taken
+        if self.miss_offer is not None:
+            if int(dut.miss_ready.value):
+                self.miss_waits.append(self.miss_refused)
+                self.miss_offer = None
+            else:
+                self.miss_refused += 1
+        if self.miss_offer is None:
+            ready = [entry for entry in self.miss_queue if entry[0] <= self.cycle]
+            if ready:
+                self.miss_queue.remove(ready[0])
+                self.miss_offer = ready[0]
+                self.miss_refused = 0
+        drive["miss_valid"] = int(self.miss_offer is not None)
+        if self.miss_offer is not None:
+            drive["miss_tag"] = self.miss_offer[1]
+            drive["miss_error"] = 0
+            drive["miss_data"] = int.from_bytes(self.miss_offer[2], "little")
         return drive
 
 
@@ -1035,3 +1072,40 @@ async def table_change_while_waiting(dut):
     await raw.wait_idle(5, 0)
     assert all(beat[1] == OKAY for beat in raw.r[-8:])
     assert len(env.ops) == start + 8
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def miss_answers_bounded(dut):
+    """Remote loads keep NI-out's returns on the shared path in every cycle while cached loads wait for the
+    miss unit: each miss answer is refused in at most four cycles in a row, and every load returns its data."""
+    env = Env(dut)
+    env.miss_on_cached = False
+    env.divert_cached = True
+    env.remote_delay = (1, 1)
+    await env.start()
+    ref = Reference(env)
+    rng = random.Random(SEED + 13)
+    raw = RawAxi(dut, rng)
+    expected = {ident: [] for ident in range(8)}
+    cached = 0
+    for index in range(240):
+        if index % 16 == 15:
+            # cached rows of several banks, on their own ID
+            addr = 0x0010_0000 + 0x1040 * cached + 0x20 * (cached % 2)
+            cached += 1
+            ident = 7
+        else:
+            addr = remote(0x40 * (index % 16) + 0x20 * ((index // 16) % 2))
+            ident = index % 7
+        raw.read(ident, addr, 0, 5, INCR)
+        expected[ident].append(addr)
+    await raw.wait_idle(240, 0, limit=20000)
+    assert len(env.miss_waits) == cached, f"{len(env.miss_waits)} miss answers taken, {cached} offered"
+    assert max(env.miss_waits) <= 4, f"miss answers refused up to {max(env.miss_waits)} cycles in a row"
+    assert max(env.miss_waits) > 0, "no miss answer met an NI-out return"
+    for ident, addrs in expected.items():
+        beats = [r for r in raw.r if r[0] == ident]
+        assert len(beats) == len(addrs), f"ID {ident}: {len(beats)} R beats for {len(addrs)} loads"
+        for addr, (_, resp, last, data) in zip(addrs, beats):
+            assert resp == 0 and last == 1, f"ID {ident} load {addr:#x}: RRESP {resp}, RLAST {last}"
+            assert data == ref.read(addr, 32), f"ID {ident} load {addr:#x}: wrong data"
