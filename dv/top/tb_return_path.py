@@ -151,6 +151,8 @@ class MissAnswersUnderRemoteReads(CacheTest):
             assert await empty == OKAY, f"stores without bytes of trial {trial} answered an error"
 
         await env.settle()
+        env.log.info("%d miss unit answers met a completion, the longest refused %d cycles in a row", self.met,
+                     self.longest)
         assert self.met, "no miss unit answer met a remote op completion"
         assert self.longest <= MISS_WAIT_BOUND, (
             f"a miss unit answer was refused {self.longest} cycles in a row, the bound is {MISS_WAIT_BOUND}")
