@@ -437,6 +437,13 @@ same packets go to the memory tile instead.
 Core remote ops are non-posted. The core port keeps one per line in flight, reserves the buffer for a load's
 data before the READ leaves, and completes an op that has no reply within the timeout with an error.
 
+NI-out's completions and the miss unit's answers share one input of the reorder buffer and the write
+tracker. NI-out's go first because they always sink. A miss answer that is refused stops the issue of
+remote ops until it is taken, and the four line guards allow at most four remote ops in flight, so the
+answer is refused in at most four cycles in a row. Holding NI-out instead would cost it a buffer of four
+rows for replies that NI-in cannot hold back, while the stop costs a remote op a few cycles at issue, and
+only while a miss answer waits.
+
 
 Cache side
 ==========
@@ -471,8 +478,8 @@ write-back line. Clean maintenance and a lock op of the reconfiguration walk tha
 the same state and the same write-back line, and end with a state-only op that makes the line CLEAN or
 INVALID. The lock op's write back ends INVALID, so core stores cannot keep the line DIRTY between the walk's
 retries. A refill or non-cacheable read of a line still in the write-back line waits for that write's
-BRESP. A row whose copy-out read answers uncorrectable is sent with no strobe, as NI-out does for a
-poisoned DRAM destination beat, because the bank response carries one error code per row and not per word.
+BRESP. The bank response flags each uncorrectable word of a row it read, and the write-back line keeps
+those flags, so a bad word is sent with its eight strobes off and the rest of the line is written.
 
 Maintenance by address also compares its tag and set with the bank's MSHRs and with the line held in the
 write-back line, which the miss unit presents to T2 beside the free flag. On a match T2 answers error, and

@@ -728,9 +728,9 @@ or DIRTY, so beats to the old line are retried until then, and it takes the new 
 INVALID.
 
 A DIRTY victim is copied out right after it is chosen, in two row reads into the bank's write-back line,
-and written to memory as one two-beat burst with all strobes. A row that holds an uncorrectable word is
-sent with no strobe instead, so memory keeps its older copy of that row, and the other row is written as
-usual. The line stays in the write-back line until its write response arrives.
+and written to memory as one two-beat burst with all strobes, except the eight strobes of each word that
+the copy-out found uncorrectable. Memory keeps its older copy of such a word, and every other byte of the
+line is written. The line stays in the write-back line until its write response arrives.
 
 The MSHR reads its line as one two-beat burst. Memory data lands in the line buffer only under bytes that no
 store has written. When the burst is complete and a DIRTY victim has been copied out, the MSHR closes. A
@@ -766,6 +766,12 @@ is retried while another non-cacheable store of the bank is outstanding. A store
 the write of a failed refill of the bank is outstanding. A load answers when its R beat arrives and a store
 when its B arrives, with SLVERR when the response was not OKAY (logged). Loads that waited and non-cacheable
 beats are answered through the core port's reorder buffer, so the AXI order per ID holds.
+
+These answers share one return path with the completions of remote ops, and a completion goes first. The
+core port has at most four remote ops in flight, and once an answer of the miss unit has been refused it
+issues no remote op until that answer is taken. A miss unit answer is therefore refused in at most four
+cycles in a row. A remote beat that reaches issue while an answer waits is held there, with the beats
+behind it.
 
 
 Line states
@@ -1639,8 +1645,8 @@ Outcomes
        word is dropped (flags cleared, nothing sent)
      - ECC_UNCORRECTED
    * - uncorrectable data word in a DIRTY line written back (eviction, clean, lock walk)
-     - the row that holds it is sent with no strobe, so memory keeps its older copy of that row; the other
-       row is written. The copy-out's row read reports the word at its RAM location
+     - the word is sent with its eight strobes off, so memory keeps its older copy of those bytes, and every
+       other byte of the line is written. The copy-out's row read reports the word at its RAM location
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
