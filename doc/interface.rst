@@ -674,7 +674,7 @@ Ordering
   it. Two core beats to the same line execute in the order they are issued.
 - Beats to different lines, with different IDs or on different channels, execute in a free order.
 - A beat that its bank retries holds every younger core beat of that bank, whatever its line, until it
-  executes. Beats to other banks go on while the bank's core queue (four beats) has room, and then the
+  executes. Beats to other banks go on while the bank's core queue (two beats) has room, and then the
   core port stops issuing until that queue has room again.
 - A store answers B only after it took effect in its bank, at the memory port (BRESP received) or, for a
   remote store, at its destination (ACK received). A later read therefore sees it.

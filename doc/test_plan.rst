@@ -108,8 +108,8 @@ Crossbar
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``nack_keeps_core_order``
    * - XB-5
      - starvation bound: a read held by the slot rule against a stream of full writes to its half is
-       granted within 4 x NumReq x BankQueueDepth + 3 cycles with bank ready and credit (67 with four
-       requesters, 51 with three); a replayed core op is aged from its nack
+       granted within 4 x NumReq x BankQueueDepth + 3 cycles with bank ready and credit (35 with four
+       requesters, 27 with three); a replayed core op is aged from its nack
      - directed
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_by_writers``; crossbar checker
    * - XB-6
@@ -1294,7 +1294,7 @@ from reset. An undecided proof, a time-out or a failure fails the target.
      - 16 cycles
      - data bank ``a_fifo_order``, ``a_fifo_held``, ``a_fifo_credit``
    * - ``xbar_queue_order``, tasks ``replay`` and ``plain``
-     - crossbar queue, 4 entries, core queue with replay and plain queue
+     - crossbar queue, 2 entries, core queue with replay and plain queue
      - ops issue in push order, and after a rewind issue starts again at the oldest op not retired; the
        candidate is valid exactly while an op waits to issue; no push finds the queue full
      - 16 cycles

@@ -22,7 +22,7 @@ package scn_pkg;
   localparam int unsigned NumTiles = 128;
   localparam int unsigned NocBufferFlits = 8;
   localparam int unsigned BankFifoDepth = 6;
-  localparam int unsigned BankQueueDepth = 4;
+  localparam int unsigned BankQueueDepth = 2;
 
   // ADDRESS MAP
   localparam int unsigned PaddrW = 40;

@@ -46,7 +46,7 @@ module scn_xbar_bank_arbiter
   // is one of the first three, or one of the three after a grant from S, or a core nack's own
   // cycle or one of the three after it (a nack moves the core entries behind all others, at
   // most BankQueueDepth times for S). X waits at most 3 + 4K + 4*BankQueueDepth counted
-  // cycles, which is 4*NumReq*BankQueueDepth + 3 (67 with four requesters, 51 with three).
+  // cycles, which is 4*NumReq*BankQueueDepth + 3 (35 with four requesters, 27 with three).
   // The bound checker asserts it.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned StarveBound = 4 * NumReq * BankQueueDepth + 3;

@@ -374,7 +374,7 @@ async def nack_keeps_core_order(dut):
         ops[CORE].append((20 + k, 4, WRITE if k % 2 else READ, 0, 3, 1, 0xF << k % 28, k))
     harness = Harness(dut, seed=7, make_ops=[script(o) for o in ops], nack_rate=0.4)
     await harness.reset()
-    await run_cycles(harness, 200)
+    await run_cycles(harness, 400)
     await harness.drain()
     core = [op.seq for op in harness.banks[4].executed_core]
     assert len(core) == 40, f"{len(core)} core ops passed T2"
