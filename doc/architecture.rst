@@ -169,13 +169,17 @@ only if:
 - the bank's output FIFO has a free credit;
 - the bank is ready, that is, its initialisation walk is over.
 
-A scrub check is granted only in a cycle in which no queue has a head (see Patrol scrubber below).
+A scrub check is normally granted only in a cycle in which no queue has a head, and after a wait of 64
+counted cycles it is granted ahead of the queues (see Patrol scrubber below).
 
 The slot rule keeps the one-port halves from being asked for a read and a write in one cycle. To bound
 waiting we add a hold-off: while an older head is held only by the slot rule, no younger op that writes
 the half it reads is granted. Counting only cycles in which the bank is ready and has a free credit, a
-queue head is then granted within 4 x NumReq x BankQueueDepth + 3 cycles, which is 35 with four requesters
-and 27 with three. The crossbar checker asserts the bound.
+queue head is then granted within 4 x NumReq x BankQueueDepth + 3 cycles when no scrub check is urgent.
+An urgent check costs a head at most seven counted cycles (three while its half clears, its own and three
+after), and urgent checks are at least 64 counted cycles apart, so the bound becomes
+(64 x (4 x NumReq x BankQueueDepth + 10) + 21) / 57, rounded down: 47 with four requesters and 38 with
+three. The arbiter's comment gives the derivation. The crossbar checker asserts the bound.
 
 Nack and replay
 ---------------
@@ -287,8 +291,14 @@ Patrol scrubber
 ---------------
 
 Each tag pipe holds a scrubber (``scn_scrubber``) that walks the data rows of its bank in the order {set,
-way, row}. It asks the bank's arbiter for a slot at most once per interval, and the arbiter grants it only
-in a cycle in which no queue has a head, the bank is ready and the slot rule lets its row be read. A
+way, row}. It asks the bank's arbiter for a slot at most once per interval, and the arbiter grants it in a
+cycle in which no queue has a head, the bank is ready and the slot rule lets its row be read. Traffic that
+never leaves a bank's queues empty would starve that scrubber, and the pass synchronisation below would
+then hold every bank's scrubber. So the arbiter counts the cycles with bank ready and a free credit in which
+the request waits, and after 64 of them the request is urgent: the bank grants no queue op until the
+check's half is clear of writes in flight, at most three cycles, and then grants the check. A request is
+therefore granted within 67 such cycles, as the interface specification states. Under saturating traffic
+with the reset interval of 256 this takes at most one slot and three idle cycles in about 320 cycles. A
 granted check enters X like an op: the tag RAM reads its set, T1 corrects it with the same bypass as any
 op, and T2 sends the data bank a merge of no bytes, flagged as a scrub check, for a valid line with a good
 tag entry (otherwise a data op none). A way that a miss took while it was INVALID counts as not valid
@@ -613,10 +623,11 @@ Budgets
 
 A 256-byte packet is nine flits, so the link carries at most 28.4 payload bytes per cycle and the RDMA target
 leaves about 36 idle flit slots in 64 KiB. The bank throughput figure holds at 0.375 grants per bank per cycle
-with output FIFOs of at least four entries. The crossbar unit test measured 87.2% of the offered accesses
-completed (130,757 of 150,000 over 50,000 cycles, three requesters, banks never stalling, every bank's
-scrubber on at the reset interval of 256 cycles and granted 1,378 checks) against the 85% target; it runs
-under ``make test-slow``.
+with output FIFOs of at least four entries. The crossbar unit test measured 87.4% of the offered accesses
+completed (131,159 of 150,000 over 50,000 cycles, three requesters, queues of two ops, banks never stalling,
+every bank's scrubber on at the reset interval of 256 cycles and granted 1,536 checks) against the 85% target;
+it runs under ``make test-slow``. The version with queues of four ops and no urgent scrub checks measured
+87.2%.
 
 Planned split of the 48-cycle remote write (cycles): last argument store through lookup, crossbar and
 read-modify-write to the captured command 7; transfer start, header, two source reads and data flits onto the

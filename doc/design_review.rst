@@ -364,3 +364,14 @@ contain.
      - ``ERR_SOURCE`` has a SCRUB bit, bit 13. A scrubber report carries it alone (0x2000) and every other
        report has it clear, so no requester's report can carry the scrubber's source.
      - data bank ``test_scrub_source_distinct``; tag pipe ``scrub_walk``; cache top ``EccCachedScrub``
+   * - R45
+     - Traffic that never leaves a bank's queues empty, for example every requester streaming to one bank,
+       gives that bank's scrubber no slot, because a check took only cycles in which no queue had a head.
+       The pass synchronisation then holds every bank's scrubber, and no pass completes.
+     - hang
+     - A scrub request that has waited 64 cycles with bank ready and a free output credit becomes urgent:
+       the bank grants no queue op until the check's half is clear of writes in flight, at most three
+       cycles, and then grants the check. The interface states that a request is granted within 67 such
+       cycles. The queue starvation bound grows to 47 counted cycles with four requesters and 38 with three.
+     - crossbar ``scrub_passes_under_saturation`` (XB-8), which failed before the fix; crossbar checker
+       ``a_scrub_bound``; ``xbar_progress`` proof, task ``scrub``

@@ -2022,8 +2022,10 @@ Patrol scrubber fields
 ----------------------
 
 Every bank has a scrubber that checks one data row at a time, in the order {set, way, row}, through the
-bank pipeline. It takes only cycles in which no request waits for its bank, so it never delays a request
-by more than the ordering rules of the bank already allow, and it needs no output space. A check rereads
+bank pipeline. It normally takes a cycle in which no request waits for its bank, and it needs no output
+space. A scrubber that asks for a slot is granted one within 67 cycles in which its bank is ready and has
+room in its output FIFO, even while requests wait for that bank without a break. A check that waits that
+long may delay waiting requests by up to seven such cycles, at most once in 64 of them. A check rereads
 the row after every write ahead of it, so it never writes back data older than a write in flight. A row is
 checked only when its line is valid (any state but INVALID) and its tag entry is good. A way that was
 INVALID when a miss took it is EVICTING under the new tag until its refill ends. Its rows are not checked

@@ -108,8 +108,8 @@ Crossbar
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``nack_keeps_core_order``
    * - XB-5
      - starvation bound: a read held by the slot rule against a stream of full writes to its half is
-       granted within 4 x NumReq x BankQueueDepth + 3 cycles with bank ready and credit (35 with four
-       requesters, 27 with three); a replayed core op is aged from its nack
+       granted within the architecture's bound, counted in cycles with bank ready and credit (47 with four
+       requesters, 38 with three); a replayed core op is aged from its nack
      - directed
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_by_writers``; crossbar checker
    * - XB-6
@@ -117,15 +117,23 @@ Crossbar
      - directed
      - exists, crossbar checker; ``dv/unit/xbar/tb_xbar.py`` ``reset_in_traffic``
    * - XB-7
-     - scrub checks asked for in every cycle take only cycles with no queue head, never with a grant, and
-       their rows count as written for the slot rule
+     - scrub checks asked for in every cycle take only cycles with no queue head, or an urgent slot, never
+       one with a grant, and their rows count as written for the slot rule
      - random
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``scrub_yields``
+   * - XB-8
+     - scrub slot bound: every requester offers an op every cycle to one bank, which moves on every 1,000
+       cycles, so that bank's queues never empty; every scrub request is granted within 67 counted cycles
+       (checked by a scrubber model in the testbench), three passes complete at 16 sets, and the heads stay
+       within their bound
+     - directed
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``scrub_passes_under_saturation``; crossbar checker
+       ``a_scrub_bound``
    * - XB-THRU
      - bank throughput target at the requester ports (three requesters, random banks, 50,000 cycles)
      - target
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``bank_throughput``, 50,000 cycles under ``make test-slow``
-       and 10,000 under ``make test``, with every bank's scrubber on at the reset interval; measured 87.2% of
+       and 10,000 under ``make test``, with every bank's scrubber on at the reset interval; measured 87.4% of
        the offered accesses completed
 
 Bank pipeline (tag pipe and data bank)

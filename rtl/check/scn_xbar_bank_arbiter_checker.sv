@@ -4,6 +4,7 @@ module scn_xbar_bank_arbiter_checker
 #(
     parameter int unsigned NumReq = NumRequesters,
     parameter int unsigned StarveBound = 4 * NumReq * BankQueueDepth + 3,
+    parameter int unsigned ScrubPatience = 64,
     localparam int unsigned SlotW = $clog2(BankQueueDepth),
     localparam int unsigned CreditW = $clog2(BankFifoDepth + 1),
     localparam int unsigned KillW = 2
@@ -23,7 +24,10 @@ module scn_xbar_bank_arbiter_checker
     input logic       [CreditW-1:0] credit_q,
     input logic                     credit_free_q,
     input logic                     core_retire_o,
-    input logic       [  KillW-1:0] killed
+    input logic       [  KillW-1:0] killed,
+    input logic                     scrub_request_i,
+    input logic                     scrub_grant_o,
+    input logic                     any_head
 );
 
   localparam int unsigned WaitW = $clog2(StarveBound + 2);
@@ -174,6 +178,30 @@ module scn_xbar_bank_arbiter_checker
     cover property (wait_base == WaitW'(StarveBound));
   end
 
+  // SCRUB SLOT
+  // A scrub request is granted within ScrubPatience + 3 cycles with bank ready and a free credit.
+  localparam int unsigned ScrubBound = ScrubPatience + 3;
+  localparam int unsigned ScrubWaitW = $clog2(ScrubBound + 2);
+
+  logic [ScrubWaitW-1:0] scrub_waited_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_waited_q <= '0;
+    end else if (!scrub_request_i || scrub_grant_o) begin
+      scrub_waited_q <= '0;
+    end else if (grantable && scrub_waited_q <= ScrubWaitW'(ScrubBound)) begin
+      scrub_waited_q <= scrub_waited_q + ScrubWaitW'(1);
+    end
+  end
+
+  a_scrub_bound :
+  assert property (scrub_waited_q <= ScrubWaitW'(ScrubBound));
+  a_scrub_alone :
+  assert property (scrub_grant_o |-> !grant_o);
+  c_scrub_over_heads :
+  cover property (scrub_grant_o && any_head);
+
   // COVER POINTS
   c_credits_zero :
   cover property (credit_q == '0);
@@ -183,8 +211,9 @@ module scn_xbar_bank_arbiter_checker
 endmodule
 
 bind scn_xbar_bank_arbiter scn_xbar_bank_arbiter_checker #(
-    .NumReq     (NumReq),
-    .StarveBound(StarveBound)
+    .NumReq       (NumReq),
+    .StarveBound  (StarveBound),
+    .ScrubPatience(ScrubPatience)
 ) u_checker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -201,5 +230,8 @@ bind scn_xbar_bank_arbiter scn_xbar_bank_arbiter_checker #(
     .credit_q         (credit_q),
     .credit_free_q    (credit_free_q),
     .core_retire_o    (core_retire_o),
-    .killed           (killed)
+    .killed           (killed),
+    .scrub_request_i  (scrub_request_i),
+    .scrub_grant_o    (scrub_grant_o),
+    .any_head         (any_head)
 );

@@ -2,10 +2,12 @@
 module scn_xbar_bank_arbiter
   import scn_pkg::*;
 #(
-    parameter  int unsigned NumReq  = NumRequesters,
-    localparam int unsigned SlotW   = $clog2(BankQueueDepth),
+    parameter int unsigned NumReq = NumRequesters,
+    localparam int unsigned SlotW = $clog2(BankQueueDepth),
     localparam int unsigned CreditW = $clog2(BankFifoDepth + 1),
-    localparam int unsigned KillW   = 2
+    parameter int unsigned ScrubPatience = 64,  // counted cycles before a scrub request is urgent
+    localparam int unsigned ScrubWaitW = $clog2(ScrubPatience + 1),
+    localparam int unsigned KillW = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,11 +47,15 @@ module scn_xbar_bank_arbiter
   // keeps younger ops from being that grant while the same head is held, so a wasted cycle
   // is one of the first three, or one of the three after a grant from S, or a core nack's own
   // cycle or one of the three after it (a nack moves the core entries behind all others, at
-  // most BankQueueDepth times for S). X waits at most 3 + 4K + 4*BankQueueDepth counted
-  // cycles, which is 4*NumReq*BankQueueDepth + 3 (35 with four requesters, 27 with three).
-  // The bound checker asserts it.
+  // most BankQueueDepth times for S). Without urgent scrub checks X waits at most
+  // QueueBound = 3 + 4K + 4*BankQueueDepth = 4*NumReq*BankQueueDepth + 3 counted cycles.
+  // An urgent check wastes at most seven: three waiting for its half, its own and three after.
+  // Urgent checks are ScrubPatience counted cycles apart, so in T counted cycles there are at most
+  // (T+3)/ScrubPatience + 1 of them, and T <= QueueBound + 7*((T+3)/ScrubPatience + 1) gives the
+  // bound below (47 with four requesters, 38 with three). The bound checker asserts it.
+  localparam int unsigned QueueBound = 4 * NumReq * BankQueueDepth + 3;
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned StarveBound = 4 * NumReq * BankQueueDepth + 3;
+  localparam int unsigned StarveBound = (ScrubPatience * (QueueBound + 7) + 21) / (ScrubPatience - 7);
   /* verilator lint_on UNUSEDPARAM */
 
   // AGE MATRIX
@@ -108,6 +114,7 @@ module scn_xbar_bank_arbiter
   logic held_off[NumReq];
   logic eligible[NumReq];
   logic win[NumReq];
+  logic scrub_urgent;
 
   assign grantable = bank_ready_i && credit_free_q;
 
@@ -142,7 +149,7 @@ module scn_xbar_bank_arbiter
           win[r] = 1'b0;
         end
       end
-      issue_o[r] = grantable && win[r];
+      issue_o[r] = grantable && win[r] && !scrub_urgent;
     end
   end
 
@@ -161,11 +168,14 @@ module scn_xbar_bank_arbiter
   end
 
   // SCRUB SLOT
-  // The scrubber takes only cycles in which no queue has a head, so it never delays an op by more
-  // than the slot rule already allows. Its row counts as written in D3, since it rewrites a row in
-  // which it corrected a word.
+  // A scrub check takes a cycle in which no queue has a head, so it does not delay the queues.
+  // Under traffic that never leaves the queues empty it would never get one, so a request that
+  // has waited ScrubPatience counted cycles becomes urgent: the bank grants no queue op until the
+  // check's half is clear of writes in flight, at most three cycles, and then grants the check.
+  // Its row counts as written in D3, since it rewrites a row in which it corrected a word.
   logic                   any_head;
   logic [RowsPerLine-1:0] scrub_half;
+  logic [ ScrubWaitW-1:0] scrub_wait_q;
 
   always_comb begin
     any_head = 1'b0;
@@ -175,7 +185,19 @@ module scn_xbar_bank_arbiter
   end
 
   assign scrub_half = RowsPerLine'(1) << scrub_row_i;
-  assign scrub_grant_o = scrub_request_i && bank_ready_i && !any_head && !(|(scrub_half & writes_d1_q));
+  assign scrub_urgent = scrub_request_i && scrub_wait_q == ScrubWaitW'(ScrubPatience);
+  assign scrub_grant_o = scrub_request_i && bank_ready_i && (!any_head || scrub_urgent)
+      && !(|(scrub_half & writes_d1_q));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_wait_q <= '0;
+    end else if (!scrub_request_i || scrub_grant_o) begin
+      scrub_wait_q <= '0;
+    end else if (grantable && !scrub_urgent) begin
+      scrub_wait_q <= scrub_wait_q + ScrubWaitW'(1);
+    end
+  end
 
   // SLOT HISTORY
   logic [RowsPerLine-1:0] grant_writes;

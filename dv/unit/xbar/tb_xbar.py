@@ -22,11 +22,14 @@ from xbar_model import (
     NUM_BANKS,
     READ,
     REQ_W,
+    SCRUB_BOUND,
+    SETS,
     Requester,
     RSP_REQUESTER_LSB,
     RSP_RTAG_LSB,
     RSP_W,
     ScrubOp,
+    ScrubberModel,
     WRITE,
     starvation_bound,
 )
@@ -71,6 +74,9 @@ class Harness:
         dut.rst_ni.value = 0
         for name in ("req_valid_i", "rsp_ready_i", "nack_i", "bank_ready_i", "bank_rsp_valid_i", "req_bank_i", "req_i", "bank_rsp_i"):
             getattr(dut, name).value = 0
+        checks_per_pass = 2 * (SETS // NUM_BANKS) * 16
+        self.scrubbers = [ScrubberModel(b, scrub_interval, checks_per_pass) for b in range(NUM_BANKS)]
+        self.scrub_on = scrub_interval is not None
         dut.scrub_enable_i.value = int(scrub_interval is not None)
         dut.scrub_interval_i.value = scrub_interval or 0
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
@@ -87,6 +93,8 @@ class Harness:
             bank.reset(self.rng.randint(*self.init_cycles))
         for requester in self.requesters:
             requester.reset()
+        for scrubber in self.scrubbers:
+            scrubber.reset()
         self.in_reset = False
         self.rst_drive = 1
 
@@ -171,6 +179,10 @@ class Harness:
                     granted[b] = self.take_grant(b, (grant_requester >> (2 * b)) & 3,
                                                  (grant_req >> (REQ_W * b)) & REQ_MASK, grantable)
         self.count_waits(cycle, granted, grantable)
+        if self.scrub_on:
+            resume = all(scrubber.parked for scrubber in self.scrubbers)
+            for b, scrubber in enumerate(self.scrubbers):
+                scrubber.step(self.banks[b].ready, (scrub_grant >> b) & 1, grantable[b], resume, cycle, self.errors)
         for b, bank in enumerate(self.banks):
             bank.end_cycle(granted[b], (pops >> b) & 1, cycle, self.errors)
             if granted[b] is not None and granted[b].requester not in (None, CORE):
@@ -302,6 +314,20 @@ def throughput_mix():
         return req.rng.randrange(NUM_BANKS), op, req.rng.randrange(2), req.rng.randrange(64), req.rng.randrange(16), strb, req.rng.getrandbits(256)
 
     return [generate, generate, generate, lambda req, cycle: None]
+
+
+def moving_hot_bank_mix(period):
+    """Every requester offers an op every cycle, all to one bank that moves to the next every period cycles."""
+    base = random_mix(rng_rate=1.0, sets=2)
+
+    def wrap(generate):
+        def hot(req, cycle):
+            spec = generate(req, cycle)
+            return ((cycle // period) % NUM_BANKS,) + spec[1:]
+
+        return hot
+
+    return [wrap(generate) for generate in base]
 
 
 def script(ops):
@@ -436,6 +462,31 @@ async def scrub_yields(dut):
     await harness.drain()
     harness.finish()
     assert harness.scrubs() > 500, f"only {harness.scrubs()} scrub checks granted"
+
+
+@cocotb.test()
+async def scrub_passes_under_saturation(dut):
+    """Every requester offers an op every cycle to one bank, which moves on every 1,000 cycles, so that
+    bank's queues never empty while the others idle. Every scrubber must get each slot within its bound,
+    and the passes, which every bank starts together, complete."""
+    checks_per_pass = 2 * (SETS // NUM_BANKS) * 16
+    passes = int(os.environ.get("XBAR_SCRUB_PASSES", "3"))
+    harness = Harness(dut, seed=53, make_ops=moving_hot_bank_mix(1000), nack_rate=0.1, ready_rate=1.0,
+                      scrub_interval=8)
+    await harness.reset()
+    limit = passes * checks_per_pass * 400
+    for _ in range(limit):
+        await harness.step()
+        if min(bank.scrubs for bank in harness.banks) >= passes * checks_per_pass:
+            break
+    checks = [bank.scrubs for bank in harness.banks]
+    longest = max(scrubber.longest for scrubber in harness.scrubbers)
+    dut._log.info(f"scrub checks per bank {checks} in {harness.cycle} cycles, {checks_per_pass} to a pass; "
+                  f"longest counted wait of a scrub request {longest} (bound {SCRUB_BOUND}), of a non-core head "
+                  f"{harness.max_wait} (bound {harness.bound})")
+    await harness.drain()
+    harness.finish()
+    assert min(checks) >= passes * checks_per_pass, f"{min(checks) // checks_per_pass} of {passes} scrub passes completed"
 
 
 @cocotb.test()

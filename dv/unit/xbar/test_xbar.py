@@ -45,6 +45,21 @@ def test_xbar_spm():
     run_xbar("xbar_spm", defines={"XBAR_NUM_REQ": 3})
 
 
+def test_xbar_scrub_passes():
+    """Scrub passes under traffic that never empties a queue, at 16 sets so that a pass is 64 checks."""
+    check(
+        "xbar_tb",
+        SOURCES,
+        "tb_xbar",
+        TEST_DIR,
+        "xbar_16_sets",
+        seed=1,
+        testcase="scrub_passes_under_saturation",
+        defines={"SCN_SETS": 16},
+        extra_env={"SCN_SETS": "16"},
+    )
+
+
 def test_xbar_throughput_short():
     """Bank throughput over 10,000 cycles."""
     run_xbar("xbar", testcase="bank_throughput", cycles=10000)

@@ -1,11 +1,17 @@
 """Requester and bank pipeline models for the crossbar testbench."""
 
+import os
 import random
 from collections import deque
 
+# Sets of the build; bank set and tag fields share 30 bits of bank_req_t
+SETS = int(os.environ.get("SCN_SETS", "512"))
+BANK_SET_W = SETS.bit_length() - 1 - 3
+
 # bank_req_t, least significant field first
 RTAG_LSB, DATA_LSB, STRB_LSB, OWNER_LSB = 0, 8, 264, 296
-ROW_LSB, BANK_SET_LSB, TAG_LSB, WAY_LSB, CACHED_LSB, OP_LSB = 300, 301, 307, 331, 335, 336
+ROW_LSB, BANK_SET_LSB, WAY_LSB, CACHED_LSB, OP_LSB = 300, 301, 331, 335, 336
+TAG_LSB = BANK_SET_LSB + BANK_SET_W
 REQ_W = 356  # uncached flag at 339, then the beat offset, the access domain and the source tile on top
 # bank_rsp_t
 RSP_DATA_LSB, RSP_RESP_LSB, RSP_RTAG_LSB, RSP_REQUESTER_LSB = 0, 256, 258, 266
@@ -27,9 +33,15 @@ WRITES_D3 = {WRITE, ACK_ADD, CTRL_WRITE, FILL}
 BOTH_ROWS = {CTRL_WRITE}
 
 
-def starvation_bound(num_req):
-    """Counted cycles a queue head may wait, as the specification states it."""
-    return 3 * num_req * QUEUE_DEPTH + 2
+# Counted cycles within which a scrubber that asks for a slot gets one
+SCRUB_BOUND = 67
+
+
+def starvation_bound(num_req, scrub_patience=64):
+    """Counted cycles a queue head may wait, as the architecture derives it: the bound without scrub
+    checks, plus seven cycles for each urgent scrub check that can fall into the wait."""
+    queue_bound = 4 * num_req * QUEUE_DEPTH + 3
+    return (scrub_patience * (queue_bound + 7) + 21) // (scrub_patience - 7)
 
 
 class Op:
@@ -47,7 +59,7 @@ class Op:
         self.rtag = rtag
         self.seq = seq
         self.owner = seq & 0xF
-        self.tag = (seq * 2654435761) & 0xFFFFFF
+        self.tag = (seq * 2654435761) & ((1 << (WAY_LSB - TAG_LSB)) - 1)
         self.cached = seq & 1
         self.packed = (
             (rtag << RTAG_LSB)
@@ -108,6 +120,46 @@ class ScrubOp:
 
     def __repr__(self):
         return f"scrub(bank={self.bank} row={self.row})"
+
+
+class ScrubberModel:
+    """A bank's patrol scrubber as the specification describes it: after each check it waits INTERVAL
+    cycles, then asks for a slot, which it must get within SCRUB_BOUND counted cycles; after its last row
+    it waits until every bank has finished the pass."""
+
+    def __init__(self, bank, interval, checks_per_pass):
+        self.bank = bank
+        self.interval = interval
+        self.checks_per_pass = checks_per_pass
+        self.reset()
+
+    def reset(self):
+        self.checks = 0
+        self.wait = 0
+        self.parked = False
+        self.waited = 0
+        self.longest = 0
+
+    def step(self, enabled, granted, counted, resume, cycle, errors):
+        """One cycle: enabled says the bank is ready, counted that it is ready with a free credit."""
+        asking = enabled and not self.parked and self.wait == 0
+        if granted:
+            if not asking:
+                errors.append(f"cycle {cycle}: bank {self.bank} scrub grant without a request")
+            self.checks += 1
+            self.wait = self.interval
+            self.parked = self.checks % self.checks_per_pass == 0
+            self.waited = 0
+            return
+        if self.wait:
+            self.wait -= 1
+        if resume:
+            self.parked = False
+        if asking and counted:
+            self.waited += 1
+            self.longest = max(self.longest, self.waited)
+            if self.waited == SCRUB_BOUND + 1:
+                errors.append(f"cycle {cycle}: bank {self.bank} scrub request waited past {SCRUB_BOUND} counted cycles")
 
 
 def merge(old, data, strb):
