@@ -129,6 +129,12 @@ Crossbar
      - directed
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``scrub_passes_under_saturation``; crossbar checker
        ``a_scrub_bound``
+   * - XB-9
+     - worst case for the starvation bound: a read behind older writers of its half from every other
+       requester, core nacks and urgent scrub checks of the same half
+     - directed
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_worst_case``; crossbar checker
+       ``c_starvation_bound`` (CV-3)
    * - XB-THRU
      - bank throughput target at the requester ports (three requesters, random banks, 50,000 cycles)
      - target

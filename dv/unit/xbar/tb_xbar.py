@@ -437,6 +437,35 @@ async def starvation_by_writers(dut):
 
 
 @cocotb.test()
+async def starvation_worst_case(dut):
+    """Reads of row 0 from NI-out, each behind older ops of every other requester that write row 0, while
+    those requesters keep writing it, core ops are nacked and the scrubber asks in every cycle, so urgent
+    checks fall into the waits. The mix is the one the bound's derivation assumes."""
+    num_req = len(dut.req_valid_i)
+    bank = 5
+
+    def writer(op, strb):
+        def generate(req, cycle):
+            if cycle < 20:
+                return None
+            return bank, op, 0, req.rng.randrange(2), 0, strb, req.rng.getrandbits(256)
+
+        return generate
+
+    reader_ops = [(24 + 5 * k, bank, READ, 0, 1, 1, 0, 0) for k in range(600)]
+    make_ops = [writer(WRITE, 0xFF), writer(WRITE, FULL_STRB), script(reader_ops), writer(FILL, FULL_STRB)]
+    harness = Harness(dut, seed=59, make_ops=make_ops[:num_req], nack_rate=0.5, scrub_interval=0)
+    await harness.reset()
+    await run_cycles(harness, 3200)
+    reads = [op for _, _, op in harness.grant_log if op.requester == NI_OUT]
+    await harness.drain()
+    dut._log.info(f"{len(reads)} reads granted, longest counted wait {harness.max_wait} (bound {harness.bound}), "
+                  f"{harness.scrubs()} scrub checks")
+    assert len(reads) >= 300, "reads starved behind the writers"
+    harness.finish()
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """Reset in mid-traffic, then a request in the first cycle after reset."""
     harness = Harness(dut, seed=19, make_ops=random_mix(rng_rate=0.9), nack_rate=0.2, ready_rate=0.6)

@@ -16,6 +16,7 @@ FUNCTIONAL = [
     "slot_rule_store_then_full_write",
     "nack_keeps_core_order",
     "starvation_by_writers",
+    "starvation_worst_case",
     "reset_in_traffic",
     "scrub_yields",
 ]
