@@ -179,7 +179,8 @@ queue head is then granted within 4 x NumReq x BankQueueDepth + 3 cycles when no
 An urgent check costs a head at most seven counted cycles (three while its half clears, its own and three
 after), and urgent checks are at least 64 counted cycles apart, so the bound becomes
 (64 x (4 x NumReq x BankQueueDepth + 10) + 21) / 57, rounded down: 47 with four requesters and 38 with
-three. The arbiter's comment gives the derivation. The crossbar checker asserts the bound.
+three. The arbiter's comment gives the derivation. The crossbar checker asserts the bound, and SymbiYosys
+checks it at two requesters without scrub checks to a depth of 30 cycles (see the test plan).
 
 Nack and replay
 ---------------

@@ -1313,6 +1313,13 @@ from reset. An undecided proof, a time-out or a failure fails the target.
        candidate is valid exactly while an op waits to issue; no push finds the queue full
      - 16 cycles
      - crossbar queue ``a_issue_order``, ``a_count_range``, ``a_issued_range``, ``a_no_overflow``
+   * - ``xbar_progress``, tasks ``queues`` and ``scrub``
+     - one bank's grant with a core queue and a plain queue of 2 entries; ``scrub`` adds scrub requests and
+       rows from free inputs, at a patience of 8 counted cycles
+     - a queue head is granted within its bound in cycles with bank ready and credit (19 at two requesters
+       without scrub checks); a scrub request is granted within the patience plus 3 (11)
+     - 30 cycles (``queues``), 20 cycles (``scrub``)
+     - crossbar arbiter ``a_starvation_bound``, ``a_scrub_bound``
    * - ``noc_in_credits``
      - link input buffer, 8 flits
      - buffered flits, owed slots, the credit on the wire and the sender's credits add up to 8; no flit
@@ -1331,6 +1338,14 @@ payload, so any two entries can still differ, and proofs over the full width did
 minutes. The bounded proofs use abc's bmc3. An unbounded proof of the FIFO with abc pdr passed at full width
 but took six minutes, which is past the budget of the CI run.
 
-Not proved yet: the starvation bound of the crossbar, the slot rule and the event unit's slot claims, which
+The progress wrapper drives the real queues and the arbiter and models the bank around them: it nacks
+only a live core op in T2, pops only rows that reached the output FIFO, and stays ready once ready. It
+counts waits as the checker does. abc pdr ran ten minutes on the ``queues`` task without deciding it,
+so both tasks are bounded. At 30 cycles a head that waits past 19 counted cycles is found if its wait
+starts in the first ten cycles after reset. With scrub checks the heads' bound is 229 cycles at a patience
+of 8, past the depth, so the ``scrub`` task checks the scrub bound only.
+
+Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,
+the slot rule and the event unit's slot claims, which
 their checkers assert in simulation, and one MSHR per line in the miss unit, which no checker asserts yet
 (the miss unit checker asserts only that an allocated MSHR and a read ID are free).
