@@ -382,3 +382,14 @@ contain.
        four remote ops are in flight, so it is refused in at most four cycles in a row, which the
        specification states and the core port checker asserts.
      - core port ``miss_answers_bounded``; cache top ``MissAnswersUnderRemoteReads``
+   * - R45
+     - Traffic that never leaves a bank's queues empty, for example every requester streaming to one bank,
+       gives that bank's scrubber no slot, because a check took only cycles in which no queue had a head.
+       The pass synchronisation then holds every bank's scrubber, and no pass completes.
+     - hang
+     - A scrub request that has waited 64 cycles with bank ready and a free output credit becomes urgent:
+       the bank grants no queue op until the check's half is clear of writes in flight, at most three
+       cycles, and then grants the check. The interface states that a request is granted within 67 such
+       cycles. The queue starvation bound grows to 47 counted cycles with four requesters and 38 with three.
+     - crossbar ``scrub_passes_under_saturation`` (XB-8), which failed before the fix; crossbar checker
+       ``a_scrub_bound``; ``xbar_progress`` proof, task ``scrub``

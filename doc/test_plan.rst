@@ -108,8 +108,8 @@ Crossbar
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``nack_keeps_core_order``
    * - XB-5
      - starvation bound: a read held by the slot rule against a stream of full writes to its half is
-       granted within 4 x NumReq x BankQueueDepth + 3 cycles with bank ready and credit (67 with four
-       requesters, 51 with three); a replayed core op is aged from its nack
+       granted within the architecture's bound, counted in cycles with bank ready and credit (47 with four
+       requesters, 38 with three); a replayed core op is aged from its nack
      - directed
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_by_writers``; crossbar checker
    * - XB-6
@@ -117,15 +117,29 @@ Crossbar
      - directed
      - exists, crossbar checker; ``dv/unit/xbar/tb_xbar.py`` ``reset_in_traffic``
    * - XB-7
-     - scrub checks asked for in every cycle take only cycles with no queue head, never with a grant, and
-       their rows count as written for the slot rule
+     - scrub checks asked for in every cycle take only cycles with no queue head, or an urgent slot, never
+       one with a grant, and their rows count as written for the slot rule
      - random
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``scrub_yields``
+   * - XB-8
+     - scrub slot bound: every requester offers an op every cycle to one bank, which moves on every 1,000
+       cycles, so that bank's queues never empty; every scrub request is granted within 67 counted cycles
+       (checked by a scrubber model in the testbench), three passes complete at 16 sets, and the heads stay
+       within their bound
+     - directed
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``scrub_passes_under_saturation``; crossbar checker
+       ``a_scrub_bound``
+   * - XB-9
+     - worst case for the starvation bound: a read behind older writers of its half from every other
+       requester, core nacks and urgent scrub checks of the same half
+     - directed
+     - exists, ``dv/unit/xbar/tb_xbar.py`` ``starvation_worst_case``; crossbar checker
+       ``c_starvation_bound`` (CV-3)
    * - XB-THRU
      - bank throughput target at the requester ports (three requesters, random banks, 50,000 cycles)
      - target
      - exists, ``dv/unit/xbar/tb_xbar.py`` ``bank_throughput``, 50,000 cycles under ``make test-slow``
-       and 10,000 under ``make test``, with every bank's scrubber on at the reset interval; measured 87.2% of
+       and 10,000 under ``make test``, with every bank's scrubber on at the reset interval; measured 87.4% of
        the offered accesses completed
 
 Bank pipeline (tag pipe and data bank)
@@ -1310,11 +1324,18 @@ from reset. An undecided proof, a time-out or a failure fails the target.
      - 16 cycles
      - data bank ``a_fifo_order``, ``a_fifo_held``, ``a_fifo_credit``
    * - ``xbar_queue_order``, tasks ``replay`` and ``plain``
-     - crossbar queue, 4 entries, core queue with replay and plain queue
+     - crossbar queue, 2 entries, core queue with replay and plain queue
      - ops issue in push order, and after a rewind issue starts again at the oldest op not retired; the
        candidate is valid exactly while an op waits to issue; no push finds the queue full
      - 16 cycles
      - crossbar queue ``a_issue_order``, ``a_count_range``, ``a_issued_range``, ``a_no_overflow``
+   * - ``xbar_progress``, tasks ``queues`` and ``scrub``
+     - one bank's grant with a core queue and a plain queue of 2 entries; ``scrub`` adds scrub requests and
+       rows from free inputs, at a patience of 8 counted cycles
+     - a queue head is granted within its bound in cycles with bank ready and credit (19 at two requesters
+       without scrub checks); a scrub request is granted within the patience plus 3 (11)
+     - 30 cycles (``queues``), 20 cycles (``scrub``)
+     - crossbar arbiter ``a_starvation_bound``, ``a_scrub_bound``
    * - ``noc_in_credits``
      - link input buffer, 8 flits
      - buffered flits, owed slots, the credit on the wire and the sender's credits add up to 8; no flit
@@ -1333,6 +1354,14 @@ payload, so any two entries can still differ, and proofs over the full width did
 minutes. The bounded proofs use abc's bmc3. An unbounded proof of the FIFO with abc pdr passed at full width
 but took six minutes, which is past the budget of the CI run.
 
-Not proved yet: the starvation bound of the crossbar, the slot rule and the event unit's slot claims, which
+The progress wrapper drives the real queues and the arbiter and models the bank around them: it nacks
+only a live core op in T2, pops only rows that reached the output FIFO, and stays ready once ready. It
+counts waits as the checker does. abc pdr ran ten minutes on the ``queues`` task without deciding it,
+so both tasks are bounded. At 30 cycles a head that waits past 19 counted cycles is found if its wait
+starts in the first ten cycles after reset. With scrub checks the heads' bound is 229 cycles at a patience
+of 8, past the depth, so the ``scrub`` task checks the scrub bound only.
+
+Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,
+the slot rule and the event unit's slot claims, which
 their checkers assert in simulation, and one MSHR per line in the miss unit, which no checker asserts yet
 (the miss unit checker asserts only that an allocated MSHR and a read ID are free).

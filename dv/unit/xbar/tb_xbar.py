@@ -22,11 +22,14 @@ from xbar_model import (
     NUM_BANKS,
     READ,
     REQ_W,
+    SCRUB_BOUND,
+    SETS,
     Requester,
     RSP_REQUESTER_LSB,
     RSP_RTAG_LSB,
     RSP_W,
     ScrubOp,
+    ScrubberModel,
     WRITE,
     starvation_bound,
 )
@@ -71,6 +74,9 @@ class Harness:
         dut.rst_ni.value = 0
         for name in ("req_valid_i", "rsp_ready_i", "nack_i", "bank_ready_i", "bank_rsp_valid_i", "req_bank_i", "req_i", "bank_rsp_i"):
             getattr(dut, name).value = 0
+        checks_per_pass = 2 * (SETS // NUM_BANKS) * 16
+        self.scrubbers = [ScrubberModel(b, scrub_interval, checks_per_pass) for b in range(NUM_BANKS)]
+        self.scrub_on = scrub_interval is not None
         dut.scrub_enable_i.value = int(scrub_interval is not None)
         dut.scrub_interval_i.value = scrub_interval or 0
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
@@ -87,6 +93,8 @@ class Harness:
             bank.reset(self.rng.randint(*self.init_cycles))
         for requester in self.requesters:
             requester.reset()
+        for scrubber in self.scrubbers:
+            scrubber.reset()
         self.in_reset = False
         self.rst_drive = 1
 
@@ -171,6 +179,10 @@ class Harness:
                     granted[b] = self.take_grant(b, (grant_requester >> (2 * b)) & 3,
                                                  (grant_req >> (REQ_W * b)) & REQ_MASK, grantable)
         self.count_waits(cycle, granted, grantable)
+        if self.scrub_on:
+            resume = all(scrubber.parked for scrubber in self.scrubbers)
+            for b, scrubber in enumerate(self.scrubbers):
+                scrubber.step(self.banks[b].ready, (scrub_grant >> b) & 1, grantable[b], resume, cycle, self.errors)
         for b, bank in enumerate(self.banks):
             bank.end_cycle(granted[b], (pops >> b) & 1, cycle, self.errors)
             if granted[b] is not None and granted[b].requester not in (None, CORE):
@@ -304,6 +316,20 @@ def throughput_mix():
     return [generate, generate, generate, lambda req, cycle: None]
 
 
+def moving_hot_bank_mix(period):
+    """Every requester offers an op every cycle, all to one bank that moves to the next every period cycles."""
+    base = random_mix(rng_rate=1.0, sets=2)
+
+    def wrap(generate):
+        def hot(req, cycle):
+            spec = generate(req, cycle)
+            return ((cycle // period) % NUM_BANKS,) + spec[1:]
+
+        return hot
+
+    return [wrap(generate) for generate in base]
+
+
 def script(ops):
     """Fixed op list for one requester: (cycle, bank, op, row, set, way, strb, data)."""
     pending = list(ops)
@@ -374,7 +400,7 @@ async def nack_keeps_core_order(dut):
         ops[CORE].append((20 + k, 4, WRITE if k % 2 else READ, 0, 3, 1, 0xF << k % 28, k))
     harness = Harness(dut, seed=7, make_ops=[script(o) for o in ops], nack_rate=0.4)
     await harness.reset()
-    await run_cycles(harness, 200)
+    await run_cycles(harness, 400)
     await harness.drain()
     core = [op.seq for op in harness.banks[4].executed_core]
     assert len(core) == 40, f"{len(core)} core ops passed T2"
@@ -411,6 +437,35 @@ async def starvation_by_writers(dut):
 
 
 @cocotb.test()
+async def starvation_worst_case(dut):
+    """Reads of row 0 from NI-out, each behind older ops of every other requester that write row 0, while
+    those requesters keep writing it, core ops are nacked and the scrubber asks in every cycle, so urgent
+    checks fall into the waits. The mix is the one the bound's derivation assumes."""
+    num_req = len(dut.req_valid_i)
+    bank = 5
+
+    def writer(op, strb):
+        def generate(req, cycle):
+            if cycle < 20:
+                return None
+            return bank, op, 0, req.rng.randrange(2), 0, strb, req.rng.getrandbits(256)
+
+        return generate
+
+    reader_ops = [(24 + 5 * k, bank, READ, 0, 1, 1, 0, 0) for k in range(600)]
+    make_ops = [writer(WRITE, 0xFF), writer(WRITE, FULL_STRB), script(reader_ops), writer(FILL, FULL_STRB)]
+    harness = Harness(dut, seed=59, make_ops=make_ops[:num_req], nack_rate=0.5, scrub_interval=0)
+    await harness.reset()
+    await run_cycles(harness, 3200)
+    reads = [op for _, _, op in harness.grant_log if op.requester == NI_OUT]
+    await harness.drain()
+    dut._log.info(f"{len(reads)} reads granted, longest counted wait {harness.max_wait} (bound {harness.bound}), "
+                  f"{harness.scrubs()} scrub checks")
+    assert len(reads) >= 300, "reads starved behind the writers"
+    harness.finish()
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """Reset in mid-traffic, then a request in the first cycle after reset."""
     harness = Harness(dut, seed=19, make_ops=random_mix(rng_rate=0.9), nack_rate=0.2, ready_rate=0.6)
@@ -436,6 +491,31 @@ async def scrub_yields(dut):
     await harness.drain()
     harness.finish()
     assert harness.scrubs() > 500, f"only {harness.scrubs()} scrub checks granted"
+
+
+@cocotb.test()
+async def scrub_passes_under_saturation(dut):
+    """Every requester offers an op every cycle to one bank, which moves on every 1,000 cycles, so that
+    bank's queues never empty while the others idle. Every scrubber must get each slot within its bound,
+    and the passes, which every bank starts together, complete."""
+    checks_per_pass = 2 * (SETS // NUM_BANKS) * 16
+    passes = int(os.environ.get("XBAR_SCRUB_PASSES", "3"))
+    harness = Harness(dut, seed=53, make_ops=moving_hot_bank_mix(1000), nack_rate=0.1, ready_rate=1.0,
+                      scrub_interval=8)
+    await harness.reset()
+    limit = passes * checks_per_pass * 400
+    for _ in range(limit):
+        await harness.step()
+        if min(bank.scrubs for bank in harness.banks) >= passes * checks_per_pass:
+            break
+    checks = [bank.scrubs for bank in harness.banks]
+    longest = max(scrubber.longest for scrubber in harness.scrubbers)
+    dut._log.info(f"scrub checks per bank {checks} in {harness.cycle} cycles, {checks_per_pass} to a pass; "
+                  f"longest counted wait of a scrub request {longest} (bound {SCRUB_BOUND}), of a non-core head "
+                  f"{harness.max_wait} (bound {harness.bound})")
+    await harness.drain()
+    harness.finish()
+    assert min(checks) >= passes * checks_per_pass, f"{min(checks) // checks_per_pass} of {passes} scrub passes completed"
 
 
 @cocotb.test()

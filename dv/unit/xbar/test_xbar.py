@@ -16,6 +16,7 @@ FUNCTIONAL = [
     "slot_rule_store_then_full_write",
     "nack_keeps_core_order",
     "starvation_by_writers",
+    "starvation_worst_case",
     "reset_in_traffic",
     "scrub_yields",
 ]
@@ -43,6 +44,21 @@ def test_xbar_cache():
 def test_xbar_spm():
     """Three requesters, as in the spm build."""
     run_xbar("xbar_spm", defines={"XBAR_NUM_REQ": 3})
+
+
+def test_xbar_scrub_passes():
+    """Scrub passes under traffic that never empties a queue, at 16 sets so that a pass is 64 checks."""
+    check(
+        "xbar_tb",
+        SOURCES,
+        "tb_xbar",
+        TEST_DIR,
+        "xbar_16_sets",
+        seed=1,
+        testcase="scrub_passes_under_saturation",
+        defines={"SCN_SETS": 16},
+        extra_env={"SCN_SETS": "16"},
+    )
 
 
 def test_xbar_throughput_short():
