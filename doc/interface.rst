@@ -1363,7 +1363,11 @@ Notification addresses in DRAM space are refused in both builds.
      - own or a third tile
      - READs to the source tile; RDATAs land at the destination and credit the ack counter there
    * - DRAM
-     - own or another tile
+     - own tile
+     - cache build: read bursts on the memory port, written into the own banks and credited to the ack
+       counter by the tile itself; spm build: READs to the memory tile, whose RDATAs credit the ack counter
+   * - DRAM
+     - another tile
      - cache build: read bursts on the memory port, then WRITEs as for a local source; spm build: READs to
        the memory tile, whose RDATAs credit the ack counter at the destination
    * - DRAM or another tile
@@ -1389,8 +1393,9 @@ of the source or at the last row, so a burst has 1 to 16 beats (ARSIZE 5, INCR).
 flight. A burst is asked for only while the tile holds buffer room for all its beats, and read data is
 never held up.
 
-The packets are those of a local source of the same size, cut at 256-byte boundaries of the destination
-only, with the same header fields (domain, ack address, incarnation of the ack tile). Their data is sent as
+A transfer whose destination lies in another tile's window is sent as packets. The packets are those of a
+local source of the same size, cut at 256-byte boundaries of the destination only, with the same header
+fields (domain, ack address, incarnation of the ack tile). Their data is sent as
 soon as its beats have arrived. A transfer with a DRAM source leaves the round robin when its first packet
 is due: such transfers are read one after another, in the order they reach that point, and the bursts of
 the next one start while the packets of the one before are still leaving. The reader takes two such
@@ -1402,6 +1407,71 @@ A read beat answered with an error response poisons the flits of every packet th
 row, so the receiver answers those packets with failure ACKs and credits none of their bytes. Each failed
 burst is logged once as a local access error, with the address of its first row and the source
 {NI-out, own tile, owner domain}. The transfer goes on with its other packets.
+
+DRAM source to the own tile in the cache build
+----------------------------------------------
+
+A transfer with a DRAM source whose destination's first byte lies in the own window never becomes packets.
+Its bursts are those of any DRAM source, and their beats are written into the own banks by the network
+output as they arrive. Bursts return in any order and each one's rows are written as soon as they are in,
+without waiting for earlier bursts. When source and destination agree in address bits [4:0], each source
+row is one bank write of its bytes. Otherwise each source row is written as up to two bank writes, one per
+destination row that its bytes fall in, so a destination row may be written by two ops from two source
+rows, in either order.
+
+Each burst is checked once, after its read request and before its first write. The destinations of its
+first and last byte are looked up, and a byte is written only when the lookup of its 1 KiB block found a
+SCRATCHPAD entry of the owner domain with remote write permission, and the byte lies in the own window
+outside the control alias. These are the rules a WRITE meets at the network input. A write then meets its
+line as a WRITE packet would: a SCRATCHPAD line takes the bytes, a COUNTER line applies the counter rules,
+and a COMMAND line, a line that is not locked and any row of a QUEUE descriptor refuse it. The direct path
+never enqueues or dequeues. A row that arrived with an error response is not written, and the other rows of
+its burst are.
+
+Once every write of a burst has been answered by its bank, and the ack address is nonzero, the tile adds the
+burst's byte count (the bytes of the transfer in the burst's rows) to the ack counter. The add is checked
+and logged as that of a DRAM destination (an own-window scratchpad region of the owner with local write
+permission, a line other than COUNTER changes nothing, a failed check is logged as a dropped reply with the
+ack address). A burst with a read beat answered with an error, a failed lookup, or a write that its line
+refused or that met an uncorrectable word adds nothing and sets the counter's sticky error. So the counter
+gains exactly s for a transfer of size s with no failure, and every byte is acknowledged at most once. A
+burst logs at most one error per class: a memory error as a local access error with the address of its first
+row, a failed lookup or a refused write as a remote access error with the destination of the burst's first
+byte, both with the source {NI-out, own tile, owner domain}. Uncorrectable words are reported by the bank.
+No POISON entry is made, as no packet exists. The slot frees when the last burst has been asked for, before
+its data lands.
+
+Direct writes meet other ops as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - a direct write and a NI-in write, a core store or another transfer's write on one row
+     - bank grant order, which is free. Each bank write is atomic on its row, but a row that the direct
+       path writes in two ops can take another op between them
+   * - a direct write and a core load of its row
+     - the load sees the row before or after the write, in bank grant order. A load issued after the core
+       has read the counter at zero sees every byte of the bursts whose adds the counter holds, because a
+       burst's add follows the bank's answer to each of its writes
+   * - a burst's add and an ACK, an add of another burst or a core store on the same counter
+     - the order is free. All add, and each step that takes the value from nonzero to zero fires once
+   * - a reset of the tile in mid-transfer
+     - writes already taken by a bank may have landed, and the others are lost. No add is made for a burst
+       after the reset, because the isolator discards the responses of its bursts. The destination bytes
+       of the cut transfer are undefined, and the adds made before the reset stay in the counter
+   * - a memory error on a burst
+     - the failed rows are not written, the others are, and the burst adds nothing and sets the sticky
+       error. The transfer goes on with its other bursts
+   * - a destination line or region converted while the transfer runs
+     - a burst uses the entries its lookups matched. A write that meets the line after the conversion takes
+       the new state's rule. A refused write fails its burst, and a write that landed before the conversion
+       stays
+   * - the ack counter converted while the transfer runs
+     - the add is checked against the table and meets the line as they stand at the add. An add that meets
+       a line other than COUNTER changes nothing
 
 DRAM destination in the cache build
 -----------------------------------
@@ -1492,6 +1562,8 @@ it touches. A packet of several rows is not atomic against other ops: each of it
        copy of a destination line stays stale until it is invalidated. Software cleans the source range and
        invalidates the destination range by maintenance before it fires the command, and leaves both alone
        until the transfer's bytes are acknowledged.
+   * - a direct write of a DRAM transfer to the own tile and other ops
+     - see DRAM source to the own tile in the cache build
    * - a core access and a transfer on one line
      - the order is free. On a scratchpad line each row of a packet or burst and each core beat is atomic
        and they run in bank grant order. On a DRAM line a core store is seen by a transfer that reads the
