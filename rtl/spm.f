@@ -68,6 +68,9 @@ ni/scn_ni_out_source.sv
 ni/scn_ni_out_packetizer.sv
 ni/scn_ni_out_notifier.sv
 ni/scn_ni_out_core.sv
+ni/scn_ni_out_tag_fifo.sv
+ni/scn_ni_out_counter_add.sv
+ni/scn_ni_out_dma_direct.sv
 ni/scn_ni_out_dma_read.sv
 ni/scn_ni_out_dma_write.sv
 ni/scn_ni_out.sv

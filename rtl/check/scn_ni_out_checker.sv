@@ -106,9 +106,15 @@ module scn_ni_out_checker
       bank_req
   ));
 
-  bank_locked_read :
+  // Writes are the direct path's DRAM rows, and carry its rtag.
+  bank_locked_op :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-    bank_valid |-> (bank_req.op inside {BopRead, BopAckAdd}) && !bank_req.cached);
+    bank_valid |-> (bank_req.op inside {BopRead, BopAckAdd, BopWrite}) && !bank_req.cached);
+
+  bank_write_of_direct_path :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    bank_valid && (bank_req.op == BopWrite) |-> bank_req.rtag[ReqTagW-2] && bank_req.rtag[ReqTagW-3]
+        && !bank_req.rtag[ReqTagW-1]);
 
   counter_add_row_zero :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -187,7 +193,7 @@ module scn_ni_out_checker
   own_error_classes :
   assert property (@(posedge clk_i) disable iff (!checks_on)
     err_valid |-> err_report.cls inside {ErrCommandRefused, ErrTimeout, ErrStaleReply, ErrLocalAccess,
-        ErrReplyDropped});
+        ErrReplyDropped, ErrRemoteAccess});
 
   // DRAM BURSTS
   localparam int unsigned BurstBytes = 512;

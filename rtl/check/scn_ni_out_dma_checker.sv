@@ -1,4 +1,4 @@
-// Assertions on the DRAM burst reader: segments, beats and the row queue.
+// Assertions on the DRAM burst reader: segments, beats, the row queues and the direct path.
 module scn_ni_out_dma_checker
   import scn_pkg::*;
 #(
@@ -15,7 +15,34 @@ module scn_ni_out_dma_checker
     input logic [   BurstCountW-1:0] seg_rows  [NumDmaBursts],
     input logic [   BurstCountW-1:0] seg_beats [NumDmaBursts],
     input logic                      rows_pop,
-    input logic [PrefetchCountW-1:0] rows_count
+    input logic [PrefetchCountW-1:0] rows_count,
+
+    input logic [NumDmaBursts-1:0] seg_direct,
+    input logic                    feed_read,
+    input logic                    direct_read,
+    input logic                    direct_grant,
+
+    // DIRECT PATH
+    input logic                         start,
+    input logic      [     DmaTagW-1:0] start_tag,
+    input logic      [NumDmaBursts-1:0] direct_busy,
+    input logic      [ BurstCountW-1:0] direct_rows       [NumDmaBursts],
+    input logic      [ BurstCountW-1:0] direct_arrived    [NumDmaBursts],
+    input logic      [ BurstCountW-1:0] direct_picked     [NumDmaBursts],
+    input logic      [ BurstCountW-1:0] direct_written    [NumDmaBursts],
+    input logic      [   BurstCountW:0] direct_open       [NumDmaBursts],
+    input logic                         pick,
+    input logic      [     DmaTagW-1:0] pick_tag,
+    input logic      [             2:0] direct_queue_count,
+    input logic                         direct_queue_pop,
+    input logic                         direct_bank_valid,
+    input logic                         direct_bank_ready,
+    input logic      [       BankW-1:0] direct_bank,
+    input bank_req_t                    direct_bank_req,
+    input logic                         direct_rsp_valid,
+    input logic      [     DmaTagW-1:0] direct_rsp_tag,
+    input logic                         free,
+    input logic      [     DmaTagW-1:0] free_tag
 );
 
   localparam int unsigned Prefetch = 4;
@@ -48,21 +75,98 @@ module scn_ni_out_dma_checker
   pop_of_queued_row :
   assert property (@(posedge clk_i) disable iff (!checks_on) rows_pop |-> rows_count != '0);
 
+  // STREAM BUFFER READ PORT
+  one_reader_a_cycle :
+  assert property (@(posedge clk_i) disable iff (!checks_on) !(feed_read && direct_grant));
+
+  direct_grant_when_asked :
+  assert property (@(posedge clk_i) disable iff (!checks_on) direct_grant |-> direct_read);
+
+  // DIRECT SEGMENTS
+  direct_start_into_free_segment :
+  assert property (@(posedge clk_i) disable iff (!checks_on) start |-> !direct_busy[start_tag]);
+
+  direct_beat_in_direct_segment :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    r_valid && seg_direct[r_tag] |-> direct_busy[r_tag] && (direct_arrived[r_tag] < direct_rows[r_tag]));
+
+  direct_segment_only_for_direct_beats :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    r_valid && !seg_direct[r_tag] |-> !direct_busy[r_tag]);
+
+  pick_of_arrived_row :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    pick |-> direct_busy[pick_tag] && (direct_picked[pick_tag] < direct_arrived[pick_tag]));
+
+  direct_queue_bounded :
+  assert property (@(posedge clk_i) disable iff (!checks_on) direct_queue_count <= 3'd4);
+
+  direct_pop_of_queued_row :
+  assert property (@(posedge clk_i) disable iff (!checks_on) direct_queue_pop |-> direct_queue_count != '0);
+
+  // DIRECT WRITES
+  direct_write_held_until_taken :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    direct_bank_valid && !direct_bank_ready |=> direct_bank_valid && $stable(
+      direct_bank
+  ) && $stable(
+      direct_bank_req
+  ));
+
+  direct_write_answer_of_open_write :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    direct_rsp_valid |-> direct_busy[direct_rsp_tag] && (direct_open[direct_rsp_tag] != '0));
+
+  direct_write_of_plain_kind :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    direct_bank_valid |-> direct_bank_req.op inside {BopWrite, BopAckAdd} && !direct_bank_req.cached
+        && !direct_bank_req.uncached);
+
+  direct_free_of_finished_segment :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    free |-> direct_busy[free_tag] && (direct_arrived[free_tag] == direct_rows[free_tag])
+        && (direct_picked[free_tag] == direct_rows[free_tag])
+        && (direct_written[free_tag] == direct_rows[free_tag]) && (direct_open[free_tag] == '0));
+
 endmodule
 
 bind scn_ni_out_dma_read scn_ni_out_dma_checker #(
     .BurstCountW   (BurstCountW),
     .PrefetchCountW(PrefetchCountW)
 ) u_dma_checker (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .r_valid   (r_valid_i),
-    .r_tag     (r_tag_i),
-    .burst_fire(burst_fire),
-    .issue_tag (issue_tag_q),
-    .seg_busy  (seg_busy_q),
-    .seg_rows  (seg_rows_q),
-    .seg_beats (seg_beats_q),
-    .rows_pop  (rows_pop),
-    .rows_count(rows_count_q)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .r_valid           (r_valid_i),
+    .r_tag             (r_tag_i),
+    .burst_fire        (burst_fire),
+    .issue_tag         (issue_tag),
+    .seg_busy          (seg_busy_q),
+    .seg_rows          (seg_rows_q),
+    .seg_beats         (seg_beats_q),
+    .rows_pop          (rows_pop),
+    .rows_count        (rows_count_q),
+    .seg_direct        (seg_direct_q),
+    .feed_read         (feed_read),
+    .direct_read       (direct_read),
+    .direct_grant      (direct_grant),
+    .start             (u_direct.start_i),
+    .start_tag         (u_direct.start_tag_i),
+    .direct_busy       (u_direct.busy_q),
+    .direct_rows       (u_direct.rows_q),
+    .direct_arrived    (u_direct.arrived_q),
+    .direct_picked     (u_direct.picked_q),
+    .direct_written    (u_direct.written_q),
+    .direct_open       (u_direct.open_q),
+    .pick              (u_direct.pick),
+    .pick_tag          (u_direct.pick_tag),
+    .direct_queue_count(u_direct.queue_count_q),
+    .direct_queue_pop  (u_direct.queue_pop),
+    .direct_bank_valid (u_direct.bank_valid_o),
+    .direct_bank_ready (u_direct.bank_ready_i),
+    .direct_bank       (u_direct.bank_o),
+    .direct_bank_req   (u_direct.bank_req_o),
+    .direct_rsp_valid  (u_direct.rsp_valid_i),
+    .direct_rsp_tag    (u_direct.rsp_tag_i),
+    .free              (u_direct.free_o),
+    .free_tag          (u_direct.free_tag_o)
 );

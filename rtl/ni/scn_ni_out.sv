@@ -30,12 +30,12 @@ module scn_ni_out
   localparam int unsigned BufferW = $clog2(BufferRows);
   localparam int unsigned NotifyBit = ReqTagW - 1;  // rtag of a counter line read
   localparam int unsigned DmaBit = ReqTagW - 2;  // rtag of a DRAM counter add
-  localparam int unsigned LookupClients = 4;
+  localparam int unsigned DirectBit = ReqTagW - 3;  // with DmaBit, rtag of a direct row write
+  localparam int unsigned LookupClients = 5;
   localparam int unsigned FlitSources = 4;
 
   logic unused_inputs;
-  assign unused_inputs = ^{command.xfer_claimed, bank_rsp.rsp.requester, bank_rsp.rsp.rtag[DmaBit-1:BufferW],
-      dma.r_last};
+  assign unused_inputs = ^{command.xfer_claimed, bank_rsp.rsp.requester, dma.r_last};
 
   // PORTS CLOSED IN RESET
   logic xfer_available;
@@ -271,6 +271,19 @@ module scn_ni_out
   logic                     write_err_valid;
   logic                     write_err_ready;
   err_report_t              write_err_report;
+  logic                     direct_lookup;
+  logic        [PaddrW-1:0] direct_addr;
+  logic                     direct_bank_valid;
+  logic                     direct_bank_ready;
+  logic        [ BankW-1:0] direct_bank;
+  bank_req_t                direct_bank_req;
+  logic                     direct_rsp_valid;
+  logic                     direct_err_valid;
+  logic                     direct_err_ready;
+  err_report_t              direct_err_report;
+
+  assign direct_rsp_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && bank_rsp.rsp.rtag[DmaBit]
+      && bank_rsp.rsp.rtag[DirectBit];
 
   // Transfer packets with a DRAM target leave as write bursts in the cache build.
   always_ff @(posedge clk_i) begin
@@ -308,6 +321,13 @@ module scn_ni_out
     assign add_bank_req = '0;
     assign write_err_valid = 1'b0;
     assign write_err_report = '0;
+    assign direct_lookup = 1'b0;
+    assign direct_addr = '0;
+    assign direct_bank_valid = 1'b0;
+    assign direct_bank = '0;
+    assign direct_bank_req = '0;
+    assign direct_err_valid = 1'b0;
+    assign direct_err_report = '0;
 
     assign dma.ar_valid = 1'b0;
     assign dma.ar_addr = '0;
@@ -323,35 +343,53 @@ module scn_ni_out
     assign dma.w_last = 1'b0;
 
     logic unused_dma;
-    assign unused_dma = ^{job_valid, job, flit_ready[3], dram_flit_valid, dma_release_ready, read_err_ready, write_err_ready, add_bank_ready, dma.ar_ready,
+    assign unused_dma = ^{job_valid, job, flit_ready[3], dram_flit_valid, dma_release_ready, read_err_ready,
+        write_err_ready, add_bank_ready, direct_bank_ready, direct_rsp_valid, direct_err_ready, dma.ar_ready,
         dma.r_valid, dma.r_data, dma.r_tag, dma.r_error, dma.aw_ready, dma.w_ready, dma.b_valid, dma.b_tag,
         dma.b_error};
   end else begin : g_dma
-    scn_ni_out_dma_read u_dma_read (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .tile_id_i      (tile_id_i),
-        .job_valid_i    (job_valid),
-        .job_ready_o    (job_ready),
-        .job_i          (job),
-        .ar_valid_o     (dma.ar_valid),
-        .ar_ready_i     (dma.ar_ready),
-        .ar_addr_o      (dma.ar_addr),
-        .ar_len_o       (dma.ar_len),
-        .ar_tag_o       (dma.ar_tag),
-        .r_valid_i      (dma.r_valid),
-        .r_data_i       (dma.r_data),
-        .r_tag_i        (dma.r_tag),
-        .r_error_i      (dma.r_error),
-        .flit_valid_o   (flit_valid[3]),
-        .flit_ready_i   (flit_ready[3]),
-        .flit_o         (flits[3]),
-        .release_valid_o(dma_release_valid),
-        .release_slot_o (dma_release_slot),
-        .release_ready_i(dma_release_ready),
-        .err_valid_o    (read_err_valid),
-        .err_ready_i    (read_err_ready),
-        .err_report_o   (read_err_report)
+    scn_ni_out_dma_read #(
+        .WriteTag((ReqTagW'(1) << DmaBit) | (ReqTagW'(1) << DirectBit)),
+        .AddTag  (ReqTagW'(1) << DmaBit)
+    ) u_dma_read (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .tile_id_i             (tile_id_i),
+        .job_valid_i           (job_valid),
+        .job_ready_o           (job_ready),
+        .job_i                 (job),
+        .ar_valid_o            (dma.ar_valid),
+        .ar_ready_i            (dma.ar_ready),
+        .ar_addr_o             (dma.ar_addr),
+        .ar_len_o              (dma.ar_len),
+        .ar_tag_o              (dma.ar_tag),
+        .r_valid_i             (dma.r_valid),
+        .r_data_i              (dma.r_data),
+        .r_tag_i               (dma.r_tag),
+        .r_error_i             (dma.r_error),
+        .flit_valid_o          (flit_valid[3]),
+        .flit_ready_i          (flit_ready[3]),
+        .flit_o                (flits[3]),
+        .release_valid_o       (dma_release_valid),
+        .release_slot_o        (dma_release_slot),
+        .release_ready_i       (dma_release_ready),
+        .err_valid_o           (read_err_valid),
+        .err_ready_i           (read_err_ready),
+        .err_report_o          (read_err_report),
+        .direct_lookup_o       (direct_lookup),
+        .direct_lookup_addr_o  (direct_addr),
+        .direct_lookup_grant_i (lookup_grant[4]),
+        .direct_lookup_result_i(lookup.result),
+        .direct_bank_valid_o   (direct_bank_valid),
+        .direct_bank_ready_i   (direct_bank_ready),
+        .direct_bank_o         (direct_bank),
+        .direct_bank_req_o     (direct_bank_req),
+        .direct_rsp_valid_i    (direct_rsp_valid),
+        .direct_rsp_tag_i      (bank_rsp.rsp.rtag[DmaTagW-1:0]),
+        .direct_rsp_resp_i     (bank_rsp.rsp.resp),
+        .direct_err_valid_o    (direct_err_valid),
+        .direct_err_ready_i    (direct_err_ready),
+        .direct_err_report_o   (direct_err_report)
     );
 
     scn_ni_out_dma_write #(
@@ -391,13 +429,13 @@ module scn_ni_out
   end
 
   // REGION LOOKUP PORT
-  // Rotating priority between the checker, the scheduler, the notifier and the counter adds.
+  // Rotating priority between the checker, the scheduler, the notifier, the counter adds and the direct path.
   logic [LookupClients-1:0] lookup_request;
   logic [LookupClients-1:0] lookup_mask_q;
   logic [LookupClients-1:0] lookup_masked;
   logic [LookupClients-1:0] lookup_candidates;
 
-  assign lookup_request = {add_lookup, notify_lookup, sched_lookup, check_lookup};
+  assign lookup_request = {direct_lookup, add_lookup, notify_lookup, sched_lookup, check_lookup};
   assign lookup_masked = lookup_request & lookup_mask_q;
   assign lookup_candidates = (lookup_masked != '0) ? lookup_masked : lookup_request;
   assign lookup_grant = lookup_candidates & (~lookup_candidates + 1'b1);
@@ -411,7 +449,9 @@ module scn_ni_out
   end
 
   always_comb begin
-    if (lookup_grant[3]) begin
+    if (lookup_grant[4]) begin
+      lookup.addr = direct_addr;
+    end else if (lookup_grant[3]) begin
       lookup.addr = add_addr;
     end else if (lookup_grant[2]) begin
       lookup.addr = notify_addr;
@@ -423,15 +463,21 @@ module scn_ni_out
   end
 
   // BANK PORT
-  // The notifier goes first, then the counter adds; a request waiting for ready keeps the port.
+  // The notifier goes first, then the counter adds, and the direct path and the source rows take turns.
+  // A request waiting for ready keeps the port.
   logic bank_held_q;
   logic bank_notify_q;
   logic bank_add_q;
+  logic bank_direct_q;
   logic bank_notify;
   logic bank_add;
+  logic bank_direct;
+  logic bank_turn_q;  // the direct path wins the next conflict with the source rows
 
   assign bank_notify = bank_held_q ? bank_notify_q : notify_bank_valid;
   assign bank_add = bank_held_q ? bank_add_q : (!notify_bank_valid && add_bank_valid);
+  assign bank_direct = bank_held_q ? bank_direct_q
+      : (!notify_bank_valid && !add_bank_valid && direct_bank_valid && (!source_bank_valid || bank_turn_q));
 
   always_comb begin
     bank_req.valid = source_bank_valid;
@@ -446,12 +492,17 @@ module scn_ni_out
       bank_req.valid = add_bank_valid;
       bank_req.bank  = add_bank;
       bank_req.req   = add_bank_req;
+    end else if (bank_direct) begin
+      bank_req.valid = direct_bank_valid;
+      bank_req.bank  = direct_bank;
+      bank_req.req   = direct_bank_req;
     end
   end
 
-  assign source_bank_ready = bank_req.ready && !bank_notify && !bank_add;
+  assign source_bank_ready = bank_req.ready && !bank_notify && !bank_add && !bank_direct;
   assign notify_bank_ready = bank_req.ready && bank_notify;
   assign add_bank_ready = bank_req.ready && bank_add;
+  assign direct_bank_ready = bank_req.ready && bank_direct;
   assign bank_rsp.ready = 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -459,10 +510,16 @@ module scn_ni_out
       bank_held_q   <= 1'b0;
       bank_notify_q <= 1'b0;
       bank_add_q    <= 1'b0;
+      bank_direct_q <= 1'b0;
+      bank_turn_q   <= 1'b0;
     end else begin
       bank_held_q   <= bank_req.valid && !bank_req.ready;
       bank_notify_q <= bank_notify;
       bank_add_q    <= bank_add;
+      bank_direct_q <= bank_direct;
+      if (bank_req.valid && bank_req.ready && direct_bank_valid && source_bank_valid) begin
+        bank_turn_q <= !bank_direct;
+      end
     end
   end
 
@@ -517,7 +574,7 @@ module scn_ni_out
       err.valid <= 1'b0;
     end else begin
       err.valid <= stale_valid || core_err_valid || table_err_valid || notify_err_valid || read_err_valid
-          || write_err_valid;
+          || write_err_valid || direct_err_valid;
     end
   end
 
@@ -532,8 +589,10 @@ module scn_ni_out
       err.report <= notify_err_report;
     end else if (read_err_valid) begin
       err.report <= read_err_report;
-    end else begin
+    end else if (write_err_valid) begin
       err.report <= write_err_report;
+    end else begin
+      err.report <= direct_err_report;
     end
   end
 
@@ -542,5 +601,6 @@ module scn_ni_out
   assign notify_err_ready = !stale_valid && !core_err_valid && !table_err_valid;
   assign read_err_ready = !stale_valid && !core_err_valid && !table_err_valid && !notify_err_valid;
   assign write_err_ready = read_err_ready && !read_err_valid;
+  assign direct_err_ready = write_err_ready && !write_err_valid;
 
 endmodule

@@ -1,7 +1,10 @@
-// DRAM-source transfers of the cache build: read bursts into a stream buffer, then WRITE packets.
+// DRAM-source transfers of the cache build: read bursts into a stream buffer, then WRITE packets or own-bank writes.
 module scn_ni_out_dma_read
   import scn_pkg::*;
-(
+#(
+    parameter logic [ReqTagW-1:0] WriteTag = '0,  // rtag of the direct row writes
+    parameter logic [ReqTagW-1:0] AddTag   = '0   // rtag of the direct counter adds
+) (
     input logic             clk_i,
     input logic             rst_ni,
     input logic [TileW-1:0] tile_id_i,
@@ -35,7 +38,23 @@ module scn_ni_out_dma_read
     // FAILED BURSTS
     output logic        err_valid_o,
     input  logic        err_ready_i,
-    output err_report_t err_report_o
+    output err_report_t err_report_o,
+
+    // DIRECT PATH TO THE OWN BANKS
+    output logic                      direct_lookup_o,
+    output logic        [ PaddrW-1:0] direct_lookup_addr_o,
+    input  logic                      direct_lookup_grant_i,
+    input  region_hit_t               direct_lookup_result_i,
+    output logic                      direct_bank_valid_o,
+    input  logic                      direct_bank_ready_i,
+    output logic        [  BankW-1:0] direct_bank_o,
+    output bank_req_t                 direct_bank_req_o,
+    input  logic                      direct_rsp_valid_i,
+    input  logic        [DmaTagW-1:0] direct_rsp_tag_i,
+    input  bank_resp_e                direct_rsp_resp_i,
+    output logic                      direct_err_valid_o,
+    input  logic                      direct_err_ready_i,
+    output err_report_t               direct_err_report_o
 );
 
   localparam int unsigned BurstRows = 16;  // 512 bytes
@@ -62,9 +81,15 @@ module scn_ni_out_dma_read
   // The burst issuer and the packet cutter each keep their own copy, so the issuer can run a whole
   // job ahead of the packets.
   typedef struct packed {
-    logic [RowAddrW-1:0] first_row;
-    logic [RowAddrW-1:0] last_row;
-    logic [DomainW-1:0]  owner;
+    logic [RowAddrW-1:0]   first_row;
+    logic [RowAddrW-1:0]   last_row;
+    logic [RowOffsetW-1:0] first_lane;
+    logic [RowOffsetW-1:0] last_lane;
+    logic [DomainW-1:0]    owner;
+    logic                  direct;
+    logic [PaddrW-1:0]     delta;
+    logic [PaddrW-1:0]     ack;
+    logic [XferSlotW-1:0]  slot;
   } issue_job_t;
 
   issue_job_t                 issue_jobs_q  [Jobs];
@@ -79,13 +104,15 @@ module scn_ni_out_dma_read
   logic                       issue_pop;
   logic                       cut_pop;
   logic       [   PaddrW-1:0] job_last_byte;
+  logic                       job_direct;
+  logic                       cut_push_job;
 
-  assign job_ready_o = (issue_count_q != JobCountW'(Jobs)) && (cut_count_q != JobCountW'(Jobs));
+  // A destination in the own window takes the direct path and never becomes packets.
+  assign job_direct = job_i.dest[TileBit] && (job_i.dest[TileBit-1:TileLsb] == tile_id_i);
+  assign job_ready_o = (issue_count_q != JobCountW'(Jobs)) && (job_direct || (cut_count_q != JobCountW'(Jobs)));
   assign job_push = job_valid_i && job_ready_o;
+  assign cut_push_job = job_push && !job_direct;
   assign job_last_byte = job_i.source + PaddrW'(job_i.size) - 1'b1;
-
-  logic unused_last_byte;
-  assign unused_last_byte = ^job_last_byte[RowOffsetW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -98,7 +125,9 @@ module scn_ni_out_dma_read
     end else begin
       if (job_push) begin
         issue_tail_q <= issue_tail_q + 1'b1;
-        cut_tail_q   <= cut_tail_q + 1'b1;
+      end
+      if (cut_push_job) begin
+        cut_tail_q <= cut_tail_q + 1'b1;
       end
       if (issue_pop) begin
         issue_head_q <= issue_head_q + 1'b1;
@@ -107,7 +136,7 @@ module scn_ni_out_dma_read
         cut_head_q <= cut_head_q + 1'b1;
       end
       issue_count_q <= issue_count_q + JobCountW'(job_push) - JobCountW'(issue_pop);
-      cut_count_q   <= cut_count_q + JobCountW'(job_push) - JobCountW'(cut_pop);
+      cut_count_q   <= cut_count_q + JobCountW'(cut_push_job) - JobCountW'(cut_pop);
     end
   end
 
@@ -116,28 +145,45 @@ module scn_ni_out_dma_read
       issue_jobs_q[issue_tail_q] <= '{
           first_row: job_i.source[PaddrW-1:RowOffsetW],
           last_row: job_last_byte[PaddrW-1:RowOffsetW],
-          owner: job_i.owner
+          first_lane: job_i.source[RowOffsetW-1:0],
+          last_lane: job_last_byte[RowOffsetW-1:0],
+          owner: job_i.owner,
+          direct: job_direct,
+          delta: job_i.dest - job_i.source,
+          ack: job_i.ack,
+          slot: job_i.slot
       };
+    end
+    if (cut_push_job) begin
       cut_jobs_q[cut_tail_q] <= job_i;
     end
   end
 
   // SEGMENTS
   // Burst tag t owns rows 16t to 16t+15 of the stream buffer from its AR until the feeder has read
-  // its last row, so a burst is asked for only with room for all its beats.
+  // its last row, or for the direct path until its add, so a burst is asked for only with room for
+  // all its beats. Tags free out of order, and the lowest free one goes next.
   logic       [NumDmaBursts-1:0] seg_busy_q;
+  logic       [NumDmaBursts-1:0] seg_direct_q;
   logic       [NumDmaBursts-1:0] seg_error_q;
-  logic       [ BurstCountW-1:0] seg_rows_q      [NumDmaBursts];
-  logic       [ BurstCountW-1:0] seg_beats_q     [NumDmaBursts];
-  logic       [    RowAddrW-1:0] seg_addr_q      [NumDmaBursts];
-  logic       [     DomainW-1:0] seg_owner_q     [NumDmaBursts];
+  logic       [ BurstCountW-1:0] seg_rows_q       [NumDmaBursts];
+  logic       [ BurstCountW-1:0] seg_beats_q      [NumDmaBursts];
+  logic       [    RowAddrW-1:0] seg_addr_q       [NumDmaBursts];
+  logic       [     DomainW-1:0] seg_owner_q      [NumDmaBursts];
   logic       [  StreamRows-1:0] row_poison_q;
 
   // BURST ISSUER
   issue_job_t                    issue_job;
   logic                          issue_started_q;
   logic       [    RowAddrW-1:0] issue_row_q;
-  logic       [     DmaTagW-1:0] issue_tag_q;
+  logic       [     DmaTagW-1:0] issue_tag;
+  logic       [     DmaTagW-1:0] first_free;
+  logic       [NumDmaBursts-1:0] free_first;
+  logic                          ar_waiting_q;
+  logic       [     DmaTagW-1:0] ar_tag_q;
+  logic                          release_hold;
+  logic                          direct_release_q;
+  logic       [   XferSlotW-1:0] direct_slot_q;
   logic       [    RowAddrW-1:0] issue_row;
   logic       [    RowAddrW-1:0] rows_to_end;
   logic       [ BurstCountW-1:0] seg_room;
@@ -152,21 +198,44 @@ module scn_ni_out_dma_read
   assign burst_last = (rows_to_end < RowAddrW'(seg_room));
   assign burst_rows = burst_last ? BurstCountW'(rows_to_end) + 1'b1 : seg_room;
 
-  assign ar_valid_o = (issue_count_q != '0) && !seg_busy_q[issue_tag_q];
+  assign free_first = ~seg_busy_q & (seg_busy_q + 1'b1);
+
+  always_comb begin
+    first_free = '0;
+    for (int tag = 0; tag < NumDmaBursts; tag++) begin
+      if (free_first[tag]) begin
+        first_free |= DmaTagW'(tag);
+      end
+    end
+  end
+
+  // A waiting AR keeps its tag, although a lower one may free meanwhile.
+  assign issue_tag = ar_waiting_q ? ar_tag_q : first_free;
+
+  // The last burst of a direct transfer releases its slot, so it waits while an earlier release does.
+  assign release_hold = issue_job.direct && burst_last && direct_release_q;
+
+  assign ar_valid_o = (issue_count_q != '0) && (seg_busy_q != '1) && !release_hold;
   assign ar_addr_o = {issue_row, {RowOffsetW{1'b0}}};
   assign ar_len_o = AxiLenW'(burst_rows - 1'b1);
-  assign ar_tag_o = issue_tag_q;
+  assign ar_tag_o = issue_tag;
   assign burst_fire = ar_valid_o && ar_ready_i;
   assign issue_pop = burst_fire && burst_last;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       issue_started_q <= 1'b0;
-      issue_tag_q     <= '0;
-    end else if (burst_fire) begin
-      issue_started_q <= !burst_last;
-      issue_tag_q     <= issue_tag_q + 1'b1;
+      ar_waiting_q    <= 1'b0;
+    end else begin
+      ar_waiting_q <= ar_valid_o && !ar_ready_i;
+      if (burst_fire) begin
+        issue_started_q <= !burst_last;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ar_tag_q <= issue_tag;
   end
 
   always_ff @(posedge clk_i) begin
@@ -175,10 +244,36 @@ module scn_ni_out_dma_read
     end
   end
 
+  // PACKET SEGMENTS
+  // Tags of packet bursts in the order they were asked for, which is the order of their rows.
+  logic               packet_push;
+  logic               packet_pop;
+  logic               packet_valid;
+  logic [DmaTagW-1:0] feed_tag;
+
+  assign packet_push = burst_fire && !issue_job.direct;
+
+  scn_ni_out_tag_fifo u_packet_tags (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (packet_push),
+      .tag_i  (issue_tag),
+      .pop_i  (packet_pop),
+      .valid_o(packet_valid),
+      .tag_o  (feed_tag)
+  );
+
   // READ DATA
   // Beats always sink: the segment was reserved at the burst's AR.
-  logic [  DmaTagW-1:0] feed_tag_q;
   logic [BurstRowW-1:0] feed_index_q;
+  logic                 feed_want;
+  logic                 direct_read;
+  logic [  StreamW-1:0] direct_row;
+  logic                 direct_grant;
+  logic                 direct_poison_q;
+  logic                 turn_q;  // the direct path wins the next conflict
+  logic                 direct_free;
+  logic [  DmaTagW-1:0] direct_free_tag;
   logic [  StreamW-1:0] feed_row;
   logic                 feed_available;
   logic                 feed_seg_end;
@@ -199,8 +294,8 @@ module scn_ni_out_dma_read
       .Width(RowW)
   ) u_stream (
       .clk_i  (clk_i),
-      .re_i   (feed_read),
-      .raddr_i(feed_row),
+      .re_i   (feed_read || direct_grant),
+      .raddr_i(direct_grant ? direct_row : feed_row),
       .rdata_o(stream_data),
       .we_i   (r_valid_i),
       .waddr_i(write_row),
@@ -208,19 +303,38 @@ module scn_ni_out_dma_read
   );
 
   // FEEDER
-  assign feed_row = {feed_tag_q, feed_index_q};
-  assign feed_available = seg_busy_q[feed_tag_q]
-      && (seg_beats_q[feed_tag_q] > BurstCountW'(feed_index_q));
-  assign feed_seg_end = (BurstCountW'(feed_index_q) == seg_rows_q[feed_tag_q] - 1'b1);
+  assign feed_row = {feed_tag, feed_index_q};
+  assign feed_available = packet_valid && (seg_beats_q[feed_tag] > BurstCountW'(feed_index_q));
+  assign feed_seg_end = (BurstCountW'(feed_index_q) == seg_rows_q[feed_tag] - 1'b1);
+  assign packet_pop = feed_read && feed_seg_end;
 
   // A failed burst is logged once, as the feeder reads its last row.
-  assign feed_report = feed_available && feed_seg_end && seg_error_q[feed_tag_q] && !feed_reported_q;
+  assign feed_report = feed_available && feed_seg_end && seg_error_q[feed_tag] && !feed_reported_q;
   assign err_valid_o = feed_report;
-  assign feed_read = feed_available && feed_space && (!feed_report || err_ready_i);
+  assign feed_want = feed_available && feed_space && (!feed_report || err_ready_i);
+
+  // The feeder and the direct path share the read port and take turns when both ask.
+  assign direct_grant = direct_read && (!feed_want || turn_q);
+  assign feed_read = feed_want && !direct_grant;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      feed_tag_q      <= '0;
+      turn_q <= 1'b0;
+    end else begin
+      if (feed_want && direct_read) begin
+        turn_q <= !turn_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (direct_grant) begin
+      direct_poison_q <= row_poison_q[direct_row];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       feed_index_q    <= '0;
       feed_reported_q <= 1'b0;
       read_pending_q  <= 1'b0;
@@ -229,7 +343,6 @@ module scn_ni_out_dma_read
       if (feed_read) begin
         feed_reported_q <= 1'b0;
         if (feed_seg_end) begin
-          feed_tag_q   <= feed_tag_q + 1'b1;
           feed_index_q <= '0;
         end else begin
           feed_index_q <= feed_index_q + 1'b1;
@@ -248,8 +361,8 @@ module scn_ni_out_dma_read
 
   always_comb begin
     err_report_o.cls    = ErrLocalAccess;
-    err_report_o.addr   = {seg_addr_q[feed_tag_q], {RowOffsetW{1'b0}}};
-    err_report_o.source = report_source(ReqNiOut, tile_id_i, seg_owner_q[feed_tag_q]);
+    err_report_o.addr   = {seg_addr_q[feed_tag], {RowOffsetW{1'b0}}};
+    err_report_o.source = report_source(ReqNiOut, tile_id_i, seg_owner_q[feed_tag]);
   end
 
   // SEGMENT STATE
@@ -258,21 +371,25 @@ module scn_ni_out_dma_read
       seg_busy_q <= '0;
     end else begin
       if (burst_fire) begin
-        seg_busy_q[issue_tag_q] <= 1'b1;
+        seg_busy_q[issue_tag] <= 1'b1;
       end
-      if (feed_read && feed_seg_end) begin
-        seg_busy_q[feed_tag_q] <= 1'b0;
+      if (packet_pop) begin
+        seg_busy_q[feed_tag] <= 1'b0;
+      end
+      if (direct_free) begin
+        seg_busy_q[direct_free_tag] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (burst_fire) begin
-      seg_rows_q[issue_tag_q]  <= burst_rows;
-      seg_beats_q[issue_tag_q] <= '0;
-      seg_error_q[issue_tag_q] <= 1'b0;
-      seg_addr_q[issue_tag_q]  <= issue_row;
-      seg_owner_q[issue_tag_q] <= issue_job.owner;
+      seg_rows_q[issue_tag]   <= burst_rows;
+      seg_beats_q[issue_tag]  <= '0;
+      seg_error_q[issue_tag]  <= 1'b0;
+      seg_addr_q[issue_tag]   <= issue_row;
+      seg_owner_q[issue_tag]  <= issue_job.owner;
+      seg_direct_q[issue_tag] <= issue_job.direct;
     end
     if (r_valid_i) begin
       seg_beats_q[r_tag_i] <= seg_beats_q[r_tag_i] + 1'b1;
@@ -282,6 +399,50 @@ module scn_ni_out_dma_read
       end
     end
   end
+
+  // DIRECT PATH
+  scn_ni_out_dma_direct #(
+      .BurstRows(BurstRows),
+      .WriteTag (WriteTag),
+      .AddTag   (AddTag)
+  ) u_direct (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .start_i           (burst_fire && issue_job.direct),
+      .start_tag_i       (issue_tag),
+      .start_row_i       (issue_row),
+      .start_rows_i      (burst_rows),
+      .start_first_lane_i(issue_started_q ? RowOffsetW'(0) : issue_job.first_lane),
+      .start_last_lane_i (burst_last ? issue_job.last_lane : RowOffsetW'(RowBytes - 1)),
+      .start_delta_i     (issue_job.delta),
+      .start_owner_i     (issue_job.owner),
+      .start_ack_i       (issue_job.ack),
+      .r_valid_i         (r_valid_i && seg_direct_q[r_tag_i]),
+      .r_tag_i           (r_tag_i),
+      .r_error_i         (r_error_i),
+      .read_o            (direct_read),
+      .read_row_o        (direct_row),
+      .read_grant_i      (direct_grant),
+      .read_data_i       (stream_data),
+      .read_poison_i     (direct_poison_q),
+      .free_o            (direct_free),
+      .free_tag_o        (direct_free_tag),
+      .lookup_o          (direct_lookup_o),
+      .lookup_addr_o     (direct_lookup_addr_o),
+      .lookup_grant_i    (direct_lookup_grant_i),
+      .lookup_result_i   (direct_lookup_result_i),
+      .bank_valid_o      (direct_bank_valid_o),
+      .bank_ready_i      (direct_bank_ready_i),
+      .bank_o            (direct_bank_o),
+      .bank_req_o        (direct_bank_req_o),
+      .rsp_valid_i       (direct_rsp_valid_i),
+      .rsp_tag_i         (direct_rsp_tag_i),
+      .rsp_resp_i        (direct_rsp_resp_i),
+      .err_valid_o       (direct_err_valid_o),
+      .err_ready_i       (direct_err_ready_i),
+      .err_report_o      (direct_err_report_o)
+  );
 
   // ROW QUEUE
   // Four entries keep one row a cycle flowing past the read latency of the stream buffer.
@@ -447,20 +608,39 @@ module scn_ni_out_dma_read
   );
 
   // RELEASE
-  // The slot frees when the last packet of its transfer has left.
+  // A packet transfer's slot frees when its last packet has left, a direct one's when its last burst
+  // has been asked for. The direct release waits in its own register while the output holds one.
+  logic direct_release_move;
+
+  assign direct_release_move = direct_release_q && !(head_pop && head.last)
+      && (!release_valid_o || release_ready_i);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      release_valid_o <= 1'b0;
-    end else if (head_pop && head.last) begin
-      release_valid_o <= 1'b1;
-    end else if (release_ready_i) begin
-      release_valid_o <= 1'b0;
+      release_valid_o  <= 1'b0;
+      direct_release_q <= 1'b0;
+    end else begin
+      if ((head_pop && head.last) || direct_release_move) begin
+        release_valid_o <= 1'b1;
+      end else if (release_ready_i) begin
+        release_valid_o <= 1'b0;
+      end
+      if (burst_fire && burst_last && issue_job.direct) begin
+        direct_release_q <= 1'b1;
+      end else if (direct_release_move) begin
+        direct_release_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (head_pop && head.last) begin
       release_slot_o <= head.slot;
+    end else if (direct_release_move) begin
+      release_slot_o <= direct_slot_q;
+    end
+    if (burst_fire && burst_last && issue_job.direct) begin
+      direct_slot_q <= issue_job.slot;
     end
   end
 

@@ -48,7 +48,6 @@ module scn_ni_out_dma_write
 
   localparam int unsigned LaneW = RowOffsetW;
   localparam int unsigned SpanW = PacketLenW + 1;
-  localparam int unsigned CountW = $clog2(NumDmaBursts + 1);
 
   // BURSTS IN FLIGHT
   logic [NumDmaBursts-1:0] busy_q;
@@ -159,36 +158,19 @@ module scn_ni_out_dma_write
 
   // RESPONSES
   // Bursts queue for their counter add in the order of their BRESP; a tag stays busy until its add.
-  logic [DmaTagW-1:0] done_q       [NumDmaBursts];
-  logic [DmaTagW-1:0] done_head_q;
-  logic [DmaTagW-1:0] done_tail_q;
-  logic [ CountW-1:0] done_count_q;
+  logic               done_valid;
   logic               done_pop;
   logic [DmaTagW-1:0] tag;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      done_head_q  <= '0;
-      done_tail_q  <= '0;
-      done_count_q <= '0;
-    end else begin
-      if (b_valid_i) begin
-        done_tail_q <= done_tail_q + 1'b1;
-      end
-      if (done_pop) begin
-        done_head_q <= done_head_q + 1'b1;
-      end
-      done_count_q <= done_count_q + CountW'(b_valid_i) - CountW'(done_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_valid_i) begin
-      done_q[done_tail_q] <= b_tag_i;
-    end
-  end
-
-  assign tag = done_q[done_head_q];
+  scn_ni_out_tag_fifo u_done (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (b_valid_i),
+      .tag_i  (b_tag_i),
+      .pop_i  (done_pop),
+      .valid_o(done_valid),
+      .tag_o  (tag)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -220,126 +202,34 @@ module scn_ni_out_dma_write
   end
 
   // COUNTER ADDS
-  typedef enum logic [1:0] {
-    AddIdle,
-    AddReport,
-    AddLookup,
-    AddIssue
-  } add_state_e;
-
-  add_state_e              add_state_q;
-  logic                    allowed;
-  logic                    allowed_q;
-  logic       [  WayW-1:0] way_q;
-  logic                    failure;
-  logic       [  RowW-1:0] add_data;
-  logic       [PaddrW-1:0] ack;
-  logic                    no_ack;
-
-  assign ack = ack_q[tag];
-  assign no_ack = (ack == '0);
-  assign failure = failed_q[tag] || mem_error_q[tag];
-
-  assign lookup_o = (add_state_q == AddLookup);
-  assign lookup_addr_o = ack;
-
-  scn_ni_out_permit u_permit (
-      .tile_id_i(tile_id_i),
-      .addr_i   (ack),
-      .domain_i (owner_q[tag]),
-      .write_i  (1'b1),
-      .dram_i   (1'b0),
-      .result_i (lookup_result_i),
-      .allowed_o(allowed)
+  scn_ni_out_counter_add #(
+      .BytesW(PacketLenW + 1),
+      .AddTag(AddTag)
+  ) u_add (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .valid_i        (done_valid),
+      .done_o         (done_pop),
+      .ack_i          (ack_q[tag]),
+      .owner_i        (owner_q[tag]),
+      .bytes_i        ((PacketLenW + 1)'(length_q[tag]) + 1'b1),
+      .failure_i      (failed_q[tag] || mem_error_q[tag]),
+      .memory_error_i (mem_error_q[tag]),
+      .memory_addr_i  (addr_q[tag]),
+      .refused_i      (1'b0),
+      .refused_addr_i ('0),
+      .lookup_o       (lookup_o),
+      .lookup_addr_o  (lookup_addr_o),
+      .lookup_grant_i (lookup_grant_i),
+      .lookup_result_i(lookup_result_i),
+      .bank_valid_o   (bank_valid_o),
+      .bank_ready_i   (bank_ready_i),
+      .bank_o         (bank_o),
+      .bank_req_o     (bank_req_o),
+      .err_valid_o    (err_valid_o),
+      .err_ready_i    (err_ready_i),
+      .err_report_o   (err_report_o)
   );
-
-  always_comb begin
-    add_data = '0;
-    if (failure) begin
-      add_data[CounterSetWord*WordW] = 1'b1;
-    end else begin
-      add_data[CounterValueWord*WordW+:WordW] = WordW'(length_q[tag]) + WordW'(1);
-    end
-  end
-
-  assign bank_valid_o = (add_state_q == AddIssue) && allowed_q;
-  assign bank_o = ack[BankLsb+:BankW];
-
-  always_comb begin
-    bank_req_o          = '0;
-    bank_req_o.op       = BopAckAdd;
-    bank_req_o.cached   = 1'b0;
-    bank_req_o.way      = way_q;
-    bank_req_o.tag      = ack[TileBit-1:TagLsb];
-    bank_req_o.bank_set = ack[SetLsb+BankW+:BankSetW];
-    bank_req_o.row      = 1'b0;
-    bank_req_o.owner    = owner_q[tag];
-    bank_req_o.strb     = RowBytes'({(WordW / 8) {1'b1}});
-    bank_req_o.data     = add_data;
-    bank_req_o.rtag     = AddTag;
-  end
-
-  // A memory error is logged at the burst's address; a counter the domain may not write at the ack address.
-  assign err_valid_o = (add_state_q == AddReport) || ((add_state_q == AddIssue) && !allowed_q);
-
-  always_comb begin
-    err_report_o.source = report_source(ReqNiOut, tile_id_i, owner_q[tag]);
-    if (add_state_q == AddReport) begin
-      err_report_o.cls  = ErrLocalAccess;
-      err_report_o.addr = addr_q[tag];
-    end else begin
-      err_report_o.cls  = ErrReplyDropped;
-      err_report_o.addr = ack;
-    end
-  end
-
-  always_comb begin
-    done_pop = 1'b0;
-    unique case (add_state_q)
-      AddIdle:   done_pop = (done_count_q != '0) && !mem_error_q[tag] && no_ack;
-      AddReport: done_pop = err_ready_i && no_ack;
-      AddIssue:  done_pop = allowed_q ? bank_ready_i : err_ready_i;
-      default:   done_pop = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      add_state_q <= AddIdle;
-    end else begin
-      unique case (add_state_q)
-        AddIdle: begin
-          if ((done_count_q != '0) && mem_error_q[tag]) begin
-            add_state_q <= AddReport;
-          end else if ((done_count_q != '0) && !no_ack) begin
-            add_state_q <= AddLookup;
-          end
-        end
-        AddReport: begin
-          if (err_ready_i) begin
-            add_state_q <= no_ack ? AddIdle : AddLookup;
-          end
-        end
-        AddLookup: begin
-          if (lookup_grant_i) begin
-            add_state_q <= AddIssue;
-          end
-        end
-        AddIssue: begin
-          if (done_pop) begin
-            add_state_q <= AddIdle;
-          end
-        end
-        default: add_state_q <= AddIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((add_state_q == AddLookup) && lookup_grant_i) begin
-      allowed_q <= allowed;
-      way_q     <= lookup_result_i.region.way;
-    end
-  end
 
 endmodule

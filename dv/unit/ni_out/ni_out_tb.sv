@@ -57,6 +57,7 @@ module ni_out_tb
     output logic [ DomainW-1:0] bank_req_owner,
     output logic [ ReqTagW-1:0] bank_req_rtag,
     output logic [    RowW-1:0] bank_req_data,
+    output logic [RowBytes-1:0] bank_req_strb,
     input  logic                bank_rsp_valid,
     output logic                bank_rsp_ready,
     input  logic [ ReqTagW-1:0] bank_rsp_rtag,
@@ -218,6 +219,7 @@ module ni_out_tb
   assign bank_req_owner = bank_req.req.owner;
   assign bank_req_rtag = bank_req.req.rtag;
   assign bank_req_data = bank_req.req.data;
+  assign bank_req_strb = bank_req.req.strb;
 
   assign bank_rsp.valid = bank_rsp_valid;
   assign bank_rsp_ready = bank_rsp.ready;

@@ -22,9 +22,13 @@ from tb_ni_out import (
 )
 
 ERR_LOCAL_ACCESS = 2
+ERR_REMOTE_ACCESS = 3
 ERR_REPLY_DROPPED = 4
+OP_WRITE = 1
 OP_ACK_ADD = 2
 DMA_BIT = 6
+DIRECT_BIT = 5
+BRSP_ERROR = 1
 DRAM = 0x40000000  # a 1 GiB cacheable region
 MEMORY_LATENCY = 150
 
@@ -45,6 +49,12 @@ class DmaBench(Bench):
         self.adds_expected = Counter()
         self.adds_seen = Counter()
         self.dram_transfers = {}
+        self.direct = {}  # transfer -> {destination byte: value} still to land
+        self.refused_rows = set()  # destination rows whose direct writes the banks refuse
+        self.direct_writes = []  # (cycle, burst tag, destination row) of every direct write
+        self.r_log = []  # (cycle, tag, burst number) of every read beat
+        self.burst_of_tag = {}  # tag -> number of its burst in AR order
+        self.shuffle = False  # due bursts return in a fully random order
         self.max_reads = 0
         self.max_writes = 0
         self.ar_log = []
@@ -61,7 +71,7 @@ class DmaBench(Bench):
 
     def busy(self):
         return (super().busy() or bool(self.reads or self.writes or self.responses or self.dram_transfers)
-                or self.adds_expected != self.adds_seen)
+                or any(self.direct.values()) or self.adds_expected != self.adds_seen)
 
     # COMMANDS
     def accept_command(self, command):
@@ -77,10 +87,41 @@ class DmaBench(Bench):
                 self.errors_expected.append((ERR_LOCAL_ACCESS, addr, err_source(TILE, owner)))
         if tile_of(dest) is None and ident in self.transfers:
             self.dram_transfers[ident] = self.transfers.pop(ident)
+        if tile_of(source) is None and tile_of(dest) == TILE and not result.refused:
+            self.transfers.pop(ident, None)
+            self.expect_direct(ident, result.bursts, size, source, dest, ack, owner)
+
+    def expect_direct(self, ident, bursts, size, source, dest, ack, owner):
+        """Own-tile destination: the bytes each burst writes through the bank port, and one add per burst."""
+        landing = {}
+        for addr, rows in bursts:
+            first = max(addr, source)
+            end = min(addr + 32 * rows, source + size)
+            bad = any(addr + 32 * row in self.memory.bad_rows for row in range(rows))
+            refused = False
+            for offset in range(first, end):
+                if (offset & ~31) in self.memory.bad_rows:
+                    continue
+                target = offset - source + dest
+                refused |= (target & ~31) in self.refused_rows
+                landing[target] = self.memory.read(offset, 1)[0]
+            if refused:
+                self.errors_expected.append((ERR_REMOTE_ACCESS, first - source + dest, err_source(TILE, owner)))
+            if ack and not self.model.allowed(ack, owner, write=True):
+                self.errors_expected.append((ERR_REPLY_DROPPED, ack, err_source(TILE, owner)))
+            elif ack:
+                failure = int(bad or refused)
+                self.adds_expected[(ack & ~63, 0 if failure else end - first, failure)] += 1
+        for target in [target for target in landing if (target & ~31) in self.refused_rows]:
+            del landing[target]
+        self.direct[ident] = landing
 
     # BANK PORT
     def bank_read(self):
         dut = self.dut
+        if int(dut.bank_req_op.value) == OP_WRITE:
+            self.direct_write()
+            return
         if int(dut.bank_req_op.value) != OP_ACK_ADD:
             super().bank_read()
             return
@@ -97,6 +138,35 @@ class DmaBench(Bench):
         failure = (data >> 64) & 1
         self.adds_seen[(addr, value, failure)] += 1
         self.banks.push(self.cycle, bank, int(dut.bank_req_rtag.value), BRSP_OKAY, 0)
+
+    def direct_write(self):
+        """A DRAM row written into the own scratchpad: its bytes must be still due from some direct transfer."""
+        dut = self.dut
+        bank = int(dut.bank_req_bank.value)
+        row = ((1 << 39) | (int(dut.bank_req_tag.value) << TAG_LSB) | (int(dut.bank_req_bank_set.value) << 9)
+               | (bank << 6) | (int(dut.bank_req_row.value) << 5))
+        rtag = int(dut.bank_req_rtag.value)
+        where = f"cycle {self.cycle}: direct write {row:#x}"
+        assert rtag >> DMA_BIT & 1 and rtag >> DIRECT_BIT & 1 and not rtag >> 7, f"{where}: rtag {rtag:#x}"
+        entry = self.model.lookup(row)
+        assert entry is not None and int(dut.bank_req_way.value) == entry.way, f"{where}: way"
+        assert int(dut.bank_req_owner.value) == OWNER, f"{where}: owner"
+        assert int(dut.bank_req_cached.value) == 0, f"{where}: cached"
+        strb = int(dut.bank_req_strb.value)
+        data = int(dut.bank_req_data.value)
+        assert strb, f"{where}: no strobe"
+        refused = row in self.refused_rows
+        self.direct_writes.append((self.cycle, self.burst_of_tag[rtag & 15], row))
+        for lane in range(32):
+            if not strb >> lane & 1:
+                continue
+            value = (data >> (8 * lane)) & 0xFF
+            owners = [ident for ident, landing in self.direct.items() if landing.get(row + lane) == value]
+            if refused:
+                continue
+            assert owners, f"{where}: byte {row + lane:#x} = {value:#x} is due from no transfer"
+            del self.direct[owners[0]][row + lane]
+        self.banks.push(self.cycle, bank, rtag, BRSP_ERROR if refused else BRSP_OKAY, 0)
 
     # MEMORY
     def sample(self, reply):
@@ -128,6 +198,7 @@ class DmaBench(Bench):
                           int(addr + 32 * k in self.memory.bad_rows)) for k in range(beats))
             self.reads[tag] = (cycle + self.latency, data)
             self.max_reads = max(self.max_reads, len(self.reads))
+            self.burst_of_tag[tag] = len(self.ar_log)
             self.ar_log.append((cycle, addr, beats))
 
         if int(dut.dma_aw_valid.value) and self.aw_ready_now:
@@ -153,7 +224,10 @@ class DmaBench(Bench):
         due = [tag for tag, (when, _) in self.reads.items() if when <= cycle]
         dut.dma_r_valid.value = 0
         if due and rng.random() < self.r_rate:
-            tag = rng.choice(due) if rng.random() < 0.3 else min(due, key=lambda t: self.reads[t][0])
+            if self.shuffle or rng.random() < 0.3:
+                tag = rng.choice(due)
+            else:
+                tag = min(due, key=lambda t: self.reads[t][0])
             _, beats = self.reads[tag]
             data, error = beats.popleft()
             dut.dma_r_valid.value = 1
@@ -161,6 +235,7 @@ class DmaBench(Bench):
             dut.dma_r_data.value = data
             dut.dma_r_error.value = error
             dut.dma_r_last.value = int(not beats)
+            self.r_log.append((cycle, tag, self.burst_of_tag[tag]))
             if not beats:
                 del self.reads[tag]
 
@@ -215,11 +290,14 @@ class DmaBench(Bench):
         await super().reset(cycles)
         self.dma_clear()
         self.dram_transfers = {}
+        self.direct = {}
         self.adds_expected = Counter()
         self.adds_seen = Counter()
 
     def check_dma(self):
         assert not self.dram_transfers, "DRAM-destination packets never written"
+        missing = {ident: len(landing) for ident, landing in self.direct.items() if landing}
+        assert not missing, f"direct bytes never written, per transfer: {missing}"
         assert self.adds_seen == self.adds_expected, (
             f"counter adds {sorted(self.adds_seen.items())} expected {sorted(self.adds_expected.items())}")
 
@@ -322,18 +400,63 @@ async def test_dram_bursts_in_flight(dut):
 
 @cocotb.test()
 async def test_dram_to_scratchpad_rate(dut):
-    """64 KiB from DRAM to the own scratchpad at a 150-cycle memory, payload bytes per cycle on the output."""
-    bench = await start_dma(dut, 34, out_ready=1.0, dma_ready=1.0, r_rate=1.0)
+    """64 KiB from DRAM to the own scratchpad at a 150-cycle memory, bytes per cycle from the first to the last
+    read beat, as the specification's figure counts them."""
+    bench = await start_dma(dut, 34, out_ready=1.0, dma_ready=1.0, r_rate=1.0, bank_ready=1.0)
     bench.command(65536, dram(0x20000), own(0x0000), own(0x7F00))
     await bench.run()
-    active = [entry for entry in bench.out_log if entry[1]]
-    first = [entry for entry in active if not entry[2]][0][0]
-    last = active[-1][0]
+    bench.check_errors()
+    bench.check_dma()
+    first, last = bench.r_log[0][0], bench.r_log[-1][0]
     rate = 65536 / (last - first + 1)
-    total = 65536 / (last - bench.command_cycles[0] + 1)
+    total = 65536 / (bench.cycle - bench.command_cycles[0] + 1)
     dut._log.info(f"DRAM to scratchpad, 64 KiB, {MEMORY_LATENCY}-cycle memory: {rate:.2f} B/cycle from first to "
-                  f"last data flit, {total:.2f} B/cycle from the command")
+                  f"last read beat, {total:.2f} B/cycle from the command to the last add")
+    assert not any(header.dest_tile == TILE for _, header, _ in bench.sent_packets), "a packet to the own tile"
     assert rate >= 28.0, f"{rate:.2f} B/cycle"
+
+
+@cocotb.test()
+async def test_dram_direct_out_of_order(dut):
+    """Bursts return in any order and interleave; each one's rows are written while earlier bursts are still
+    outstanding, at odd sizes and lane offsets, with bank and memory backpressure."""
+    bench = await start_dma(dut, 37, bank_ready=0.7, r_rate=0.8)
+    bench.shuffle = True
+    rng = bench.rng
+    for _ in range(12):
+        size = rng.choice([700, 1024, 2047, 3000, 4096, 5000])
+        source = dram(rng.randrange(1 << 20))
+        dest = own(rng.randrange(0x8000, 0x10000 - size))
+        bench.command(size, source, dest, own(0x7F00 + 64 * rng.randrange(4)))
+    await bench.run()
+    bench.check_errors()
+    bench.check_dma()
+    # A write ahead of an older burst's last beat shows that the buffer does not wait on issue order.
+    last_beat = {}
+    for cycle, _, burst in bench.r_log:
+        last_beat[burst] = cycle
+    ahead = sum(any(last_beat.get(older, 0) > cycle for older in range(burst))
+                for cycle, burst, _ in bench.direct_writes)
+    dut._log.info(f"{len(bench.direct_writes)} direct writes, {ahead} of them while an older burst still had "
+                  f"beats to come; at most {bench.max_reads} bursts in flight")
+    assert ahead, "no row written before an older burst returned"
+    assert bench.max_reads >= 8, f"at most {bench.max_reads} bursts in flight"
+
+
+@cocotb.test()
+async def test_dram_direct_refused_rows(dut):
+    """Direct writes that the banks refuse fail their burst: a failure add, one remote access error per burst,
+    and the other bursts credited."""
+    bench = await start_dma(dut, 38)
+    for offset in (0x8400, 0x9020, 0xA1E0):
+        bench.refused_rows.add(own(offset))
+    bench.command(8192, dram(0x3000), own(0x8000), own(0x7F00))
+    bench.command(1500, dram(0x7013), own(0x9C05), own(0x7F40))
+    await bench.run()
+    bench.check_errors()
+    bench.check_dma()
+    assert any(cls == ERR_REMOTE_ACCESS for cls, _, _ in bench.errors_seen), "no refusal logged"
+    assert any(failure for (_, _, failure) in bench.adds_seen), "no failure add"
 
 
 @cocotb.test()
