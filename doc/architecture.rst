@@ -417,10 +417,23 @@ incarnation of the tile that will receive the reply.
 In the cache build NI-out reaches DRAM through ``scn_dma_if``, whose memory side is the miss unit's AXI
 master (IDs 16 to 31). A transfer with a DRAM source leaves the round robin and goes to the burst reader
 (``scn_ni_out_dma_read``). It keeps up to 16 bursts of 512 bytes in flight into a 256-row stream buffer,
-one 16-row segment per burst tag, and asks for a burst only when its segment is free. A feeder passes the
-rows in order to a second packetizer, which sends WRITEs cut at 256-byte destination boundaries. A row
-shared by two packets stays queued for the second. DRAM data for the own scratchpad therefore lands through
-the loopback and NI-in like any WRITE. Transfers with a DRAM destination are packetized as usual, and the
+one 16-row segment per burst tag, and asks for a burst whenever a segment is free, taking the lowest free
+tag. For a destination on another tile a feeder passes the rows of the packet bursts, in the order they were
+asked for, to a second packetizer, which sends WRITEs cut at 256-byte destination boundaries. A row shared
+by two packets stays queued for the second.
+
+DRAM data for the own scratchpad never enters the link. The direct path (``scn_ni_out_dma_direct``) looks
+up the destination of each burst's first and last byte once, and then picks any burst with a row in,
+round robin over the tags, so bursts are written in the order they return. A picked row is read from the
+stream buffer into a four-entry queue, rotated to the destination lanes and written through NI-out's own
+bank port, as one write when source and destination share their lanes and as two otherwise. The feeder and
+the direct path share the buffer's read port and take turns when both ask, and on the bank port the direct
+writes take turns with the source rows of local transfers behind the notifier and the counter adds. Each
+burst counts its writes that are still unanswered, and when the last answer is in it queues for its
+counter add, which reuses the add rules of the DRAM destination. The burst's segment stays taken until its
+add is made, so a tag frees out of order. The 150-cycle memory keeps about ten bursts in flight for one
+beat a cycle, and a segment is held for roughly the latency, its 16 beats, the bank answer and the add,
+which the 16 segments cover. Transfers with a DRAM destination are packetized as usual, and the
 flits of a packet with a DRAM target are turned into one write burst (``scn_ni_out_dma_write``). After BRESP
 the packet's byte count is added to the local ack counter through NI-out's bank port. In the spm build the
 same packets go to the memory tile instead.
@@ -549,7 +562,8 @@ which keeps the capture multiplexers to one or a few inputs per class:
    * - network input
      - REMOTE_ACCESS, REPLY_DROPPED, STALE_REPLY, POISON, MALFORMED
    * - network output
-     - LOCAL_ACCESS (failed DRAM bursts), STALE_REPLY, TIMEOUT, COMMAND_REFUSED
+     - LOCAL_ACCESS (failed DRAM bursts), REMOTE_ACCESS (refused direct writes), REPLY_DROPPED (denied
+       counter adds), STALE_REPLY, TIMEOUT, COMMAND_REFUSED
    * - miss unit, reads and writes (two)
      - LOCAL_ACCESS
 
