@@ -251,7 +251,10 @@ def main():
         unmet.append(("branches", f"branch coverage {branches:.1f}% is below the {TARGET:.0f}% target"))
     unmet += [(ident, f"cover point {ident} missed") for ident, hit in results.items() if not hit]
     say()
-    failed = bool(missing or without)
+    unknown = sorted(set(shortfalls) - {"lines", "branches"} - set(results))
+    if unknown:
+        say(f"coverage: FAIL, {SHORTFALLS.name} lists {', '.join(unknown)}, which the test plan does not")
+    failed = bool(missing or without or unknown)
     for key, text in unmet:
         if key in shortfalls:
             say(f"UNMET: {text} (known issue: {shortfalls[key]})")
