@@ -261,7 +261,7 @@ def main():
         else:
             say(f"UNMET: {text}, and {SHORTFALLS.name} does not list it")
             failed = True
-    for key in sorted(set(shortfalls) - {key for key, _ in unmet}):
+    for key in sorted(set(shortfalls) - {key for key, _ in unmet} - set(unknown)):
         say(f"note: {SHORTFALLS.name} lists {key}, which is met now")
     report = merged / "report.txt"
     report.write_text("\n".join(out) + "\n\nLines not hit\n" + "".join(
