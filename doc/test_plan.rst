@@ -278,9 +278,11 @@ Core port
      - Kind
      - Status
    * - CP-1
-     - INCR bursts of 1 to 256 beats, WRAP of 2, 4, 8 and 16, every AxSIZE, unaligned starts, sparse strobes
+     - INCR bursts of 1 to 256 beats, WRAP of 2, 4, 8 and 16, every AxSIZE, unaligned starts, sparse strobes,
+       write beats with no strobe set
      - random
-     - exists, ``dv/unit/core_port/tb_core_port.py`` ``sizes_and_strobes``, ``wrap_bursts``;
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``sizes_and_strobes``, ``wrap_bursts``,
+       ``longest_bursts_and_empty_strobes``;
        ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts``, ``NarrowWrapAndStrobes``
    * - CP-2
      - FIXED bursts, 4 KiB crossings, illegal WRAP and AxSIZE answer SLVERR with no effect; exclusive
@@ -1173,8 +1175,10 @@ is reported as missed.
        ``scn_queue_checker.c_counter_to_queue``, ``scn_queue_checker.c_queue_to_scratchpad``,
        ``scn_queue_checker.c_queue_to_command``, ``scn_queue_checker.c_queue_to_counter``
    * - CV-2
-     - slot rule holding a grant
-     - none
+     - slot rule holding a grant: a head held by it while the bank could grant, the bank left idle by it, a
+       younger head held off behind it
+     - ``scn_xbar_bank_arbiter_checker.c_slot_rule_hold``, ``scn_xbar_bank_arbiter_checker.c_slot_rule_idle``,
+       ``scn_xbar_bank_arbiter_checker.c_slot_rule_hold_off``
    * - CV-3
      - the starvation bound reached
      - ``scn_xbar_bank_arbiter_checker.c_starvation_bound``
@@ -1182,18 +1186,48 @@ is reported as missed.
      - a nack with core ops in both T1 and X
      - ``scn_xbar_bank_arbiter_checker.c_nack_t1_and_x``
    * - CV-5
-     - nacks for each cause
-     - none
+     - nacks for each cause: no transfer slot, no follow-on entry, counter slot allocator lost, counter slot
+       busy, queue records pending, EVICTING line, secondary miss that cannot merge, no MSHR, allocation
+       blocked by reconfiguration, no victim, non-cacheable line already in an MSHR, non-cacheable store busy
+     - ``scn_tag_pipe_checker.c_nack_no_transfer_slot``, ``scn_tag_pipe_checker.c_nack_no_follow_entry``,
+       ``scn_tag_pipe_checker.c_nack_counter_allocator``, ``scn_tag_pipe_checker.c_nack_counter_busy``,
+       ``scn_tag_pipe_checker.c_nack_queue_records``, ``scn_tag_pipe_checker.c_nack_evicting``,
+       ``scn_tag_pipe_checker.c_nack_secondary_miss``, ``scn_tag_pipe_checker.c_nack_no_mshr``,
+       ``scn_tag_pipe_checker.c_nack_allocation_blocked``, ``scn_tag_pipe_checker.c_nack_no_victim``,
+       ``scn_tag_pipe_checker.c_nack_uncached_line``, ``scn_tag_pipe_checker.c_nack_uncached_store``
    * - CV-6
      - output FIFO full and credits at zero; flow-through from an empty FIFO
      - ``scn_data_bank_checker.c_fifo_full``, ``scn_xbar_bank_arbiter_checker.c_credits_zero``,
        ``scn_data_bank_checker.c_flow_through``
    * - CV-7
-     - forwarding from D2 and from D3; tag bypass from T2 and from D1
-     - none
+     - forwarding from D2 and from D3; tag bypass from T2, from D1 and from the tag write of the cycle before
+     - ``scn_data_bank_checker.c_forward_d2``, ``scn_data_bank_checker.c_forward_d3``,
+       ``scn_tag_pipe_checker.c_tag_bypass_t2``, ``scn_tag_pipe_checker.c_tag_bypass_d1``,
+       ``scn_tag_pipe_checker.c_tag_bypass_written``
    * - CV-8
-     - every burst type, length class and AxSIZE; zero-strobe beats; narrow beats at every lane
-     - none
+     - every burst type, length class (INCR of 1, 2 to 16, 17 to 255 and 256 beats, WRAP of 2, 4, 8 and 16)
+       and AxSIZE (0 to 5, above 5) on each channel; zero-strobe beats; narrow beats of every size at every
+       aligned lane since reset, on each channel
+     - ``scn_core_port_checker.c_read_fixed``, ``scn_core_port_checker.c_read_incr``,
+       ``scn_core_port_checker.c_read_wrap``, ``scn_core_port_checker.c_read_incr_single``,
+       ``scn_core_port_checker.c_read_incr_short``, ``scn_core_port_checker.c_read_incr_long``,
+       ``scn_core_port_checker.c_read_incr_longest``, ``scn_core_port_checker.c_read_wrap_2``,
+       ``scn_core_port_checker.c_read_wrap_4``, ``scn_core_port_checker.c_read_wrap_8``,
+       ``scn_core_port_checker.c_read_wrap_16``, ``scn_core_port_checker.c_read_size_0``,
+       ``scn_core_port_checker.c_read_size_1``, ``scn_core_port_checker.c_read_size_2``,
+       ``scn_core_port_checker.c_read_size_3``, ``scn_core_port_checker.c_read_size_4``,
+       ``scn_core_port_checker.c_read_size_5``, ``scn_core_port_checker.c_read_size_over``,
+       ``scn_core_port_checker.c_write_fixed``, ``scn_core_port_checker.c_write_incr``,
+       ``scn_core_port_checker.c_write_wrap``, ``scn_core_port_checker.c_write_incr_single``,
+       ``scn_core_port_checker.c_write_incr_short``, ``scn_core_port_checker.c_write_incr_long``,
+       ``scn_core_port_checker.c_write_incr_longest``, ``scn_core_port_checker.c_write_wrap_2``,
+       ``scn_core_port_checker.c_write_wrap_4``, ``scn_core_port_checker.c_write_wrap_8``,
+       ``scn_core_port_checker.c_write_wrap_16``, ``scn_core_port_checker.c_write_size_0``,
+       ``scn_core_port_checker.c_write_size_1``, ``scn_core_port_checker.c_write_size_2``,
+       ``scn_core_port_checker.c_write_size_3``, ``scn_core_port_checker.c_write_size_4``,
+       ``scn_core_port_checker.c_write_size_5``, ``scn_core_port_checker.c_write_size_over``,
+       ``scn_core_port_checker.c_write_zero_strobe``, ``scn_core_port_checker.c_read_narrow_lanes``,
+       ``scn_core_port_checker.c_write_narrow_lanes``
    * - CV-9
      - every error class logged; two classes in one cycle
      - ``scn_err_log_checker.c_ecc_corrected``, ``scn_err_log_checker.c_ecc_uncorrected``,
@@ -1204,8 +1238,18 @@ is reported as missed.
        ``scn_err_log_checker.c_fire_overflow``, ``scn_err_log_checker.c_command_refused``,
        ``scn_err_log_checker.c_two_classes``
    * - CV-10
-     - every opcode in both directions, with and without the core flag; failure replies
-     - none
+     - every opcode in both directions, with and without the core flag; failure replies; counted at the head
+       flit of an unpoisoned packet where NI-out and NI-in send and where NI-in receives
+     - ``scn_ni_out_checker.c_sent_write``, ``scn_ni_out_checker.c_sent_write_core``,
+       ``scn_ni_out_checker.c_sent_read``, ``scn_ni_out_checker.c_sent_read_core``,
+       ``scn_ni_in_checker.c_sent_ack``, ``scn_ni_in_checker.c_sent_ack_core``,
+       ``scn_ni_in_checker.c_sent_rdata``, ``scn_ni_in_checker.c_sent_rdata_core``,
+       ``scn_ni_in_checker.c_received_write``, ``scn_ni_in_checker.c_received_write_core``,
+       ``scn_ni_in_checker.c_received_read``, ``scn_ni_in_checker.c_received_read_core``,
+       ``scn_ni_in_checker.c_received_ack``, ``scn_ni_in_checker.c_received_ack_core``,
+       ``scn_ni_in_checker.c_received_rdata``, ``scn_ni_in_checker.c_received_rdata_core``,
+       ``scn_ni_in_checker.c_sent_ack_failure``, ``scn_ni_in_checker.c_sent_rdata_failure``,
+       ``scn_ni_in_checker.c_received_ack_failure``, ``scn_ni_in_checker.c_received_rdata_failure``
    * - CV-11
      - poison on the head, on a middle flit and on the tail
      - ``scn_noc_if_checker.c_poison_head``, ``scn_noc_if_checker.c_poison_middle``,
@@ -1219,8 +1263,10 @@ is reported as missed.
        ``scn_queue_checker.c_size_code_4``, ``scn_queue_checker.c_size_code_5``,
        ``scn_queue_checker.c_size_code_6``
    * - CV-13
-     - counter crossing by ACK, by store, by both in one cycle
-     - none
+     - counter crossing by ACK, by store, by both in one cycle (an ACK and a core store added to one counter
+       back to back, one of them crossing)
+     - ``scn_data_bank_checker.c_crossing_by_ack``, ``scn_data_bank_checker.c_crossing_by_store``,
+       ``scn_data_bank_checker.c_crossing_ack_and_store``
    * - CV-14
      - pending-fire saturation
      - ``scn_event_checker.c_pending_saturated``
@@ -1228,8 +1274,9 @@ is reported as missed.
      - all 64 counter slots and all 64 transfer slots in use
      - ``scn_event_checker.c_all_counter_slots``, ``scn_event_checker.c_all_transfer_slots``
    * - CV-16
-     - every one of the 128 incarnation table entries used as a stamp
-     - none
+     - every one of the 128 incarnation table entries used as a stamp, counted at the table's read ports since
+       reset; the own entry counts as used, because the own INCARNATION stands for it
+     - ``scn_csr_checker.c_all_stamps``
 
 Protocol model counterexamples
 ==============================

@@ -46,7 +46,16 @@ module scn_core_port_checker
     input logic             stamp_carried,
     input logic [TileW-1:0] stamp_tile,
     input logic             inc_read_o,
-    input logic [TileW-1:0] inc_read_tile_o
+    input logic [TileW-1:0] inc_read_tile_o,
+
+    // Cover points only
+    input logic              issue,
+    input logic              beat_bad_q,
+    // Only the offset in the row is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PaddrW-1:0] beat_addr_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [       2:0] beat_size_q
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -217,6 +226,119 @@ module scn_core_port_checker
   ) && ($past(
       inc_read_tile_o
   ) == stamp_tile));
+
+  // COVER POINTS
+  // Burst types, length classes and sizes at the address handshake
+  c_read_fixed :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd0));
+  c_read_incr :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd1));
+  c_read_wrap :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd2));
+  c_read_incr_single :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd1) && (s_axi_arlen == 8'd0));
+  c_read_incr_short :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd1) && (s_axi_arlen inside {[8'd1 : 8'd15]}));
+  c_read_incr_long :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd1) && (s_axi_arlen inside {[8'd16 : 8'd254]}));
+  c_read_incr_longest :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd1) && (s_axi_arlen == 8'd255));
+  c_read_wrap_2 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd2) && (s_axi_arlen == 8'd1));
+  c_read_wrap_4 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd2) && (s_axi_arlen == 8'd3));
+  c_read_wrap_8 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd2) && (s_axi_arlen == 8'd7));
+  c_read_wrap_16 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arburst == 2'd2) && (s_axi_arlen == 8'd15));
+  c_read_size_0 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize == 3'd0));
+  c_read_size_1 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize == 3'd1));
+  c_read_size_2 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize == 3'd2));
+  c_read_size_3 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize == 3'd3));
+  c_read_size_4 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize == 3'd4));
+  c_read_size_5 :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize == 3'd5));
+  c_read_size_over :
+  cover property (@(posedge clk_i) disable iff (!live) ar_fire && (s_axi_arsize > 3'd5));
+  c_write_fixed :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd0));
+  c_write_incr :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd1));
+  c_write_wrap :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd2));
+  c_write_incr_single :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd1) && (s_axi_awlen == 8'd0));
+  c_write_incr_short :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd1) && (s_axi_awlen inside {[8'd1 : 8'd15]}));
+  c_write_incr_long :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd1) && (s_axi_awlen inside {[8'd16 : 8'd254]}));
+  c_write_incr_longest :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd1) && (s_axi_awlen == 8'd255));
+  c_write_wrap_2 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd2) && (s_axi_awlen == 8'd1));
+  c_write_wrap_4 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd2) && (s_axi_awlen == 8'd3));
+  c_write_wrap_8 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd2) && (s_axi_awlen == 8'd7));
+  c_write_wrap_16 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awburst == 2'd2) && (s_axi_awlen == 8'd15));
+  c_write_size_0 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize == 3'd0));
+  c_write_size_1 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize == 3'd1));
+  c_write_size_2 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize == 3'd2));
+  c_write_size_3 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize == 3'd3));
+  c_write_size_4 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize == 3'd4));
+  c_write_size_5 :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize == 3'd5));
+  c_write_size_over :
+  cover property (@(posedge clk_i) disable iff (!live) aw_fire && (s_axi_awsize > 3'd5));
+
+  c_write_zero_strobe :
+  cover property (@(posedge clk_i) disable iff (!live) w_fire && (s_axi_wstrb == '0));
+
+  // Narrow beats at every aligned position of every size below the bus width, since reset
+  localparam int unsigned NarrowSizes = 5;
+  localparam int unsigned Lanes = AxiStrbW;
+
+  logic [NarrowSizes-1:0][Lanes-1:0] read_lanes_q;
+  logic [NarrowSizes-1:0][Lanes-1:0] write_lanes_q;
+  logic [NarrowSizes-1:0][Lanes-1:0] all_lanes;
+  logic [NarrowSizes-1:0][Lanes-1:0] beat_position;
+
+  always_comb begin
+    for (int size = 0; size < NarrowSizes; size++) begin
+      all_lanes[size] = Lanes'((64'd1 << (Lanes >> size)) - 64'd1);
+      beat_position[size] = '0;
+      if (issue && !beat_bad_q && (beat_size_q == 3'(size))) begin
+        beat_position[size][beat_addr_q[$clog2(Lanes)-1:0]>>size] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_lanes_q  <= '0;
+      write_lanes_q <= '0;
+    end else if (beat_write_q) begin
+      write_lanes_q <= write_lanes_q | beat_position;
+    end else begin
+      read_lanes_q <= read_lanes_q | beat_position;
+    end
+  end
+
+  c_read_narrow_lanes :
+  cover property (@(posedge clk_i) disable iff (!live) read_lanes_q == all_lanes);
+  c_write_narrow_lanes :
+  cover property (@(posedge clk_i) disable iff (!live) write_lanes_q == all_lanes);
 
 endmodule
 

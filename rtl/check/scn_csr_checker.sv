@@ -24,7 +24,15 @@ module scn_csr_checker
     input logic [NumErrClasses-1:0] err_status,
     input logic [NumErrClasses-1:0] err_irq_enable_q,
     input logic                     irq_enable_q,
-    input logic                     irq_o
+    input logic                     irq_o,
+
+    // Cover points only
+    input logic [TileW-1:0] tile_id_i,
+    input logic [TileW-1:0] inc_read_tile_i,
+    input logic             inc_follow_read_i,
+    input logic [TileW-1:0] inc_follow_tile_i,
+    input logic             inc_core_read_i,
+    input logic [TileW-1:0] inc_core_tile_i
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -98,28 +106,61 @@ module scn_csr_checker
   assert property (@(posedge clk_i) disable iff (!checks_on)
       irq_o == (irq_enable_q && |(err_status & err_irq_enable_q)));
 
+  // COVER POINTS
+  // Table entries read as stamps by NI-out, NI-in and the core port since reset. The own entry is
+  // never a stamp, because the own INCARNATION stands for it.
+  logic [NumTiles-1:0] stamps_q;
+  logic [NumTiles-1:0] stamps_read;
+  logic [NumTiles-1:0] own_entry;
+
+  always_comb begin
+    stamps_read = '0;
+    stamps_read[inc_read_tile_i] = inc_read_i;
+    stamps_read[inc_follow_tile_i] = stamps_read[inc_follow_tile_i] || inc_follow_read_i;
+    stamps_read[inc_core_tile_i] = stamps_read[inc_core_tile_i] || inc_core_read_i;
+    own_entry = '0;
+    own_entry[tile_id_i] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stamps_q <= '0;
+    end else begin
+      stamps_q <= stamps_q | (stamps_read & ~own_entry);
+    end
+  end
+
+  c_all_stamps :
+  cover property (@(posedge clk_i) disable iff (!checks_on) (stamps_q | own_entry) == '1);
+
 endmodule
 
 bind scn_csr scn_csr_checker u_csr_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .psel            (psel),
-    .penable         (penable),
-    .pwrite          (pwrite),
-    .paddr           (paddr),
-    .pwdata          (pwdata),
-    .pstrb           (pstrb),
-    .pready          (pready),
-    .pslverr         (pslverr),
-    .init_done_i     (init_done_i),
-    .inc_read_i      (inc_read_i),
-    .inc_apb_issue   (inc_apb_issue),
-    .inc_data_read   (inc_data_read),
-    .inc_data_q      (inc_data_q),
-    .count_clear     (count_clear),
-    .err_count       (err_count),
-    .err_status      (err_status),
-    .err_irq_enable_q(err_irq_enable_q),
-    .irq_enable_q    (irq_enable_q),
-    .irq_o           (irq_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .paddr            (paddr),
+    .pwdata           (pwdata),
+    .pstrb            (pstrb),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .init_done_i      (init_done_i),
+    .inc_read_i       (inc_read_i),
+    .inc_apb_issue    (inc_apb_issue),
+    .inc_data_read    (inc_data_read),
+    .inc_data_q       (inc_data_q),
+    .count_clear      (count_clear),
+    .err_count        (err_count),
+    .err_status       (err_status),
+    .err_irq_enable_q (err_irq_enable_q),
+    .irq_enable_q     (irq_enable_q),
+    .irq_o            (irq_o),
+    .tile_id_i        (tile_id_i),
+    .inc_read_tile_i  (inc_read_tile_i),
+    .inc_follow_read_i(inc_follow_read_i),
+    .inc_follow_tile_i(inc_follow_tile_i),
+    .inc_core_read_i  (inc_core_read_i),
+    .inc_core_tile_i  (inc_core_tile_i)
 );

@@ -19,7 +19,16 @@ module scn_data_bank_checker
     input logic                        fifo_full,
     input logic                        rsp_valid_o,
     input bank_rsp_t                   rsp_o,
-    input logic                        rsp_pop_i
+    input logic                        rsp_pop_i,
+
+    // Cover points only
+    input logic     d1_from_d2,
+    input logic     d1_from_d3,
+    // Only the op, requester and address are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input data_op_t d1_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     d2_fire
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -137,6 +146,55 @@ module scn_data_bank_checker
   c_flow_through :
   cover property (@(posedge clk_i) disable iff (!checks_on) fifo_push && rsp_pop_i && pushed_empty);
 
+  // Forwarding to a D1 read
+  c_forward_d2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on) d1_valid && d1_from_d2);
+  c_forward_d3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on) d1_valid && !d1_from_d2 && d1_from_d3);
+
+  // Zero crossings by requester; an acknowledgment and a core store added back to back on one counter
+  logic                       d2_add_q;
+  logic                       d3_add_q;
+  requester_e                 d2_requester_q;
+  requester_e                 d3_requester_q;
+  logic       [HalfAddrW-1:0] d2_addr_q;
+  logic       [HalfAddrW-1:0] d3_addr_q;
+  logic                       pair_ahead;
+  logic                       pair_behind;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      d2_add_q <= 1'b0;
+      d3_add_q <= 1'b0;
+    end else begin
+      d2_add_q <= d1_valid && (d1_op.op == DopAdd);
+      d3_add_q <= d2_add_q;
+    end
+    d2_requester_q <= d1_op.requester;
+    d3_requester_q <= d2_requester_q;
+    d2_addr_q      <= d1_op.half_addr;
+    d3_addr_q      <= d2_addr_q;
+  end
+
+  function automatic logic ack_and_store(requester_e first, requester_e second);
+    return ((first == ReqNiIn) && (second == ReqCore)) || ((first == ReqCore) && (second == ReqNiIn));
+  endfunction
+
+  assign pair_ahead = d3_add_q && (d3_addr_q == d2_addr_q) && ack_and_store(
+      d3_requester_q, d2_requester_q
+  );
+  assign pair_behind = d1_valid && (d1_op.op == DopAdd) && (d1_op.half_addr == d2_addr_q)
+      && ack_and_store(
+      d2_requester_q, d1_op.requester
+  );
+
+  c_crossing_by_ack :
+  cover property (@(posedge clk_i) disable iff (!checks_on) d2_fire && (d2_requester_q == ReqNiIn));
+  c_crossing_by_store :
+  cover property (@(posedge clk_i) disable iff (!checks_on) d2_fire && (d2_requester_q == ReqCore));
+  c_crossing_ack_and_store :
+  cover property (@(posedge clk_i) disable iff (!checks_on) d2_fire && (pair_ahead || pair_behind));
+
 endmodule
 
 bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
@@ -157,5 +215,9 @@ bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
     .fifo_full      (fifo_full),
     .rsp_valid_o    (rsp_valid_o),
     .rsp_o          (rsp_o),
-    .rsp_pop_i      (rsp_pop_i)
+    .rsp_pop_i      (rsp_pop_i),
+    .d1_from_d2     (d1_from_d2),
+    .d1_from_d3     (d1_from_d3),
+    .d1_op          (d1_op),
+    .d2_fire        (d2_fire)
 );

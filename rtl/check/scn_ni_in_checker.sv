@@ -25,7 +25,15 @@ module scn_ni_in_checker
     input logic                    core_valid,
     input logic                    inc_read,
     input logic                    follow_reserve,
-    input logic                    follow_reserve_ready
+    input logic                    follow_reserve_ready,
+
+    // Cover points only, which read the header's opcode and flags
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic  request_valid,
+    input flit_t request_flit,
+    input logic  reply_valid,
+    input flit_t reply_flit
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Checks start at the first reset, as state is random before it. The flag's initial value
@@ -143,6 +151,57 @@ module scn_ni_in_checker
   a_stamp_before_issue :
   assert property (queue_issue |-> stamp_read_q);
 
+  // COVER POINTS
+  // Packets received and replies sent, by opcode and core flag, at the head flit
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t request_header;
+  noc_header_t reply_header;
+  noc_header_t sent_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        request_head;
+  logic        reply_head;
+  logic        sent_head;
+
+  assign request_header = noc_header_t'(request_flit.data);
+  assign reply_header = noc_header_t'(reply_flit.data);
+  assign sent_header = noc_header_t'(out_flit.data);
+  assign request_head = request_valid && request_ready && request_flit.head && !request_flit.poison;
+  assign reply_head = reply_valid && reply_ready && reply_flit.head && !reply_flit.poison;
+  assign sent_head = out_valid && out_ready && out_flit.head && !out_flit.poison;
+
+  c_received_write :
+  cover property (request_head && (request_header.opcode == OpWrite) && !request_header.flags.core);
+  c_received_write_core :
+  cover property (request_head && (request_header.opcode == OpWrite) && request_header.flags.core);
+  c_received_read :
+  cover property (request_head && (request_header.opcode == OpRead) && !request_header.flags.core);
+  c_received_read_core :
+  cover property (request_head && (request_header.opcode == OpRead) && request_header.flags.core);
+  c_received_ack :
+  cover property (reply_head && (reply_header.opcode == OpAck) && !reply_header.flags.core);
+  c_received_ack_core :
+  cover property (reply_head && (reply_header.opcode == OpAck) && reply_header.flags.core);
+  c_received_rdata :
+  cover property (reply_head && (reply_header.opcode == OpRdata) && !reply_header.flags.core);
+  c_received_rdata_core :
+  cover property (reply_head && (reply_header.opcode == OpRdata) && reply_header.flags.core);
+  c_sent_ack :
+  cover property (sent_head && (sent_header.opcode == OpAck) && !sent_header.flags.core);
+  c_sent_ack_core :
+  cover property (sent_head && (sent_header.opcode == OpAck) && sent_header.flags.core);
+  c_sent_rdata :
+  cover property (sent_head && (sent_header.opcode == OpRdata) && !sent_header.flags.core);
+  c_sent_rdata_core :
+  cover property (sent_head && (sent_header.opcode == OpRdata) && sent_header.flags.core);
+  c_received_ack_failure :
+  cover property (reply_head && (reply_header.opcode == OpAck) && reply_header.flags.failure);
+  c_received_rdata_failure :
+  cover property (reply_head && (reply_header.opcode == OpRdata) && reply_header.flags.failure);
+  c_sent_ack_failure :
+  cover property (sent_head && (sent_header.opcode == OpAck) && sent_header.flags.failure);
+  c_sent_rdata_failure :
+  cover property (sent_head && (sent_header.opcode == OpRdata) && sent_header.flags.failure);
+
 endmodule
 
 bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
@@ -166,5 +225,9 @@ bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
     .core_valid          (core_reply.valid),
     .inc_read            (inc_read_o),
     .follow_reserve      (follow.reserve),
-    .follow_reserve_ready(follow.reserve_ready)
+    .follow_reserve_ready(follow.reserve_ready),
+    .request_valid       (request_in.valid),
+    .request_flit        (request_in.flit),
+    .reply_valid         (reply_in.valid),
+    .reply_flit          (reply_in.flit)
 );

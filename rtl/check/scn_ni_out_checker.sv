@@ -292,6 +292,29 @@ module scn_ni_out_checker
   no_aw_inside_burst :
   assert property (@(posedge clk_i) disable iff (!checks_on) aw_valid |-> !w_open_q);
 
+  // COVER POINTS
+  // Requests sent, by opcode and core flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t sent_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        sent_head;
+
+  assign sent_header = noc_header_t'(out_flit.data);
+  assign sent_head   = out_valid && out_ready && out_flit.head && !out_flit.poison;
+
+  c_sent_write :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      sent_head && (sent_header.opcode == OpWrite) && !sent_header.flags.core);
+  c_sent_write_core :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      sent_head && (sent_header.opcode == OpWrite) && sent_header.flags.core);
+  c_sent_read :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      sent_head && (sent_header.opcode == OpRead) && !sent_header.flags.core);
+  c_sent_read_core :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      sent_head && (sent_header.opcode == OpRead) && sent_header.flags.core);
+
 endmodule
 
 bind scn_ni_out scn_ni_out_checker u_ni_out_checker (

@@ -32,7 +32,20 @@ module scn_tag_pipe_checker
     input logic                walking_i,
     input logic                ram_we_i,
     input logic [BankSetW-1:0] ram_waddr_i,
-    input logic [ TagSetW-1:0] ram_wdata_i
+    input logic [ TagSetW-1:0] ram_wdata_i,
+
+    // Cover points only
+    input logic                           xfer_grant_i,
+    input logic                           follow_claim_i,
+    input logic                           follow_grant_i,
+    input line_state_e                    current_state_i,
+    input logic                           hit_i,
+    input logic        [MshrsPerBank-1:0] mshr_match_i,
+    input logic        [MshrsPerBank-1:0] mshr_free_i,
+    input logic        [     NumWays-1:0] blocked_ways_i,
+    input logic                           t1_bypass_d1_i,
+    input logic                           t1_bypass_written_i,
+    input logic                           t2_bypass_i
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -182,31 +195,88 @@ module scn_tag_pipe_checker
         (t2_valid_i && newest_found && !uncorrectable) |-> (t2_payload_i[w] == payload));
   end
 
+  // COVER POINTS
+  // Nack causes
+  logic nack_cached;
+  logic nack_uncached;
+  logic nack_alias;
+
+  assign nack_cached = nack_i && t2_req_i.cached && !t2_req_i.uncached;
+  assign nack_uncached = nack_i && t2_req_i.uncached;
+  assign nack_alias = nack_i && (t2_req_i.op == BopCtrlWrite) && !t2_req_i.cached && !t2_req_i.uncached;
+
+  c_nack_no_transfer_slot :
+  cover property (@(posedge clk_i) nack_i && xfer_claim_i && !xfer_grant_i);
+  c_nack_no_follow_entry :
+  cover property (@(posedge clk_i) nack_i && follow_claim_i && !follow_grant_i);
+  c_nack_counter_allocator :
+  cover property (@(posedge clk_i) nack_i && slot_claim_i && !slot_grant_i);
+  c_nack_counter_busy :
+  cover property (@(posedge clk_i) nack_alias && (current_state_i == StCounter));
+  c_nack_queue_records :
+  cover property (@(posedge clk_i) nack_alias && !slot_claim_i && (current_state_i == StQueue));
+  c_nack_evicting :
+  cover property (@(posedge clk_i) nack_cached && hit_i && (mshr_match_i == '0));
+  c_nack_secondary_miss :
+  cover property (@(posedge clk_i) nack_cached && (mshr_match_i != '0));
+  c_nack_no_mshr :
+  cover property (@(posedge clk_i)
+      (nack_cached || nack_uncached) && !hit_i && (mshr_match_i == '0) && (mshr_free_i == '0));
+  c_nack_allocation_blocked :
+  cover property (@(posedge clk_i)
+      nack_cached && !hit_i && (mshr_match_i == '0) && (mshr_free_i != '0) && (blocked_ways_i != '0));
+  c_nack_no_victim :
+  cover property (@(posedge clk_i)
+      nack_cached && !hit_i && (mshr_match_i == '0) && (mshr_free_i != '0) && (blocked_ways_i == '0));
+  c_nack_uncached_line :
+  cover property (@(posedge clk_i) nack_uncached && (mshr_match_i != '0));
+  c_nack_uncached_store :
+  cover property (@(posedge clk_i) nack_uncached && (mshr_match_i == '0) && (mshr_free_i != '0));
+
+  // Tag bypass
+  c_tag_bypass_d1 :
+  cover property (@(posedge clk_i) t1_valid_i && t1_bypass_d1_i);
+  c_tag_bypass_written :
+  cover property (@(posedge clk_i) t1_valid_i && !t1_bypass_d1_i && t1_bypass_written_i);
+  c_tag_bypass_t2 :
+  cover property (@(posedge clk_i) t2_valid_i && t2_bypass_i);
+
 endmodule
 
 bind scn_tag_pipe scn_tag_pipe_checker u_checker (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .ready_i          (port.ready),
-    .grant_i          (port.grant),
-    .grant_requester_i(port.grant_requester),
-    .nack_i           (port.nack),
-    .slot_claim_i     (event_port.slot_claim),
-    .slot_grant_i     (event_port.slot_grant),
-    .xfer_claim_i     (event_port.xfer_claim),
-    .slot_free_i      (event_port.slot_free),
-    .t1_valid_i       (t1_valid),
-    .t1_scrub_i       (t1_scrub),
-    .t1_requester_i   (t1_requester),
-    .t2_valid_i       (t2_valid),
-    .t2_requester_i   (t2_requester),
-    .t2_req_i         (t2_req),
-    .t2_payload_i     (t2_payload),
-    .t2_poison_i      (t2_poison),
-    .data_valid_i     (data_pipe.valid),
-    .data_op_i        (data_pipe.op),
-    .walking_i        (walking),
-    .ram_we_i         (ram_we),
-    .ram_waddr_i      (BankSetW'(ram_waddr)),
-    .ram_wdata_i      (ram_wdata)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ready_i            (port.ready),
+    .grant_i            (port.grant),
+    .grant_requester_i  (port.grant_requester),
+    .nack_i             (port.nack),
+    .slot_claim_i       (event_port.slot_claim),
+    .slot_grant_i       (event_port.slot_grant),
+    .xfer_claim_i       (event_port.xfer_claim),
+    .slot_free_i        (event_port.slot_free),
+    .t1_valid_i         (t1_valid),
+    .t1_scrub_i         (t1_scrub),
+    .t1_requester_i     (t1_requester),
+    .t2_valid_i         (t2_valid),
+    .t2_requester_i     (t2_requester),
+    .t2_req_i           (t2_req),
+    .t2_payload_i       (t2_payload),
+    .t2_poison_i        (t2_poison),
+    .data_valid_i       (data_pipe.valid),
+    .data_op_i          (data_pipe.op),
+    .walking_i          (walking),
+    .ram_we_i           (ram_we),
+    .ram_waddr_i        (BankSetW'(ram_waddr)),
+    .ram_wdata_i        (ram_wdata),
+    .xfer_grant_i       (event_port.xfer_grant),
+    .follow_claim_i     (event_port.follow_claim),
+    .follow_grant_i     (event_port.follow_grant),
+    .current_state_i    (u_decode.current.state),
+    .hit_i              (u_decode.hit),
+    .mshr_match_i       (u_decode.mshr_match),
+    .mshr_free_i        (u_decode.mshr_free),
+    .blocked_ways_i     (miss.blocked_ways),
+    .t1_bypass_d1_i     (d1_write && (d1_set == t1_req.bank_set)),
+    .t1_bypass_written_i(last_write && (last_set == t1_req.bank_set)),
+    .t2_bypass_i        (t2_bypass)
 );

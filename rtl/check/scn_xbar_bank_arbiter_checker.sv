@@ -23,7 +23,9 @@ module scn_xbar_bank_arbiter_checker
     input logic       [CreditW-1:0] credit_q,
     input logic                     credit_free_q,
     input logic                     core_retire_o,
-    input logic       [  KillW-1:0] killed
+    input logic       [  KillW-1:0] killed,
+    input logic                     slot_blocked     [NumReq],
+    input logic                     held_off         [NumReq]
 );
 
   localparam int unsigned WaitW = $clog2(StarveBound + 2);
@@ -180,6 +182,24 @@ module scn_xbar_bank_arbiter_checker
   c_nack_t1_and_x :
   cover property (nack_i && live_t1_q && core_x);
 
+  // Slot rule
+  logic [NumReq-1:0] slot_held;
+  logic [NumReq-1:0] hold_off_held;
+
+  always_comb begin
+    for (int r = 0; r < NumReq; r++) begin
+      slot_held[r] = cand_ok[r] && slot_blocked[r];
+      hold_off_held[r] = cand_ok[r] && !slot_blocked[r] && held_off[r];
+    end
+  end
+
+  c_slot_rule_hold :
+  cover property (bank_ready_i && credit_free_q && (slot_held != '0));
+  c_slot_rule_idle :
+  cover property (bank_ready_i && credit_free_q && (slot_held != '0) && !grant_o);
+  c_slot_rule_hold_off :
+  cover property (bank_ready_i && credit_free_q && (hold_off_held != '0));
+
 endmodule
 
 bind scn_xbar_bank_arbiter scn_xbar_bank_arbiter_checker #(
@@ -201,5 +221,7 @@ bind scn_xbar_bank_arbiter scn_xbar_bank_arbiter_checker #(
     .credit_q         (credit_q),
     .credit_free_q    (credit_free_q),
     .core_retire_o    (core_retire_o),
-    .killed           (killed)
+    .killed           (killed),
+    .slot_blocked     (slot_blocked),
+    .held_off         (held_off)
 );
