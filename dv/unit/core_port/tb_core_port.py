@@ -582,6 +582,38 @@ async def wrap_bursts(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def longest_bursts_and_empty_strobes(dut):
+    """INCR bursts of 256 beats, with every fifth write beat strobing no byte, read back whole."""
+    env = Env(dut, delay=(0, 4))
+    await env.start()
+    ref = Reference(env)
+    rng = random.Random(SEED + 9)
+    raw = RawAxi(dut, rng, r_ready_prob=0.7, b_ready_prob=0.7)
+    length, size = 255, 3
+    addr = SPM + 0x2800
+    plan = beats(addr, length, size, INCR)
+    data_beats = []
+    for index, (_, lanes) in enumerate(plan):
+        data, strb = beat_data(rng, lanes)
+        data_beats.append((data, 0) if index % 5 == 1 else (data, strb))
+    raw.write(4, addr, length, size, INCR, data_beats)
+    for (beat_addr, lanes), (data, strb) in zip(plan, data_beats):
+        if strb:
+            for lane in lanes:
+                ref.write((beat_addr & ~31) + lane, data[lane:lane + 1])
+    await raw.wait_idle(0, 1, limit=5000)
+    assert raw.b == [(4, OKAY)]
+    raw.read(6, addr, length, size, INCR)
+    await raw.wait_idle(1, 1, limit=5000)
+    assert len(raw.r) == length + 1
+    for index, ((_, resp, last, data), (beat_addr, lanes)) in enumerate(zip(raw.r, plan)):
+        assert resp == OKAY and last == int(index == length)
+        row = ref.read(beat_addr & ~31, 32)
+        for lane in lanes:
+            assert data[lane] == row[lane], f"beat {index} lane {lane}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def burst_errors(dut):
     """FIXED, reserved and 4 KiB crossing bursts answer SLVERR every beat with no bank op."""
     env = Env(dut)
