@@ -54,17 +54,26 @@ Every tile runs a short program, and any operation may issue at any time its out
      - local core dequeue (response to own scratchpad); WRITE of 2 bytes to tile 1, ack to own counter
      - enqueue word of tile 0
    * - 1
-     - enqueue to tile 0, ack to own counter; dequeue from tile 0 with its response on tile 2, or on
-       the enqueue word of tile 0 (two start states)
+     - enqueue to tile 0, ack to own counter; dequeue from tile 0 with its response on tile 2 (first
+       start state), or on the enqueue word of tile 0 (second start state)
      - enqueue word of tile 0
    * - 2
-     - READ of 2 bytes from tile 0 into own scratchpad, ack to own counter; dequeue from tile 0
-       with its response on tile 2
+     - READ of 2 bytes from tile 0 into own scratchpad, ack to own counter; remote core dequeue from
+       tile 0 with its response on tile 2 (first start state), or outside the tile windows (second
+       start state)
      - command line of tile 1 (a protection fault)
 
 So three enqueues and three dequeues meet a two-entry queue, reads park and wrap the body, both
 kinds of failure reply occur, a delivery can be aimed at a queue word, and a reply can go to a third
-tile. One tile reset per run may hit any tile at any time. It empties that tile's buffers, reloads
+tile.
+
+The remote core dequeue is the core's store to the dequeue word, sent as a WRITE with the core flag.
+Tile 0 reserves a reply slot for the core's ACK and a follow-on entry for the delivery before it
+executes it. The ACK is OKAY once the read has parked, taken an item or met a body full of parked reads,
+and the delivery follows through the follow-on FIFO. A response address outside the tile windows gets a
+failure ACK and leaves the queue as it is. The core waits for the ACK. We take ``REMOTE_TIMEOUT`` to be
+longer than any path of the op, so the timeout fires only once a reset has discarded the dequeue or its
+ACK. One tile reset per run may hit any tile at any time. It empties that tile's buffers, reloads
 its counter (and the queue on tile 0), raises its incarnation, and restarts its program. Tile 1's
 table of other tiles' incarnations is refreshed by a separate rule at any later time.
 
@@ -79,14 +88,21 @@ Checks:
 - queue items are delivered, and parked reads are matched, in FIFO order;
 - every zero crossing of a counter yields exactly one notification, landed, refused or discarded by
   its target's reset, and no notification is sent without a crossing;
-- no reply output or follow-on FIFO is written while full (the reservations hold).
+- no reply output or follow-on FIFO is written while full (the reservations hold);
+- a remote core dequeue completes exactly once, with OKAY when its response address lies in a tile
+  window and with a failure ACK when it does not.
 
-Left out: flits (a packet is one unit), poison, malformed packets, core remote ops and their timeout,
-command buffers firing, RDMA splitting into packets, and a second reset. Buffers hold one packet, so
-reordering comes only from different sources. Only tile 1 names another tile as a reply target, so
-only its incarnation table is modelled. A core remote dequeue is left out with the other core remote ops.
-Its packet reserves a reply slot for the core's ACK and a follow-on entry for the delivery, as an enqueue
-with an ack address does in the model, but no model run has covered it.
+Left out: flits (a packet is one unit), poison, malformed packets, command buffers firing, RDMA
+splitting into packets, and a second reset. Of the core remote ops only tile 2's dequeue is modelled.
+Remote loads, stores and enqueues of a core, a remote core dequeue with its response on a third tile,
+and a timeout while the op's packet or ACK is still in flight (so the stale ACK after it and the order
+of later ops to the line) are left out. We first let the timeout fire at any time, which drove the
+model past 22 million states without finishing, so it was cut to the case above. Buffers hold one
+packet, so reordering comes only from different sources. Only tile 1 names another tile as a reply
+target, so only its incarnation table is modelled. Tile 1's dequeue with its response on tile 2 is
+stamped from tile 1's table, as the rules below were first decided. The interface specification now has
+the queue's tile stamp such a delivery from its own table as the dequeue issues, and the model does not
+follow that rule.
 
 Bank pipeline
 -------------
@@ -245,3 +261,13 @@ implement it as a directed test.
        the network that meets a parked read
      - the enqueue waits in the request input until a follow-on entry and a reply slot are free; no
        delivery is lost
+   * - Remote core dequeue lost to a reset
+     - Tile 2's core dequeues from tile 0's queue. Tile 0 resets while the dequeue waits in its request
+       input
+     - the dequeue is discarded and no ACK comes; the core's store completes with SLVERR after
+       ``REMOTE_TIMEOUT`` cycles and the timeout is logged. With ``REMOTE_TIMEOUT`` at 0 it never
+       completes (the model deadlocked while it had no timeout)
+
+The last case has no directed test of its own yet. The four-tile tests hold a reply past the timeout, and
+their random runs reset tiles under queue traffic, but no test aims a reset at a remote core dequeue that
+waits in the queue's tile.

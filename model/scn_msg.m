@@ -9,6 +9,7 @@ const
   QUEUE_SIZE: 2;          -- queue body entries
   QUEUE_TILE: 0;
   RESETS: 1;              -- tile resets per run
+  CORE_TILE: 2;           -- tile whose core dequeues remotely
   COUNT_MAX: 4;
 
 type
@@ -21,7 +22,8 @@ type
   entry_t: 0..QUEUE_SIZE-1;
   depth_t: 0..REQUEST_DEPTH-1;
 
-  word_t: enum { SPM, CNT, QENQ, QDEQ, CMD };
+  -- CORE is the completion of a core remote op, OUTSIDE lies outside the tile windows
+  word_t: enum { SPM, CNT, QENQ, QDEQ, CMD, CORE, OUTSIDE };
 
   address_t: record
     tile: tile_t;
@@ -90,6 +92,9 @@ var
   queue: queue_t;
   landed: array [tile_t] of array [slot_t] of array [incarnation_t] of 0..2*LENGTH;
   resets_left: 0..RESETS;
+  core_waiting: boolean;        -- remote core dequeue in flight
+  core_lost: boolean;           -- ghost, a reset discarded its packet or ACK
+  core_response: address_t;     -- response address of the remote core dequeue
   response_1: address_t;        -- response address of tile 1 dequeue
 
 -- ADDRESSES
@@ -173,9 +178,11 @@ begin
     m.back := address(2, SPM);
     m.ack := address(2, CNT);
     m.length := LENGTH;
-  elsif t = 2 & s = 1 then
+  elsif t = CORE_TILE & s = 1 then
+    -- remote core dequeue, acknowledged to the core
     m.target := address(QUEUE_TILE, QDEQ);
-    m.response := address(2, SPM);
+    m.back := address(CORE_TILE, CORE);
+    m.response := core_response;
     undefine m.transfer;
   else
     error "no such program slot";
@@ -351,6 +358,33 @@ begin
   end;
 end;
 
+-- A core remote op completes once, by its ACK.
+procedure core_ack(m: message_t);
+begin
+  assert core_waiting "reply to a core op that is not waiting";
+  assert m.failure = (core_response.word = OUTSIDE) "remote core dequeue completed with the wrong response";
+  core_waiting := false;
+end;
+
+function carries_core_op(m: message_t): boolean;
+begin
+  if isundefined(m.opcode) then
+    return false;
+  end;
+  if !isundefined(m.back.word) then
+    if m.back.word = CORE then
+      return true;
+    end;
+  end;
+  return m.target.word = CORE;
+end;
+
+function holds_core_op(t: tile_t): boolean;
+begin
+  return carries_core_op(tiles[t].reply_out)
+    | (exists d: depth_t do carries_core_op(tiles[t].request_in[d]) endexists);
+end;
+
 -- BUFFERS
 procedure put_reply(t: tile_t; m: message_t);
 begin
@@ -402,6 +436,7 @@ begin
     & isundefined(tiles[t].reply_out.opcode)
     & isundefined(tiles[t].follow_on.opcode)
     & tiles[t].pending = 0
+    & !core_waiting
     & (forall d: depth_t do isundefined(tiles[t].request_in[d].opcode) endforall)
   endforall;
 end;
@@ -426,9 +461,15 @@ begin
   if t = QUEUE_TILE then
     clear_queue();
   end;
+  if t = CORE_TILE then
+    core_waiting := false;
+    core_lost := false;
+  end;
 end;
 
 -- START
+-- Start 1 also gives the remote core dequeue a response address outside the
+-- tile windows.
 ruleset r: 0..1 do
   startstate "program choice"
   begin
@@ -447,10 +488,13 @@ ruleset r: 0..1 do
       end;
     end;
     resets_left := RESETS;
-    if r = 0 then
-      response_1 := address(2, SPM);
-    else
+    core_lost := false;
+    if r = 1 then
       response_1 := address(QUEUE_TILE, QENQ);
+      core_response := address(CORE_TILE, OUTSIDE);
+    else
+      response_1 := address(2, SPM);
+      core_response := address(CORE_TILE, SPM);
     end;
   end;
 end;
@@ -465,6 +509,9 @@ ruleset t: tile_t; s: slot_t do
   begin
     tiles[t].request_out := request(t, s);
     tiles[t].issued[s] := true;
+    if t = CORE_TILE & s = 1 then
+      core_waiting := true;
+    end;
   end;
 end;
 
@@ -575,8 +622,18 @@ ruleset t: tile_t; d: depth_t do
         end;
       case QDEQ:
         assert t = QUEUE_TILE "dequeue from a tile without a queue";
-        assert !acked "dequeue with an ack address";
-        f := dequeue(m.response, m.incarnation, m.intended);
+        if acked then
+          -- Remote core dequeue, acknowledged once it parked, delivered or met a full queue
+          assert m.back.word = CORE "dequeue packet with an ack address";
+          if m.response.word = OUTSIDE then
+            put_reply(t, reply(ACK, m, 0, true));
+          else
+            f := dequeue(m.response, m.incarnation, m.intended);
+            put_reply(t, reply(ACK, m, 0, false));
+          end;
+        else
+          f := dequeue(m.response, m.incarnation, m.intended);
+        end;
       else
         error "WRITE to an unexpected word";
       endswitch;
@@ -617,6 +674,8 @@ ruleset t: tile_t do
         if m.target.word = CNT & !m.failure then
           credit(m, m.length);
           counter_add(t, m.length);
+        elsif m.target.word = CORE then
+          core_ack(m);
         end;
       case RDATA:
         if m.target.word = SPM then
@@ -644,12 +703,26 @@ ruleset t: tile_t do
   ==>
   begin
     resets_left := resets_left - 1;
+    if t != CORE_TILE & holds_core_op(t) then
+      core_lost := true;
+    end;
     for d: depth_t do
       notification_done(tiles[t].request_in[d]);
     end;
     tiles[t].incarnation := tiles[t].incarnation + 1;
     restart_tile(t);
   end;
+end;
+
+-- REMOTE OP TIMEOUT
+-- The timeout is taken to be longer than any path of the op, so it fires only
+-- once a reset has discarded the dequeue or its ACK.
+rule "remote op timeout"
+  core_waiting & core_lost
+==>
+begin
+  core_waiting := false;
+  core_lost := false;
 end;
 
 -- Only tile 1 stamps for another tile in this program, so only its table
