@@ -20,9 +20,9 @@ Results of ``make model`` on the project's build host (eight threads, shared wit
      - Time
      - Result
    * - scn_msg
-     - 14,577,489
-     - 58,980,471
-     - 95 to 159 s
+     - 13,055,820
+     - 53,447,036
+     - 547 s (see below)
      - no error
    * - scn_pipe
      - 925,922
@@ -30,7 +30,11 @@ Results of ``make model`` on the project's build host (eight threads, shared wit
      - 18 to 25 s
      - no error
 
-The time range is what we saw on repeated runs while the host was loaded by other jobs.
+The scn_pipe time range is what we saw on repeated runs while the host was loaded by other jobs. The
+scn_msg row is from the verifier that ``make model`` builds, run by hand with four threads on the same host
+at a load of about 40, where it took 547 s and 337 s of CPU time. ``make model`` under that load stopped it
+at its limit after 6.2 million states, so the last ``make model`` run failed. Before the remote core
+dequeue was added, the model had 14,577,489 states and took 95 to 159 s in ``make model``.
 
 Message classes
 ---------------
