@@ -8,7 +8,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-verilator lint-slang test test-slow elab coverage formal model mutants mutants-ci synth pnr format clean
+.PHONY: all lint lint-verilator lint-slang test test-slow elab coverage formal model mutants mutants-ci synth pnr gates format clean
 
 all: lint test elab
 
@@ -67,6 +67,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+gates:
+	$(MAKE) -f syn/gates.mk gates
 
 format:
 	verible-verilog-format --inplace $$(git ls-files '*.sv')

@@ -1320,3 +1320,30 @@ but took six minutes, which is past the budget of the CI run.
 Not proved yet: the starvation bound of the crossbar, the slot rule and the event unit's slot claims, which
 their checkers assert in simulation, and one MSHR per line in the miss unit, which no checker asserts yet
 (the miss unit checker asserts only that an allocated MSHR and a read ID are free).
+
+Gate-level checks
+=================
+
+``make gates`` runs outside CI. It synthesizes each build at 128 KiB with the configuration of ``make synth``
+(the flow's synthesis step on ASAP7, units kept as blocks) and simulates the Yosys netlist in Icarus Verilog
+with the RAM models of ``rtl/models.f`` and the platform's RVT cell models, without timing. Both checks of a
+build run on one compiled netlist through cocotb:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Pass condition
+   * - ``reset_from_x``
+     - Every register and RAM starts unknown. Inputs are idle and known, and both resets are held for 8
+       cycles. From the first cycle after reset until 200 cycles after the core port opens, sampled in
+       mid-cycle, every valid, ready, credit, ``apb_pready`` and ``irq_o`` is 0 or 1, and the id,
+       response, last and framing fields of a port are 0 or 1 while its valid is high. The core port must
+       open within 20,000 cycles.
+   * - top-level test
+     - ``HitLatency`` of the cache top (cache build) and ``SpmAbsentUnits`` of the spm top (spm build), as
+       in ``make test`` but with seed 1 and from the unknown start. The bound checkers are not in the
+       netlist, so no assertion runs.
+
+Data buses are not checked, because the specification leaves them free while their valid is low.
