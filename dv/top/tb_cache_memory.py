@@ -960,6 +960,12 @@ class TransferTest(CacheTest):
         control = await self.open_remote_scratchpad(29, len(ways) * WAY_BYTES, 15)
         return regions, control.base
 
+    async def open_stream(self):
+        """After reset: DRAM without a cacheable entry and 64 KiB of scratchpad in ways 1 to 8."""
+        await self.env.reset()
+        await self.open_dram(cached=False)
+        return await self.open_transfer_regions(list(range(1, 9)))
+
     async def run_transfer(self, control, slot, size, source, dest):
         """One transfer with its own command line and counter; returns (transfer, fire cycle, done cycle)."""
         command_line = control + 128 * slot
@@ -982,10 +988,7 @@ class DramToScratchpad64KiB(TransferTest):
 
     async def body(self):
         env = self.env
-        await env.reset()
-        await self.open_dram(cached=False)
-        ways = list(range(1, 9))
-        regions, control = await self.open_transfer_regions(ways)
+        regions, control = await self.open_stream()
         rng = random.Random(env.seed + 40)
         size = 64 * 1024
         source = UNCACHED_BASE
@@ -1008,6 +1011,37 @@ class DramToScratchpad64KiB(TransferTest):
             await self.read(region.base + WAY_BYTES // 2, WAY_BYTES // 2)
         await env.settle()
         assert rate >= 28, f"DRAM to scratchpad streamed {rate:.1f} bytes per cycle, target 28"
+
+
+@pyuvm.test()
+class ScratchpadToDram64KiB(TransferTest):
+    """64 KiB from scratchpad into DRAM against the 150-cycle memory, bytes per cycle reported: from the first
+    to the last write beat, and from the fire to the counter read at zero."""
+
+    watchdog_cycles = 200000
+
+    async def body(self):
+        env = self.env
+        regions, control = await self.open_stream()
+        rng = random.Random(env.seed + 44)
+        size = 64 * 1024
+        source = regions[0].base
+        dest = UNCACHED_BASE
+        for offset in range(0, size, WAY_BYTES):
+            await self.write(source + offset, bytes(rng.randrange(256) for _ in range(WAY_BYTES)))
+        transfer, fired, done = await self.run_transfer(control, 0, size, source, dest)
+        await self.memory_quiet()
+        beats = [cycle for cycle, row, strobes in env.port.w_beats
+                 if cycle >= fired and dest <= row < dest + size and strobes]
+        assert beats, "no DMA write data on the memory port"
+        assert env.memory.read(dest, size) == env.model.dram_bytes(dest, size), "DRAM differs from the model"
+        rate = size / (beats[-1] - beats[0] + 1)
+        end_to_end = size / (done - fired)
+        cocotb.log.info("scratchpad to DRAM: %.1f bytes per cycle from the first to the last write beat, %.1f "
+                        "from the fire to the counter read at zero (no target)", rate, end_to_end)
+        print(f"scratchpad to DRAM 64 KiB: {rate:.1f} B/cycle streaming, {end_to_end:.1f} B/cycle end to end "
+              "(no target)")
+        await env.settle()
 
 
 @pyuvm.test()

@@ -29,6 +29,7 @@ TESTS = [
     "ResetOfOneCycleUnderLoads",
     "CachedRandomShort",
     "DramToScratchpad64KiB",
+    "ScratchpadToDram64KiB",
     "DramTransfersBackpressure",
     "DramTransferReset",
     "DramTransferMemoryError",
