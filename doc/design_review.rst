@@ -364,3 +364,42 @@ contain.
      - ``ERR_SOURCE`` has a SCRUB bit, bit 13. A scrubber report carries it alone (0x2000) and every other
        report has it clear, so no requester's report can carry the scrubber's source.
      - data bank ``test_scrub_source_distinct``; tag pipe ``scrub_walk``; cache top ``EccCachedScrub``
+   * - R46
+     - Cache build, a command with a DRAM source, a destination in the own window and its ack address on
+       tile 9. The checks at the fire keep the ack address on the own tile only for a DRAM destination, so the
+       command is accepted. The direct path then checks each burst's add as a store to an own-window scratchpad
+       region, every add fails and is logged as a dropped reply, and the counter on tile 9 never moves. The
+       same command to another tile's window, or the loopback WRITEs that came before, acknowledge tile 9.
+     - hang
+     - Proposed: a DRAM source with an own-window destination and a nonzero ack address on another tile is
+       refused at the fire and logged with the ack address, as for a DRAM destination. Not yet in the
+       specification.
+     - cache top ``DirectAckOnAnotherTile``
+   * - R47
+     - A 1 KiB transfer from DRAM into a scratchpad region of domain 3 is fired against a memory that answers
+       after 1,000 cycles. While its reads are open, software unlocks the region and locks the same way and
+       sets for a region of domain 7 at the same address, which zeroes the lines. When the data arrives, the
+       transfer's bytes land in the domain 7 region. The current design shows it through its looped-back
+       WRITEs, and the direct path's text allows the same, because a burst may look its destinations up at
+       its read request and keeps those entries.
+     - data corruption
+     - Proposed: the lookup that admits a write of DRAM data follows the arrival of that data, for a looped-back
+       WRITE and a direct burst alike, or the reconfiguration walk waits for the open DRAM reads of
+       transfers into its way as it waits for MSHRs. Not yet in the specification.
+     - cache top ``DirectRegionReassigned`` (fails on the current design, kept as an expected failure)
+   * - R48
+     - The reset row of the direct path says that the adds made before a reset stay in the counter. The walk
+       makes every line INVALID and frees every counter slot, so no counter is left, and a counter line locked
+       again after the reset starts from zeroed rows.
+     - minor
+     - Proposed: the row says that destination and counter lines are INVALID after the walk like every line,
+       and that no add of an old burst reaches a counter made after the reset.
+     - cache top ``DirectResetMidTransfer``
+   * - R49
+     - The direct path section says that a burst's writes meet their line as a WRITE packet would, and then
+       refuses every row of a QUEUE descriptor. A one-row WRITE packet lands in row 1 and in words 2 and 3 of a
+       descriptor, so a transfer onto row 1 has two outcomes in the text.
+     - minor
+     - Proposed: the section states that, unlike a WRITE packet, the direct path refuses every row of a QUEUE
+       descriptor because it never enqueues or dequeues.
+     - cache top ``DirectQueueDescriptorRow``
