@@ -370,23 +370,24 @@ contain.
        command is accepted. The direct path then checks each burst's add as a store to an own-window scratchpad
        region, every add fails and is logged as a dropped reply, and the counter on tile 9 never moves. The
        same command to another tile's window, or the loopback WRITEs that came before, acknowledge tile 9.
+       The direct path as built lands the data, sends tile 9 nothing and logs nothing.
      - hang
      - Proposed: a DRAM source with an own-window destination and a nonzero ack address on another tile is
        refused at the fire and logged with the ack address, as for a DRAM destination. Not yet in the
        specification.
-     - cache top ``DirectAckOnAnotherTile``
+     - cache top ``DirectAckOnAnotherTile`` (fails, kept as an expected failure)
    * - R47
      - A 1 KiB transfer from DRAM into a scratchpad region of domain 3 is fired against a memory that answers
        after 1,000 cycles. While its reads are open, software unlocks the region and locks the same way and
        sets for a region of domain 7 at the same address, which zeroes the lines. When the data arrives, the
-       transfer's bytes land in the domain 7 region. The current design shows it through its looped-back
-       WRITEs, and the direct path's text allows the same, because a burst may look its destinations up at
-       its read request and keeps those entries.
+       transfer's bytes land in the domain 7 region. The design before the direct path shows it through its
+       looped-back WRITEs, and the direct path as built shows it too. Its text allows it, because a burst may
+       look its destinations up at its read request and keeps those entries.
      - data corruption
      - Proposed: the lookup that admits a write of DRAM data follows the arrival of that data, for a looped-back
        WRITE and a direct burst alike, or the reconfiguration walk waits for the open DRAM reads of
        transfers into its way as it waits for MSHRs. Not yet in the specification.
-     - cache top ``DirectRegionReassigned`` (fails on the current design, kept as an expected failure)
+     - cache top ``DirectRegionReassigned`` (fails, kept as an expected failure)
    * - R48
      - The reset row of the direct path says that the adds made before a reset stay in the counter. The walk
        makes every line INVALID and frees every counter slot, so no counter is left, and a counter line locked
@@ -402,4 +403,14 @@ contain.
      - minor
      - Proposed: the section states that, unlike a WRITE packet, the direct path refuses every row of a QUEUE
        descriptor because it never enqueues or dequeues.
-     - cache top ``DirectQueueDescriptorRow``
+     - cache top ``DirectQueueDescriptorRow`` (stopped by R50, kept as an expected failure)
+   * - R50
+     - A direct burst into a region that its owner may write locally but not remotely passes the fire check,
+       fails its lookup, and NI-out reports a remote access error. The error log's REMOTE_ACCESS class takes
+       no report from NI-out, so the report would be counted with no address or source captured. The bound
+       error log checker stops the run at the first such report, and a write that a QUEUE descriptor
+       refuses does the same.
+     - wrong result
+     - Proposed: the REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner
+       domain} that the specification gives.
+     - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow`` (fail, kept as expected failures)

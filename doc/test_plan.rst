@@ -659,6 +659,28 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - directed
      - exists, ``dv/top/tb_cache_memory.py`` ``DramTransfersBackpressure``, ``DramTransferReset``,
        ``DramTransferMemoryError``
+   * - TOP-DRAM-WRITE
+     - scratchpad to DRAM against the 150-cycle memory: 64 KiB, bytes per cycle from the first to the last
+       write beat at the memory port, and from the fire to the counter read at zero; reported, no target
+     - figure
+     - exists, ``dv/top/tb_cache_memory.py`` ``ScratchpadToDram64KiB``
+   * - TOP-BANK
+     - bank throughput through the cache top: the core stores and loads random rows of one region, peers send
+       256-byte WRITEs back to back into random packet slots of another, and local transfers of a third go to a
+       peer, with the scrubbers on at their reset interval. Completed accesses are counted at the crossbar's
+       requester ports as in ``bank_throughput``; core reads, every packet the tile sends and a sample of the
+       rows the WRITEs landed in are checked against the model
+     - target
+     - exists, ``dv/top/tb_tile_throughput.py`` ``BankThroughput`` (50,000 cycles, ``make test-slow``) and
+       ``BankThroughputShort`` (5,000 cycles, ``make test``)
+   * - TOP-DIRECT
+     - DRAM source to the own scratchpad: a tile reset with bursts open, a failed row inside a burst with
+       source and destination not agreeing in bits [4:0], core stores and peer WRITEs to destination rows,
+       peer ACKs on the ack counter with one notification, the ack counter made SCRATCHPAD before the data,
+       a destination closed to packets, a QUEUE descriptor row as destination, an ack address on another
+       tile, and the destination region given to another domain while the reads are open
+     - directed
+     - exists, ``dv/top/tb_direct_dram.py``; the known issues are listed in ``dv/top/test_direct_dram.py``
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random

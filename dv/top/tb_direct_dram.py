@@ -118,6 +118,19 @@ class DirectTest(TransferTest):
         assert answer.resp == OKAY, f"read of {addr:#x} answered {answer.resp}"
         return answer.data
 
+    async def check_refused(self, counter_line, size, logged):
+        """Bursts that all failed: the counter still at -size with its sticky error, and a remote access error
+        logged at one of the logged addresses."""
+        env = self.env
+        value, _ = await self.load_word(counter_line)
+        alias, _ = await self.load_word(counter_line | ALIAS)
+        assert value == -size & (2**64 - 1), f"counter {value:#x}: a refused burst added"
+        assert alias >> 6 & 1, "sticky error not set by the refused bursts"
+        status = await env.regs.read(reg.ERR_STATUS, check=False)
+        assert status >> ERR_REMOTE_ACCESS & 1, f"no remote access error logged, ERR_STATUS {status:#x}"
+        low = await env.regs.read(reg.err_addr_lo(ERR_REMOTE_ACCESS), check=False)
+        assert low in {addr & 0xFFFFFFFF for addr in logged}, f"remote access error logged at {low:#x}"
+
     async def quiet(self):
         await self.memory_quiet()
         await ClockCycles(self.env.dut.clk_i, 200)
@@ -408,6 +421,38 @@ class DirectCounterConverted(DirectTest):
         await env.settle()
 
 
+# DESTINATION CLOSED TO PACKETS
+
+
+@pyuvm.test()
+class DirectDeniedDestination(DirectTest):
+    """A destination region that the owner may write locally but not remotely. The fire check passes, every
+    burst's lookup fails, nothing is written, no burst adds, the sticky error is set, and a remote access
+    error is logged at the destination of a burst's first byte."""
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(env.seed + 78)
+        size = 0x300
+        regions, control = await self.setup(ways=(1,))
+        closed = region_for(window() + 0x4000, 10, 2, DOMAIN, 1, 1, 1, 0)
+        await env.make_scratchpad(28, closed)
+        env.require_locked(closed)
+        source = UNCACHED_BASE + 0x60000
+        self.fill(source, size, rng)
+        dest = closed.base + 0x20
+        counter_line = control + 64
+        await self.counter(counter_line, -size)
+        await self.command(control, size, source, dest, counter_line)
+        await self.quiet()
+        await ClockCycles(env.dut.clk_i, 400)
+        for line in range(line_of(dest), dest + size, 64):
+            env.model.volatile.discard(line)
+        await self.read(closed.base, 1024)
+        await self.check_refused(counter_line, size, {dest + offset for offset in (0, burst_of(source, 0)[1])})
+        await env.settle()
+
+
 # QUEUE DESCRIPTOR AS DESTINATION
 
 
@@ -431,14 +476,7 @@ class DirectQueueDescriptorRow(DirectTest):
         await self.command(control, ROW, source, descriptor + ROW, counter_line)
         await self.quiet()
         await ClockCycles(env.dut.clk_i, 400)
-        value, _ = await self.load_word(counter_line)
-        alias, _ = await self.load_word(counter_line | ALIAS)
-        assert value == -ROW & (2**64 - 1), f"counter {value:#x}: the refused burst added"
-        assert alias >> 6 & 1, "sticky error not set by the refused burst"
-        status = await env.regs.read(reg.ERR_STATUS, check=False)
-        assert status >> ERR_REMOTE_ACCESS & 1, f"no remote access error logged, ERR_STATUS {status:#x}"
-        low = await env.regs.read(reg.err_addr_lo(ERR_REMOTE_ACCESS), check=False)
-        assert low == (descriptor + ROW) & 0xFFFFFFFF, f"remote access error logged at {low:#x}"
+        await self.check_refused(counter_line, ROW, {descriptor + ROW})
         await env.settle()
 
 

@@ -13,6 +13,7 @@ TESTS = [
     "DirectNetworkWriteSameRows",
     "DirectAddsAndNetworkAcks",
     "DirectCounterConverted",
+    "DirectDeniedDestination",
     "DirectQueueDescriptorRow",
     "DirectAckOnAnotherTile",
     "DirectRegionReassigned",
@@ -20,12 +21,12 @@ TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "DirectMemoryErrorInBurst": "DRAM data for the own tile still loops back as WRITE packets, so a failed row "
-    "fails the 256-byte packets that carry it: the counter ends at -256 where the failed burst leaves -512",
-    "DirectCounterConverted": "the looped-back ACKs meet the SCRATCHPAD line and are logged as dropped replies, "
-    "where the direct path's add changes nothing and logs nothing",
-    "DirectQueueDescriptorRow": "the looped-back WRITE lands in row 1 of the QUEUE descriptor and is credited, "
-    "where the direct path refuses every row of a descriptor",
+    "DirectAckOnAnotherTile": "review row R46: the command is accepted and its data lands, but no acknowledgment "
+    "reaches the ack tile and nothing is logged",
+    "DirectDeniedDestination": "review row R50: the remote access report of a refused direct write stops the run "
+    "at the error log checker, whose REMOTE_ACCESS class captures no report from NI-out",
+    "DirectQueueDescriptorRow": "review row R50: the remote access report of a refused direct write stops the "
+    "run at the error log checker, whose REMOTE_ACCESS class captures no report from NI-out",
     "DirectRegionReassigned": "review row R47: the transfer's bytes land in the region of another owner that was "
     "locked over the same lines while its DRAM reads were open",
 }
