@@ -1,0 +1,41 @@
+import pytest
+
+from .runs import cases, run_top
+from .test_cache_top import sources
+
+# The model expects the miss unit and DRAM transfers, as the specification has them
+RELEASE = "reconfig,network,miss"
+
+TESTS = [
+    "DirectResetMidTransfer",
+    "DirectMemoryErrorInBurst",
+    "DirectCoreStoreSameRows",
+    "DirectNetworkWriteSameRows",
+    "DirectAddsAndNetworkAcks",
+    "DirectCounterConverted",
+    "DirectDeniedDestination",
+    "DirectQueueDescriptorRow",
+    "DirectAckOnAnotherTile",
+    "DirectRegionReassigned",
+]
+
+# Known issues of the RTL under test, one reason each
+KNOWN_ISSUES = {
+    "DirectAckOnAnotherTile": "review row R46: the command is accepted and its data lands, but no acknowledgment "
+    "reaches the ack tile and nothing is logged",
+    "DirectDeniedDestination": "review row R50: the remote access report of a refused direct write stops the run "
+    "at the error log checker, whose REMOTE_ACCESS class captures no report from NI-out",
+    "DirectQueueDescriptorRow": "review row R50: the remote access report of a refused direct write stops the "
+    "run at the error log checker, whose REMOTE_ACCESS class captures no report from NI-out",
+    "DirectRegionReassigned": "review row R47: the transfer's bytes land in the region of another owner that was "
+    "locked over the same lines while its DRAM reads were open",
+}
+
+
+def run(tests, seed):
+    run_top("scn_cache_top", sources(), "dv.top.tb_direct_dram", "cache_top", 128, RELEASE, tests, seed)
+
+
+@pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))
+def test_direct_dram(name):
+    run([name], seed=1)
