@@ -663,7 +663,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - scratchpad to DRAM against the 150-cycle memory: 64 KiB, bytes per cycle from the first to the last
        write beat at the memory port, and from the fire to the counter read at zero; reported, no target
      - figure
-     - exists, ``dv/top/tb_cache_memory.py`` ``ScratchpadToDram64KiB``
+     - exists, ``dv/top/tb_cache_memory.py`` ``ScratchpadToDram64KiB``; measured 24.7 bytes per cycle at the
+       memory port and 23.1 from the fire
    * - TOP-BANK
      - bank throughput through the cache top: the core stores and loads random rows of one region, peers send
        256-byte WRITEs back to back into random packet slots of another, and local transfers of a third go to a
@@ -672,7 +673,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        rows the WRITEs landed in are checked against the model
      - target
      - exists, ``dv/top/tb_tile_throughput.py`` ``BankThroughput`` (50,000 cycles, ``make test-slow``) and
-       ``BankThroughputShort`` (5,000 cycles, ``make test``)
+       ``BankThroughputShort`` (5,000 cycles, ``make test``); measured 87.9% and 87.8% of the offered accesses
+       completed
    * - TOP-DIRECT
      - DRAM source to the own scratchpad: a tile reset with bursts open, a failed row inside a burst with
        source and destination not agreeing in bits [4:0], core stores and peer WRITEs to destination rows,
