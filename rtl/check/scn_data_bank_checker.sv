@@ -54,6 +54,12 @@ module scn_data_bank_checker
   assert property (@(posedge clk_i) disable iff (!checks_on) !(fifo_push && fifo_full && !rsp_pop_i))
   else $error("data bank: response pushed into a full FIFO");
 
+  // UNCORRECTABLE WORD FLAGS
+  a_poison_flags :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      fifo_push && (response.resp != BrspEcc) |-> (response.poison == '0))
+  else $error("data bank: words flagged on a response that is not BrspEcc");
+
   // SCRUB CHECKS
   a_scrub_silent :
   assert property (@(posedge clk_i) disable iff (!checks_on) d1_scrub |-> d1_valid && !fifo_push)
