@@ -191,10 +191,11 @@ Bank pipeline (tag pipe and data bank)
        ``test_command_capture``; ``dv/top/tb_cache_top.py`` ``CommandArguments``
    * - BP-9
      - counter line: value adds with wrap, set without fire, value and set in one store refused, partial
-       value store refused, fire exactly on each crossing to zero
+       value store refused, fire exactly on each crossing to zero, by a core store, by an ACK and by either
+       added right behind the other
      - random
-     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_counter_zero_crossing``;
-       ``dv/top/tb_cache_top.py`` ``CounterRules``
+     - exists, ``dv/unit/data_bank/tb_data_bank.py`` ``test_counter_zero_crossing``,
+       ``test_crossing_by_requester``; ``dv/top/tb_cache_top.py`` ``CounterRules``
    * - BP-10
      - initialisation walk in both builds: every set written, ready low until done
      - directed
@@ -507,9 +508,10 @@ Miss unit and reconfiguration (cache build)
        ``dv/unit/mem_isolator/tb_mem_isolator.py`` ``RandomResets``, ``ResetWithAddressHeld``,
        ``SliceCost``; the port monitor checks the AXI rules across every reset
    * - MS-6
-     - pseudo-LRU never picks a locked, reserved or blocked way; secondary misses merge
+     - pseudo-LRU never picks a locked, reserved or blocked way; secondary misses merge; a miss whose only
+       clean way is blocked retries while the write-back line is busy
      - random
-     - exists, ``dv/unit/miss/tb_miss.py`` ``RandomEvictions``, ``WalkWritesBack``;
+     - exists, ``dv/unit/miss/tb_miss.py`` ``RandomEvictions``, ``WalkWritesBack``, ``BlockedWayAllocation``;
        ``dv/top/tb_cache_memory.py`` ``SecondaryMisses``, ``CachedRandomShort`` (scratchpad
        contents kept under cached traffic), ``LockUnderRefill`` (blocked way)
    * - MS-7
@@ -527,9 +529,9 @@ Miss unit and reconfiguration (cache build)
        ``dv/unit/miss/tb_miss.py`` ``MemoryErrors``, ``ReadAndWriteErrorMeet``
    * - MS-9
      - three times as many misses in flight as MSHRs: at most 16 refills outstanding, every beat answered
-       right
+       right; non-cacheable stores of eight IDs to one bank, one held at a time, each landing once
      - directed
-     - exists, ``dv/top/tb_cache_memory.py`` ``MshrExhaustion``
+     - exists, ``dv/top/tb_cache_memory.py`` ``MshrExhaustion``, ``UncachedStoresOneBank``
    * - MS-10
      - stores and loads to a missing line reach T2 in every cycle around its last refill beat, stores alone,
        loads alone and mixed; then every line is cleaned, invalidated and reloaded: memory holds every store

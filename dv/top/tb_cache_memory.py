@@ -295,6 +295,31 @@ class StoresToMissingLine(CacheTest):
 
 
 @pyuvm.test()
+class UncachedStoresOneBank(CacheTest):
+    """Non-cacheable stores of eight IDs to lines of one bank, against a busy memory: a bank holds one such
+    store at a time, so the others retry until it is written, and every store lands once."""
+
+    memory_busy = 0.5
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_dram()
+        rng = random.Random(env.seed + 21)
+        # One line per bank set apart, so all eight fall in one bank
+        lines = [UNCACHED_BASE + 0x3000 + 0x200 * index for index in range(8)]
+        self.fill_lines(lines, rng)
+        events = [self.issue_write(line + 8 * rng.randrange(8), rng.randbytes(8), ident=index, size=3)
+                  for index, line in enumerate(lines)]
+        for event in events:
+            await env.wait_for(event, "non-cacheable store")
+            assert event.data.resp == OKAY
+        for line in lines:
+            await self.read(line, 64, size=3)
+        await env.settle()
+
+
+@pyuvm.test()
 class YoungerStoreWins(CacheTest):
     """MS-2: a store miss, then a same-ID store to the same bytes during the refill: the younger data stays."""
 

@@ -15,6 +15,7 @@ RELEASE = "reconfig,network,miss"
 
 TESTS = [
     "StoresToMissingLine",
+    "UncachedStoresOneBank",
     "YoungerStoreWins",
     "LoadThenStore",
     "SecondaryMisses",

@@ -421,6 +421,27 @@ async def test_counter_zero_crossing(dut):
 
 
 @cocotb.test()
+async def test_crossing_by_requester(dut):
+    """Crossings by a core store and by an acknowledgment, alone and added back to back with the other."""
+    harness = await start(dut, 16, spm=bool(int(dut.spm.value)))
+    addr = 41
+    minus = lambda value: (-value) & MASK64  # noqa: E731
+    core, ack = 0, 1
+    harness.issue(Op(DOP_WRITE, addr, 0, FULL_STRB, minus(8), rtag=0))
+    harness.issue(Op(DOP_ADD, addr, 0, data=8, slot=3, requester=core, rtag=1))          # fires
+    harness.issue(Op(DOP_ADD, addr, 0, data=minus(3), slot=3, requester=ack, rtag=2))
+    harness.issue(Op(DOP_ADD, addr, 0, data=3, slot=3, requester=ack, rtag=3))           # fires
+    harness.issue(Op(DOP_ADD, addr, 0, data=minus(5), slot=3, requester=core, rtag=4))
+    harness.issue(Op(DOP_ADD, addr, 0, data=3, slot=3, requester=ack, rtag=5))
+    harness.issue(Op(DOP_ADD, addr, 0, data=2, slot=3, requester=core, rtag=6))          # fires
+    harness.issue(Op(DOP_ADD, addr, 0, data=minus(4), slot=3, requester=core, rtag=7))
+    harness.issue(Op(DOP_ADD, addr, 0, data=4, slot=3, requester=ack, rtag=8))           # fires
+    harness.issue(Op(DOP_READ, addr, 0, rtag=9))
+    await harness.drain()
+    assert harness.fires == 4, f"{harness.fires} fires"
+
+
+@cocotb.test()
 async def test_command_capture(dut):
     """Arguments stored in any order; the completing merge captures the merged row."""
     harness = await start(dut, 15, spm=bool(int(dut.spm.value)))

@@ -645,6 +645,36 @@ class RandomEvictions(MissTest):
 
 
 @pyuvm.test()
+class BlockedWayAllocation(MissTest):
+    """Misses to a set whose ways are dirty but for one that a reconfiguration blocks: while the write-back
+    line is busy a miss finds no victim and retries, and every store still lands."""
+
+    seed_offset = 10
+
+    async def body(self):
+        bench = self.bench
+        rng = bench.rng
+        bank, bank_set = 3, 1
+        lines = [0x1_0000_0000 + (tag << TAG_LSB) + (bank_set * NUM_BANKS + bank) * LINE_BYTES
+                 for tag in range(1, 21)]
+        for line in lines:
+            bench.fill(line, LINE_BYTES)
+        # way 5 blocked in every set, so the first fifteen lines fill the other ways and stay dirty
+        dut = bench.dut
+        dut.block_way.value = 5
+        dut.block_set.value = 0
+        dut.block_set_mask.value = 0
+        dut.block_valid.value = 1
+        for line in lines[:15]:
+            bench.push(random_store(rng, line))
+        await bench.drain()
+        for line in lines[15:]:
+            bench.push(random_store(rng, line))
+        await bench.drain()
+        bench.read_back(lines)
+
+
+@pyuvm.test()
 class NonCacheable(MissTest):
     """Non-cacheable loads and stores go to memory one beat each, in order on each line."""
 

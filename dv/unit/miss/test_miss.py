@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 SETS = 128
 
 TESTS = ["StoreStream", "LoadBeforeStore", "SameBytesDuringRefill", "RandomEvictions", "NonCacheable", "Maintenance",
-         "WalkWritesBack", "MemoryErrors", "ReadAndWriteErrorMeet"]
+         "WalkWritesBack", "MemoryErrors", "ReadAndWriteErrorMeet", "BlockedWayAllocation"]
 
 
 def sources():
@@ -23,6 +23,7 @@ def sources():
         "bank/*.sv",
         "miss/*.sv",
         "check/scn_miss_checker.sv",
+        "check/scn_tag_pipe_checker.sv",
     ) + [HERE / "miss_tb.sv"]
 
 
