@@ -19,7 +19,11 @@ module scn_data_bank_checker
     input logic                        fifo_full,
     input logic                        rsp_valid_o,
     input bank_rsp_t                   rsp_o,
-    input logic                        rsp_pop_i
+    input logic                        rsp_pop_i,
+
+    // Also proved in dv/formal
+    input data_op_e d1_kind,
+    input logic     d1_row
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -137,6 +141,29 @@ module scn_data_bank_checker
   c_flow_through :
   cover property (@(posedge clk_i) disable iff (!checks_on) fifo_push && rsp_pop_i && pushed_empty);
 
+  // FORMAL PROPERTIES
+  // Also an assertion of a proof in dv/formal. A D3 write is the op that was in D1 two cycles before
+  // and writes its row, so the slot rule at the grant keeps the halves apart. The two cycles are
+  // counted in flops, as $past over two cycles judged the wrong cycle in this bench.
+  for (genvar half = 0; half < RowsPerLine; half++) begin : g_formal
+    logic d1_writes;
+    logic d2_writes_q;
+    logic d3_writes_q;
+
+    assign d1_writes = d1_valid && (d1_kind inside {DopMerge, DopWrite, DopAdd, DopCommand, DopZero})
+        && ((d1_kind == DopZero) || (d1_row == 1'(half)));
+
+    always_ff @(posedge clk_i) begin
+      d2_writes_q <= d1_writes;
+      d3_writes_q <= d2_writes_q;
+    end
+
+    a_write_from_d1 :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        ram_write[half] && !init_active |-> d3_writes_q)
+    else $error("data bank: half %0d written by no op that was in D1 two cycles before", half);
+  end
+
 endmodule
 
 bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
@@ -157,5 +184,7 @@ bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
     .fifo_full      (fifo_full),
     .rsp_valid_o    (rsp_valid_o),
     .rsp_o          (rsp_o),
-    .rsp_pop_i      (rsp_pop_i)
+    .rsp_pop_i      (rsp_pop_i),
+    .d1_kind        (d1_op.op),
+    .d1_row         (d1_op.row)
 );

@@ -12,24 +12,25 @@ module scn_event_checker
     input logic    [          CounterSlotW-1:0] free_slot,
     input logic    [                PaddrW-1:0] granted_line,
     input logic    [              NumBanks-1:0] release_valid,
-    input logic    [          CounterSlotW-1:0] release_slot    [       NumBanks],
+    input logic    [          CounterSlotW-1:0] release_slot     [       NumBanks],
     input logic    [              NumBanks-1:0] fire,
-    input logic    [          CounterSlotW-1:0] fire_slot       [       NumBanks],
+    input logic    [          CounterSlotW-1:0] fire_slot        [       NumBanks],
     input logic    [              NumBanks-1:0] command_valid,
     input logic    [              NumBanks-1:0] xfer_request,
     input logic    [              NumBanks-1:0] xfer_grant,
     input logic    [$clog2(NumXferSlots+1)-1:0] xfer_free,
     input logic    [       NumCounterSlots-1:0] in_use,
     input logic    [       NumCounterSlots-1:0] draining,
-    input logic    [              PendingW-1:0] pending         [NumCounterSlots],
-    input logic    [                PaddrW-1:0] line            [NumCounterSlots],
-    input logic    [                PendingW:0] total           [NumCounterSlots],
+    input logic    [              PendingW-1:0] pending          [NumCounterSlots],
+    input logic    [                PaddrW-1:0] line             [NumCounterSlots],
+    input logic    [                PendingW:0] total            [NumCounterSlots],
     input logic    [       NumCounterSlots-1:0] overflow,
     input logic                                 notify_valid,
     input logic                                 notify_ready,
     input notify_t                              notify,
     input logic                                 notify_done,
-    input logic    [          CounterSlotW-1:0] notify_done_slot
+    input logic    [          CounterSlotW-1:0] notify_done_slot,
+    input logic                                 overflow_reported
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -172,33 +173,94 @@ module scn_event_checker
   c_pending_saturated :
   cover property (@(posedge clk_i) disable iff (!checks_on) overflow != '0);
 
+  // FORMAL PROPERTIES
+  // Each is also an assertion of a proof in dv/formal. A slot changes owner only by a claim or a
+  // release of it or a reset, a notification is offered only for pending fires that NI-out does not
+  // hold, and lost fires are reported.
+  // The events of the cycle before are kept in flops rather than read with $past, as a unit bench
+  // drives the claims and the NI-out handshake at the clock edge.
+  for (genvar slot = 0; slot < NumCounterSlots; slot++) begin : g_slot
+    logic released;
+    logic owned_q;
+    logic draining_q;
+    logic claimed_q;
+    logic released_q;
+    logic offered_q;
+
+    always_comb begin
+      released = 1'b0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        released |= release_valid[bank] && (release_slot[bank] == CounterSlotW'(slot));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      owned_q    <= in_use[slot];
+      draining_q <= draining[slot];
+      claimed_q  <= claim_any && (free_slot == CounterSlotW'(slot));
+      released_q <= released || !rst_ni;
+      offered_q  <= notify_valid && notify_ready && (notify.slot == CounterSlotW'(slot));
+    end
+
+    a_slot_taken_by_claim :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        !owned_q && in_use[slot] |-> claimed_q)
+    else $error("event: slot %0d became owned without a claim", slot);
+
+    a_slot_freed_by_release :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        owned_q && !in_use[slot] |-> released_q)
+    else $error("event: slot %0d lost its owner without a release", slot);
+
+    a_drain_by_offer :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        !draining_q && draining[slot] |-> offered_q)
+    else $error("event: slot %0d started draining without a taken notification", slot);
+  end
+
+  a_offer_pending :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      notify_valid |-> (pending[notify.slot] != '0) && !draining[notify.slot])
+  else $error("event: notification offered for slot %0d without a fire to drain", notify.slot);
+
+  logic overflow_q;
+
+  always_ff @(posedge clk_i) begin
+    overflow_q <= rst_ni && (overflow != '0);
+  end
+
+  a_lost_fires_reported :
+  assert property (@(posedge clk_i) disable iff (!checks_on) overflow_q |-> overflow_reported)
+  else $error("event: fires lost without a report");
+
 endmodule
 
 bind scn_event scn_event_checker u_event_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .claim           (claim),
-    .claim_grant     (claim_grant),
-    .claim_any       (claim_any),
-    .free_slot       (free_slot),
-    .granted_line    (granted_line),
-    .release_valid   (release_valid),
-    .release_slot    (release_slot),
-    .fire            (fire),
-    .fire_slot       (fire_slot),
-    .command_valid   (command_valid),
-    .xfer_request    (xfer_request),
-    .xfer_grant      (xfer_grant),
-    .xfer_free       (xfer_free),
-    .in_use          (u_slots.in_use),
-    .draining        (u_slots.draining),
-    .pending         (u_slots.pending),
-    .line            (u_slots.line),
-    .total           (u_slots.total),
-    .overflow        (u_slots.overflow),
-    .notify_valid    (u_slots.notify_valid_o),
-    .notify_ready    (u_slots.notify_ready_i),
-    .notify          (u_slots.notify_o),
-    .notify_done     (u_slots.notify_done_i),
-    .notify_done_slot(u_slots.notify_done_slot_i)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .claim            (claim),
+    .claim_grant      (claim_grant),
+    .claim_any        (claim_any),
+    .free_slot        (free_slot),
+    .granted_line     (granted_line),
+    .release_valid    (release_valid),
+    .release_slot     (release_slot),
+    .fire             (fire),
+    .fire_slot        (fire_slot),
+    .command_valid    (command_valid),
+    .xfer_request     (xfer_request),
+    .xfer_grant       (xfer_grant),
+    .xfer_free        (xfer_free),
+    .in_use           (u_slots.in_use),
+    .draining         (u_slots.draining),
+    .pending          (u_slots.pending),
+    .line             (u_slots.line),
+    .total            (u_slots.total),
+    .overflow         (u_slots.overflow),
+    .notify_valid     (u_slots.notify_valid_o),
+    .notify_ready     (u_slots.notify_ready_i),
+    .notify           (u_slots.notify_o),
+    .notify_done      (u_slots.notify_done_i),
+    .notify_done_slot (u_slots.notify_done_slot_i),
+    .overflow_reported(u_slots.overflow_o)
 );

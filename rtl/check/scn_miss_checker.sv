@@ -238,6 +238,20 @@ module scn_miss_checker
     else $error("miss unit: bank %0d parked a load in a slot already waiting", bank);
   end
 
+  // FORMAL PROPERTIES
+  // Each is also an assertion of a proof in dv/formal.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_formal
+    for (genvar first = 0; first < MshrsPerBank; first++) begin : g_first
+      for (genvar second = first + 1; second < MshrsPerBank; second++) begin : g_second
+        a_one_mshr_a_line :
+        assert property (!(claim_view[bank][first].valid && claim_view[bank][second].valid
+                           && (claim_view[bank][first].tag == claim_view[bank][second].tag)
+                           && (claim_view[bank][first].bank_set == claim_view[bank][second].bank_set)))
+        else $error("miss unit: bank %0d holds one line in two MSHRs", bank);
+      end
+    end
+  end
+
 endmodule
 
 bind scn_miss scn_miss_checker u_miss_checker (.*);

@@ -6,6 +6,7 @@ module scn_queue_checker
     input logic rst_ni,
     input logic t2_valid_i,
     input logic t2_scrub_i,  // patrol check, decided outside the line rules
+    input requester_e t2_requester_i,
     input logic nack_i,
     // Only the op kind, the cached flag and a few record fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -205,6 +206,46 @@ module scn_queue_checker
   c_queue_to_counter :
   cover property (@(posedge clk_i) disable iff (!checks_on) changes(StQueue, StCounter));
 
+  // FORMAL PROPERTIES
+  // Each is also an assertion of a proof in dv/formal. A parked read waits in the body slot at head
+  // plus its place, every enqueue answers the oldest one, and a dequeue finding the ring full of
+  // parked reads is refused at once.
+  localparam int unsigned WordBytes = WordW / 8;
+  localparam logic [RowBytes-1:0] EnqueueStrobes =
+      RowBytes'({WordBytes{1'b1}}) << (QueueEnqueueWord * WordBytes);
+  localparam logic [RowBytes-1:0] DequeueStrobes =
+      RowBytes'({WordBytes{1'b1}}) << (QueueDequeueWord * WordBytes);
+
+  logic                  enqueue;
+  logic                  dequeue;
+  logic                  allowed;
+  logic [QueueHeadW-1:0] park_slot;
+
+  assign enqueue = queue_op && sized && !t2_req_i.row && (t2_req_i.strb == EnqueueStrobes);
+  assign dequeue = queue_op && sized && !t2_req_i.row && (t2_req_i.strb == DequeueStrobes);
+  assign allowed = (t2_requester_i == ReqCore) || ((t2_requester_i == ReqNiIn)
+      && !t2_req_i.rtag[NiInReplyTagBit] && t2_req_i.rtag[NiInQueueTagBit]);
+  assign park_slot = (old_meta.head - QueueHeadW'(old_meta.count)) & mask;
+
+  a_enqueue_takes_parked :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      enqueue && allowed && (old_meta.count < 0) |-> follow_push_i && follow_record_i.deliver
+      && follow_record_i.from_entry && (follow_record_i.addr
+      == line_i + PaddrW'(LineBytes) + PaddrW'({old_meta.head, 3'b000})))
+  else $error("queue: enqueue did not answer the oldest parked read");
+
+  a_read_parks_at_tail :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      dequeue && follow_push_i && !follow_record_i.deliver |-> (old_meta.count <= 0)
+      && (old_meta.count > -entries) && (new_meta.count == old_meta.count - 1'b1)
+      && (follow_record_i.addr == line_i + PaddrW'(LineBytes) + PaddrW'({park_slot, 3'b000})))
+  else $error("queue: read parked outside the free end of the ring");
+
+  a_full_parked_refused :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      dequeue && follow_push_i && (old_meta.count == -entries) |-> follow_record_i.failure)
+  else $error("queue: read parked in a ring full of parked reads");
+
 endmodule
 
 bind scn_tag_pipe scn_queue_checker u_queue_checker (
@@ -212,6 +253,7 @@ bind scn_tag_pipe scn_queue_checker u_queue_checker (
     .rst_ni          (rst_ni),
     .t2_valid_i      (t2_valid),
     .t2_scrub_i      (t2_scrub),
+    .t2_requester_i  (t2_requester),
     .nack_i          (nack),
     .t2_req_i        (t2_req),
     .current_i       (t2_payload[t2_way]),

@@ -3,7 +3,8 @@ module scn_queue_follow_checker
   import scn_pkg::*;
 #(
     parameter  int unsigned Depth  = QueueFollowDepth,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -17,7 +18,12 @@ module scn_queue_follow_checker
     input logic          [   Depth-1:0] live_i       [NumBanks],
     input logic                         valid_i,
     input queue_follow_t                record_i,
-    input logic                         ready_i
+    input logic                         ready_i,
+
+    // Also proved in dv/formal
+    input logic [  IndexW-1:0] head_i    [NumBanks],
+    input logic [  IndexW-1:0] tail_i    [NumBanks],
+    input logic [NumBanks-1:0] nonempty_i
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -78,6 +84,41 @@ module scn_queue_follow_checker
   )))
   else $error("follow-on: shown record changed before NI-in took it");
 
+  // FORMAL PROPERTIES
+  // Each is also an assertion of a proof in dv/formal. The live entries of a bank are exactly those
+  // from its head on, and a bank with records waits for at most one record of every other bank
+  // before NI-in takes its head.
+  localparam int unsigned PassW = $clog2(NumBanks + 1);
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_formal
+    logic [PassW-1:0] passed_q;
+
+    a_tail_after_used :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        int'(tail_i[bank]) == (int'(head_i[bank]) + int'(used_i[bank])) % Depth)
+    else $error("follow-on: bank %0d tail is not head plus count", bank);
+
+    for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+      a_live_window :
+      assert property (@(posedge clk_i) disable iff (!checks_on)
+          live_i[bank][entry] == (((entry + Depth - int'(head_i[bank])) % Depth) < int'(used_i[bank])))
+      else $error("follow-on: bank %0d entry %0d live outside its window", bank, entry);
+    end
+
+    // Records of other banks taken while this one waits
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !nonempty_i[bank] || pop_i[bank]) begin
+        passed_q <= '0;
+      end else if (pop_i != '0) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    a_drain_turn :
+    assert property (@(posedge clk_i) disable iff (!checks_on) passed_q < PassW'(NumBanks))
+    else $error("follow-on: bank %0d passed over %0d times", bank, passed_q);
+  end
+
 endmodule
 
 bind scn_queue_follow scn_queue_follow_checker u_checker (
@@ -93,5 +134,8 @@ bind scn_queue_follow scn_queue_follow_checker u_checker (
     .live_i       (live_q),
     .valid_i      (valid_o),
     .record_i     (record_o),
-    .ready_i      (ready_i)
+    .ready_i      (ready_i),
+    .head_i       (head_q),
+    .tail_i       (tail_q),
+    .nonempty_i   (nonempty)
 );

@@ -1,7 +1,9 @@
 // Assertions of the tag pipe: grant, nack, tag write and bypass invariants.
 module scn_tag_pipe_checker
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -32,7 +34,22 @@ module scn_tag_pipe_checker
     input logic                walking_i,
     input logic                ram_we_i,
     input logic [BankSetW-1:0] ram_waddr_i,
-    input logic [ TagSetW-1:0] ram_wdata_i
+    input logic [ TagSetW-1:0] ram_wdata_i,
+
+    // Also proved in dv/formal; only the op and row of the grant are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_req_t                     grant_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          scrub_grant_i,
+    input logic                          scrub_row_i,
+    input logic                          t2_scrub_i,
+    input logic       [     NumWays-1:0] blocked_ways_i,
+    input logic                          wb_free_i,
+    input mshr_view_t [MshrsPerBank-1:0] view_i,
+    input logic       [        TagW-1:0] wb_tag_i,
+    input logic       [    BankSetW-1:0] wb_set_i,
+    input logic                          victim_found_i,
+    input logic       [        WayW-1:0] victim_way_i
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -182,9 +199,104 @@ module scn_tag_pipe_checker
         (t2_valid_i && newest_found && !uncorrectable) |-> (t2_payload_i[w] == payload));
   end
 
+  // FORMAL PROPERTIES
+  // Each is also an assertion of a proof in dv/formal.
+
+  // Replacement: a victim is found whenever a way may be replaced, an empty way goes first, and the
+  // victim is never locked, EVICTING, blocked or a dirty line without the write-back line.
+  if (!Spm) begin : g_replace
+    logic [NumWays-1:0] usable;
+    logic [NumWays-1:0] empty;
+
+    always_comb begin
+      for (int w = 0; w < NumWays; w++) begin
+        usable[w] = !blocked_ways_i[w] && ((t2_payload_i[w].state inside {StInvalid, StClean})
+            || ((t2_payload_i[w].state == StDirty) && wb_free_i));
+        empty[w] = !blocked_ways_i[w] && (t2_payload_i[w].state == StInvalid);
+      end
+    end
+
+    a_victim_found :
+    assert property (@(posedge clk_i)
+        t2_valid_i && !t2_scrub_i |-> victim_found_i == (usable != '0));
+
+    a_victim_usable :
+    assert property (@(posedge clk_i)
+        t2_valid_i && !t2_scrub_i && victim_found_i |-> usable[victim_way_i]);
+
+    a_victim_empty_first :
+    assert property (@(posedge clk_i)
+        t2_valid_i && !t2_scrub_i && (empty != '0) |-> empty[victim_way_i]);
+  end else begin : g_no_replace
+    logic unused_replace;
+    assign unused_replace = ^{blocked_ways_i, wb_free_i, victim_found_i, victim_way_i};
+  end
+
+  // Ownership: a refill of an MSHR and a copy-out of the write-back line meet the way reserved for
+  // them, still EVICTING. Each is checked only when the op names a line that the MSHR or the
+  // write-back line holds, as a unit bench may issue miss ops of its own.
+  logic       [MshrSelW-1:0] fill_mshr;
+  // Only the line and its kind are read from the view
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_view_t                fill_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      refill_owned;
+  logic                      copy_owned;
+
+  assign fill_mshr = t2_req_i.rtag[2+:MshrSelW];
+  assign fill_view = view_i[fill_mshr];
+  assign refill_owned = (t2_req_i.op == BopFill) && !t2_req_i.owner[FillStateBit] && fill_view.valid
+      && !fill_view.uncached && (fill_view.tag == t2_req_i.tag)
+      && (fill_view.bank_set == t2_req_i.bank_set);
+  assign copy_owned = (t2_req_i.op == BopEvictRead) && !wb_free_i && (wb_tag_i == t2_req_i.tag)
+      && (wb_set_i == t2_req_i.bank_set);
+
+  a_refill_way_reserved :
+  assert property (@(posedge clk_i)
+      t2_valid_i && !t2_scrub_i && (t2_requester_i == ReqMiss) && (refill_owned || copy_owned)
+      && !t2_poison_i[t2_req_i.way] |-> (t2_payload_i[t2_req_i.way].state == StEvicting));
+
+  // Slot rule: the op entering D1 reads and writes only the halves its grant declared.
+  logic [RowsPerLine-1:0] grant_rows;
+  logic [RowsPerLine-1:0] grant_reads;
+  logic [RowsPerLine-1:0] grant_writes;
+  logic [RowsPerLine-1:0] reads_t1_q;
+  logic [RowsPerLine-1:0] reads_t2_q;
+  logic [RowsPerLine-1:0] writes_t1_q;
+  logic [RowsPerLine-1:0] writes_t2_q;
+  logic [RowsPerLine-1:0] op_rows;
+
+  assign grant_rows = bop_both_rows(grant_req_i.op) ? '1 : RowsPerLine'(1) << grant_req_i.row;
+  assign grant_reads = scrub_grant_i ? RowsPerLine'(1) << scrub_row_i : ((grant_i && bop_reads_d1(
+      grant_req_i.op
+  )) ? grant_rows : '0);
+  assign grant_writes = scrub_grant_i ? RowsPerLine'(1) << scrub_row_i : ((grant_i && bop_writes_d3(
+      grant_req_i.op
+  )) ? grant_rows : '0);
+  assign op_rows = (data_op_i.op == DopZero) ? '1 : RowsPerLine'(1) << data_op_i.row;
+
+  always_ff @(posedge clk_i) begin
+    reads_t1_q  <= grant_reads;
+    reads_t2_q  <= reads_t1_q;
+    writes_t1_q <= grant_writes;
+    writes_t2_q <= writes_t1_q;
+  end
+
+  a_reads_declared :
+  assert property (@(posedge clk_i)
+      data_valid_i && (data_op_i.op inside {DopRead, DopMerge, DopAdd, DopCommand})
+      |-> ((op_rows & ~reads_t2_q) == '0));
+
+  a_writes_declared :
+  assert property (@(posedge clk_i)
+      data_valid_i && (data_op_i.op inside {DopMerge, DopWrite, DopAdd, DopCommand, DopZero})
+      |-> ((op_rows & ~writes_t2_q) == '0));
+
 endmodule
 
-bind scn_tag_pipe scn_tag_pipe_checker u_checker (
+bind scn_tag_pipe scn_tag_pipe_checker #(
+    .Spm(Spm)
+) u_checker (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .ready_i          (port.ready),
@@ -208,5 +320,16 @@ bind scn_tag_pipe scn_tag_pipe_checker u_checker (
     .walking_i        (walking),
     .ram_we_i         (ram_we),
     .ram_waddr_i      (BankSetW'(ram_waddr)),
-    .ram_wdata_i      (ram_wdata)
+    .ram_wdata_i      (ram_wdata),
+    .grant_req_i      (port.grant_req),
+    .scrub_grant_i    (port.scrub_grant),
+    .scrub_row_i      (port.scrub_row),
+    .t2_scrub_i       (t2_scrub),
+    .blocked_ways_i   (miss.blocked_ways),
+    .wb_free_i        (miss.wb_free),
+    .view_i           (miss.view),
+    .wb_tag_i         (miss.wb_tag),
+    .wb_set_i         (miss.wb_set),
+    .victim_found_i   (u_decode.victim_found),
+    .victim_way_i     (u_decode.victim_way)
 );
