@@ -1311,12 +1311,77 @@ from reset. An undecided proof, a time-out or a failure fails the target.
        slots the network owes add up to the limit, so credits never pass it or fall below zero
      - unbounded
      - link ``a_out_with_credit``, ``a_out_credit_bound``, ``a_out_credit_count``
+   * - ``miss_replace_victim``
+     - tree pseudo-LRU of one set, 16 ways
+     - a victim is found exactly when a way is INVALID or CLEAN, or DIRTY with the write-back line free,
+       and not blocked; the victim is such a way, an empty way first, so a locked, EVICTING or blocked
+       way is never chosen; a touch points every node of its path away from the touched way
+     - unbounded
+     - tag pipe ``a_victim_found``, ``a_victim_usable``, ``a_victim_empty_first``; miss unit
+       ``a_victim_unlocked``
+   * - ``miss_ownership``
+     - T2 decode and one bank's miss slice, 2 MSHRs, one set of 16 ways, 16 sets a tile, 8 tags
+     - at most one MSHR holds a line and one refill a way; a way under refill or copy-out stays EVICTING,
+       so it is never a victim nor converted; fills and copy-out reads meet that way; a fill follows the
+       copy-out of its victim
+     - 32 cycles
+     - miss unit ``a_one_mshr_a_line``, ``a_fill_closed``; tag pipe ``a_refill_way_reserved``
+   * - ``counter_slots_owned``
+     - counter slot table, 64 slots, 8 banks
+     - a slot is owned exactly after a claim of it and until its release, a claim takes a free slot, and
+       none is free only when all are owned; each slot's pending fires equal its fires less its drains,
+       saturating at 63; a notification is offered only for pending fires that NI-out does not hold; the
+       busy answer is exact; lost fires are reported
+     - unbounded
+     - event ``a_claim_free``, ``a_slot_taken_by_claim``, ``a_slot_freed_by_release``,
+       ``a_drain_by_offer``, ``a_offer_pending``, ``a_lost_fires_reported``
+   * - ``queue_parked_reads``
+     - queue rule on one descriptor, every ring size from 8 to 512 entries
+     - the count stays within the ring; a dequeue is served, refused with the failure value when the
+       ring is full of parked reads, or parked at the free end; an enqueue while reads are parked is never
+       refused and answers the oldest; a parked read with k reads ahead is answered by the (k+1)th enqueue
+       and its body slot is never overwritten before
+     - unbounded
+     - queue ``a_count_range``, ``a_enqueue_takes_parked``, ``a_read_parks_at_tail``,
+       ``a_full_parked_refused``
+   * - ``queue_follow_drain``, task ``order``
+     - follow-on entries, 8 banks of 2
+     - each bank's records reach NI-in in push order, none lost or duplicated; no push finds its FIFO full;
+       the live entries are those from the head on
+     - unbounded
+     - follow-on ``a_no_overflow``, ``a_live_entries``, ``a_tail_after_used``, ``a_live_window``
+   * - ``queue_follow_drain``, task ``eager``
+     - as above, with NI-in taking every record shown
+     - a record leaves within 16 cycles of its push
+     - 32 cycles
+     - follow-on ``a_drain_turn``, which counts records of other banks instead of cycles
+   * - ``bank_slot_rule``
+     - tag pipe and data bank of one bank, 16 sets a tile, RAM contents free
+     - the op entering D1 reads and writes only the halves that its grant declared; a D3 write is the op
+       that entered D1 three cycles before; given the crossbar's slot rule at the grant, no RAM half is
+       asked for a read and a write in one cycle
+     - unbounded
+     - tag pipe ``a_reads_declared``, ``a_writes_declared``; data bank ``a_write_from_d1``,
+       ``a_slot_rule``
 
 The FIFO and queue wrappers fill every payload bit from a two-bit sample. Those units never look into the
 payload, so any two entries can still differ, and proofs over the full width did not finish in ten
 minutes. The bounded proofs use abc's bmc3. An unbounded proof of the FIFO with abc pdr passed at full width
 but took six minutes, which is past the budget of the CI run.
 
-Not proved yet: the starvation bound of the crossbar, the slot rule and the event unit's slot claims, which
-their checkers assert in simulation, and one MSHR per line in the miss unit, which no checker asserts yet
-(the miss unit checker asserts only that an allocated MSHR and a read ID are free).
+The unbounded proofs of the pseudo-LRU, the counter slots, the queue rule, the follow-on order and the slot
+rule close by k-induction in yices. Their wrappers also assert the invariants that make the induction
+close, such as the slot table's ownership vector equalling the claims and releases seen. The miss and
+slot-rule wrappers read the package with 16 sets a tile, so that the tag walk after reset ends in two
+cycles. The miss wrapper starts from any tag set without EVICTING ways or duplicate lines, so dirty
+victims are reached within the bound, and its data bank answers a slice op one cycle after T2. Its tag
+entries never turn uncorrectable in CI. With a free error bit per way (``dv/formal/known``) the proof fails
+in three cycles. A miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a region walk's
+unlock makes it INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it. The
+decode heals a poisoned entry without asking whether an MSHR owns the way. ``make formal`` runs that
+proof too and passes only while it fails, so the fix will be noticed. The case is in the known issues.
+
+One run of ``make formal`` with all of the proofs above took 346 CPU seconds, on a machine shared with
+other jobs.
+
+Not proved yet: the starvation bound of the crossbar, which its checker asserts in simulation.
