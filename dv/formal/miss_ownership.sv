@@ -270,7 +270,8 @@ module miss_ownership
   // ENVIRONMENT
   // The first cycle is in reset, which loads any tag set without EVICTING ways or two copies of a
   // line, with tags below eight. Every op is on set 0 of bank 0. The slice's own fill and
-  // copy-out ops come only from the slice. Memory answers only reads and writes in flight, a
+  // copy-out ops come only from the slice. Maintenance ops come through the miss unit, and only a
+  // clean or invalidate names its line by address. Memory answers only reads and writes in flight, a
   // line in two beats and a single beat alone, and the core takes only a finished store.
   logic             started_q = 1'b0;
   logic [Mshrs-1:0] reading_q;
@@ -330,6 +331,8 @@ module miss_ownership
       end
     end else begin
       assume (!(op_i inside {BopFill, BopEvictRead}));
+      assume ((op_i != BopMaint) || ((requester_i == ReqMiss) && (!cached_i
+              || (maint_op_e'(data_i[StateW-1:0]) inside {MaintClean, MaintInvalidate, MaintCleanInvalidate}))));
       assume (!r_valid_i || reading_q[r_mshr_i]);
       assume (!b_valid_i || (b_store_i ? store_writing_q : wb_writing_q));
       assume (!store_taken_i || store_done);
