@@ -1374,7 +1374,8 @@ rule close by k-induction in yices. Their wrappers also assert the invariants th
 close, such as the slot table's ownership vector equalling the claims and releases seen. The miss and
 slot-rule wrappers read the package with 16 sets a tile, so that the tag walk after reset ends in two
 cycles. The miss wrapper starts from any tag set without EVICTING ways or duplicate lines, so dirty
-victims are reached within the bound, and its data bank answers a slice op one cycle after T2. Its tag
+victims are reached within the bound. Its data bank answers a slice op one cycle after T2, and it takes
+maintenance ops only as the miss unit and the reconfiguration walk issue them. Its tag
 entries never turn uncorrectable in CI. With a free error bit per way (``dv/formal/known``) the proof fails
 in three cycles. A miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a region walk's
 unlock makes it INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it. The
