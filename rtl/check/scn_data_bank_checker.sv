@@ -28,7 +28,10 @@ module scn_data_bank_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input data_op_t d1_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     d2_fire
+    input logic     d2_fire,
+    // Also proved in dv/formal
+    input data_op_e d1_kind,
+    input logic     d1_row
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -201,6 +204,29 @@ module scn_data_bank_checker
   c_crossing_ack_and_store :
   cover property (@(posedge clk_i) disable iff (!checks_on) d2_fire && (pair_ahead || pair_behind));
 
+  // FORMAL PROPERTIES
+  // Also an assertion of a proof in dv/formal. A D3 write is the op that was in D1 two cycles before
+  // and writes its row, so the slot rule at the grant keeps the halves apart. The two cycles are
+  // counted in flops, as $past over two cycles judged the wrong cycle in this bench.
+  for (genvar half = 0; half < RowsPerLine; half++) begin : g_formal
+    logic d1_writes;
+    logic d2_writes_q;
+    logic d3_writes_q;
+
+    assign d1_writes = d1_valid && (d1_kind inside {DopMerge, DopWrite, DopAdd, DopCommand, DopZero})
+        && ((d1_kind == DopZero) || (d1_row == 1'(half)));
+
+    always_ff @(posedge clk_i) begin
+      d2_writes_q <= d1_writes;
+      d3_writes_q <= d2_writes_q;
+    end
+
+    a_write_from_d1 :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        ram_write[half] && !init_active |-> d3_writes_q)
+    else $error("data bank: half %0d written by no op that was in D1 two cycles before", half);
+  end
+
 endmodule
 
 bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
@@ -225,5 +251,7 @@ bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
     .d1_from_d2     (d1_from_d2),
     .d1_from_d3     (d1_from_d3),
     .d1_op          (d1_op),
-    .d2_fire        (d2_fire)
+    .d2_fire        (d2_fire),
+    .d1_kind        (d1_op.op),
+    .d1_row         (d1_op.row)
 );
