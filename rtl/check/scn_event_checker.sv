@@ -21,13 +21,10 @@ module scn_event_checker
     input logic    [$clog2(NumXferSlots+1)-1:0] xfer_free,
     input logic    [       NumCounterSlots-1:0] in_use,
     input logic    [       NumCounterSlots-1:0] draining,
-    input logic    [              PendingW-1:0] pending         [NumCounterSlots],
-    input logic    [                PaddrW-1:0] line            [NumCounterSlots],
-    input logic    [       NumCounterSlots-1:0] claimed_q,
-    input logic    [                PaddrW-1:0] claim_line_q,
-    input logic    [                PendingW:0] total           [NumCounterSlots],
     input logic    [              PendingW-1:0] pending          [NumCounterSlots],
     input logic    [                PaddrW-1:0] line             [NumCounterSlots],
+    input logic    [       NumCounterSlots-1:0] claimed_q,
+    input logic    [                PaddrW-1:0] claim_line_q,
     input logic    [                PendingW:0] total            [NumCounterSlots],
     input logic    [       NumCounterSlots-1:0] overflow,
     input logic                                 notify_valid,
@@ -188,7 +185,7 @@ module scn_event_checker
     logic released;
     logic owned_q;
     logic draining_q;
-    logic claimed_q;
+    logic claim_seen_q;
     logic released_q;
     logic offered_q;
 
@@ -202,14 +199,14 @@ module scn_event_checker
     always_ff @(posedge clk_i) begin
       owned_q    <= in_use[slot];
       draining_q <= draining[slot];
-      claimed_q  <= claim_any && (free_slot == CounterSlotW'(slot));
+      claim_seen_q  <= claim_any && (free_slot == CounterSlotW'(slot));
       released_q <= released || !rst_ni;
       offered_q  <= notify_valid && notify_ready && (notify.slot == CounterSlotW'(slot));
     end
 
     a_slot_taken_by_claim :
     assert property (@(posedge clk_i) disable iff (!checks_on)
-        !owned_q && in_use[slot] |-> claimed_q)
+        !owned_q && in_use[slot] |-> claim_seen_q)
     else $error("event: slot %0d became owned without a claim", slot);
 
     a_slot_freed_by_release :
@@ -241,34 +238,6 @@ module scn_event_checker
 endmodule
 
 bind scn_event scn_event_checker u_event_checker (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .claim           (claim),
-    .claim_grant     (claim_grant),
-    .claim_any       (claim_any),
-    .free_slot       (free_slot),
-    .granted_line    (granted_line),
-    .release_valid   (release_valid),
-    .release_slot    (release_slot),
-    .fire            (fire),
-    .fire_slot       (fire_slot),
-    .command_valid   (command_valid),
-    .xfer_request    (xfer_request),
-    .xfer_grant      (xfer_grant),
-    .xfer_free       (xfer_free),
-    .in_use          (u_slots.in_use),
-    .draining        (u_slots.draining),
-    .pending         (u_slots.pending),
-    .line            (u_slots.line),
-    .claimed_q       (u_slots.claimed_q),
-    .claim_line_q    (u_slots.claim_line_q),
-    .total           (u_slots.total),
-    .overflow        (u_slots.overflow),
-    .notify_valid    (u_slots.notify_valid_o),
-    .notify_ready    (u_slots.notify_ready_i),
-    .notify          (u_slots.notify_o),
-    .notify_done     (u_slots.notify_done_i),
-    .notify_done_slot(u_slots.notify_done_slot_i),
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .claim            (claim),
@@ -288,6 +257,8 @@ bind scn_event scn_event_checker u_event_checker (
     .draining         (u_slots.draining),
     .pending          (u_slots.pending),
     .line             (u_slots.line),
+    .claimed_q        (u_slots.claimed_q),
+    .claim_line_q     (u_slots.claim_line_q),
     .total            (u_slots.total),
     .overflow         (u_slots.overflow),
     .notify_valid     (u_slots.notify_valid_o),

@@ -51,17 +51,17 @@ module scn_tag_pipe_checker
     input logic                           t2_bypass_i,
     // Also proved in dv/formal; only the op and row of the grant are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input bank_req_t                     grant_req_i,
+    input bank_req_t                      grant_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          scrub_grant_i,
-    input logic                          scrub_row_i,
-    input logic                          t2_scrub_i,
-    input logic                          wb_free_i,
-    input mshr_view_t [MshrsPerBank-1:0] view_i,
-    input logic       [        TagW-1:0] wb_tag_i,
-    input logic       [    BankSetW-1:0] wb_set_i,
-    input logic                          victim_found_i,
-    input logic       [        WayW-1:0] victim_way_i
+    input logic                           scrub_grant_i,
+    input logic                           scrub_row_i,
+    input logic                           t2_scrub_i,
+    input logic                           wb_free_i,
+    input mshr_view_t  [MshrsPerBank-1:0] view_i,
+    input logic        [        TagW-1:0] wb_tag_i,
+    input logic        [    BankSetW-1:0] wb_set_i,
+    input logic                           victim_found_i,
+    input logic        [        WayW-1:0] victim_way_i
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
