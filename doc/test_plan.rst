@@ -1347,3 +1347,32 @@ build run on one compiled netlist through cocotb:
        netlist, so no assertion runs.
 
 Data buses are not checked, because the specification leaves them free while their valid is low.
+
+Results of the steps of ``make gates``, run one build at a time on the eight-core build host at a load of
+about 40:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Synthesis
+     - Icarus compile
+     - ``reset_from_x``
+     - Top-level test
+   * - cache
+     - 1,067,719
+     - 2 h (7,193 s)
+     - 225 s, about 10.6 GB
+     - passed, core port open 17 cycles after reset, 217 cycles checked, 323 s
+     - ``HitLatency`` passed, 6 cycles, 273 s
+   * - spm
+     - not finished
+     - not finished
+     - not run
+     - not run (fails)
+     - not run (fails)
+
+The times of the two checks include loading the compiled netlist, about three minutes for each, and a run
+took up to 3.8 GB. The spm build's synthesis had not finished at the time of these runs, so its checks
+count as failed until ``make gates`` runs them.

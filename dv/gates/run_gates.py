@@ -8,6 +8,8 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
+# The runner hands this search path to the simulator's Python.
+sys.path[:0] = [str(ROOT), str(ROOT / "dv" / "top")]
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
 SETS = 128
@@ -57,7 +59,7 @@ def run(runner, build, out, module, testcase, env):
         test_dir=str(out),
         testcase=testcase,
         seed=1,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT), str(ROOT / "dv" / "top")]), **env},
+        extra_env=env,
         results_xml=str(out / f"results_{testcase}.xml"),
     )
     tests, failures = get_results(results)
@@ -79,6 +81,7 @@ def main():
     if not args.netlist.exists():
         sys.exit(f"no netlist at {args.netlist}")
     build = BUILDS[args.build]
+    args.out = args.out.resolve()
     print(f"gates {args.build} netlist: {cell_count(args.stat):,} cells", flush=True)
     args.out.mkdir(parents=True, exist_ok=True)
 
