@@ -21,7 +21,7 @@ gates: $(foreach build,$(GATE_BUILDS),$(WORK)/$(build)/netlist.v) $(addprefix ga
 REPORTS = $(WORK)/$(1)/reports/asap7/$(TOP_$(1))/gates
 NETLIST = $(WORK)/$(1)/results/asap7/$(TOP_$(1))/gates/1_2_yosys.v
 
-$(WORK)/%/netlist.v:
+$(WORK)/%/netlist.v: $(wildcard $(SCN_ROOT)/rtl/*.f $(SCN_ROOT)/rtl/*/*.sv) $(SCN_ROOT)/syn/config.mk
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SCN_ROOT)/syn/config.mk SCN_ROOT=$(SCN_ROOT) \
 	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(WORK)/$* FLOW_VARIANT=gates DESIGN_NAME=$(TOP_$*) SCN_BUILD=$* \
 	  SCN_SETS=128 SYNTH_HIERARCHICAL=1 $(call NETLIST,$*)
