@@ -1487,6 +1487,28 @@ starts in the first ten cycles after reset. With scrub checks the heads' bound i
 of 8, past the depth, so the ``scrub`` task checks the scrub bound only.
 
 
+The unbounded proofs of the pseudo-LRU, the counter slots, the queue rule, the follow-on order and the slot
+rule close by k-induction in yices. Their wrappers also assert the invariants that make the induction
+close, such as the slot table's ownership vector equalling the claims and releases seen. The miss and
+slot-rule wrappers read the package with 16 sets a tile, so that the tag walk after reset ends in two
+cycles. The miss wrapper starts from any tag set without EVICTING ways or duplicate lines, so dirty
+victims are reached within the bound. Its data bank answers a slice op one cycle after T2, and it takes
+maintenance ops only as the miss unit and the reconfiguration walk issue them. Its tag
+entries never turn uncorrectable in CI. With a free error bit per way (``dv/formal/known``) the proof fails
+in three cycles. A miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a region walk's
+unlock makes it INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it. The
+decode heals a poisoned entry without asking whether an MSHR owns the way. ``make formal`` runs that
+proof too and passes only while it fails, so the fix will be noticed. The case is in the known issues.
+
+One run of ``make formal`` with all of the proofs above took 346 CPU seconds, on a machine shared with
+other jobs.
+
+Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,
+which its checker asserts in simulation.
+
+Gate-level checks
+=================
+
 ``make gates`` runs outside CI. It synthesizes each build at 128 KiB with the configuration of ``make synth``
 (the flow's synthesis step on ASAP7, units kept as blocks) and simulates the Yosys netlist in Icarus Verilog
 with the RAM models of ``rtl/models.f`` and the platform's RVT cell models, without timing. Both checks of a
@@ -1510,25 +1532,32 @@ build run on one compiled netlist through cocotb:
        netlist, so no assertion runs.
 
 Data buses are not checked, because the specification leaves them free while their valid is low.
-=======
-The unbounded proofs of the pseudo-LRU, the counter slots, the queue rule, the follow-on order and the slot
-rule close by k-induction in yices. Their wrappers also assert the invariants that make the induction
-close, such as the slot table's ownership vector equalling the claims and releases seen. The miss and
-slot-rule wrappers read the package with 16 sets a tile, so that the tag walk after reset ends in two
-cycles. The miss wrapper starts from any tag set without EVICTING ways or duplicate lines, so dirty
-victims are reached within the bound. Its data bank answers a slice op one cycle after T2, and it takes
-maintenance ops only as the miss unit and the reconfiguration walk issue them. Its tag
-entries never turn uncorrectable in CI. With a free error bit per way (``dv/formal/known``) the proof fails
-in three cycles. A miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a region walk's
-unlock makes it INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it. The
-decode heals a poisoned entry without asking whether an MSHR owns the way. ``make formal`` runs that
-proof too and passes only while it fails, so the fix will be noticed. The case is in the known issues.
 
-One run of ``make formal`` with all of the proofs above took 346 CPU seconds, on a machine shared with
-other jobs.
+Results of the steps of ``make gates``, run one build at a time on the eight-core build host at a load of
+about 40:
 
-Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,
-which its checker asserts in simulation.
+.. list-table::
+   :header-rows: 1
 
-Gate-level checks
-==========
+   * - Build
+     - Cells
+     - Synthesis
+     - Icarus compile
+     - ``reset_from_x``
+     - Top-level test
+   * - cache
+     - 1,067,719
+     - 2 h (7,193 s)
+     - 225 s, about 10.6 GB
+     - passed, core port open 17 cycles after reset, 217 cycles checked, 323 s
+     - ``HitLatency`` passed, 6 cycles, 273 s
+   * - spm
+     - not finished
+     - not finished
+     - not run
+     - not run (fails)
+     - not run (fails)
+
+The times of the two checks include loading the compiled netlist, about three minutes for each, and a run
+took up to 3.8 GB. The spm build's synthesis had not finished at the time of these runs, so its checks
+count as failed until ``make gates`` runs them.
