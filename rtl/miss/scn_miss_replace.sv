@@ -29,43 +29,9 @@ module scn_miss_replace
     end
   end
 
-  // TREE WALK
-  // Node n has children 2n and 2n+1, bit n-1 points at the less recently used half.
-  logic [WayW-1:0] tree_way;
-
-  always_comb begin
-    int unsigned node;
-    int unsigned span;
-    int unsigned base;
-    logic        left_ok;
-    logic        right_ok;
-    logic        go_right;
-    node = 1;
-    base = 0;
-    span = NumWays;
-    for (int unsigned level = 0; level < Levels; level++) begin
-      span = span / 2;
-      left_ok = |(eligible & (((NumWays)'(1) << span) - 1'b1) << base);
-      right_ok = |(eligible & (((NumWays)'(1) << span) - 1'b1) << (base + span));
-      go_right = right_ok && (plru_i[node-1] || !left_ok);
-      base = go_right ? base + span : base;
-      node = 2 * node + (go_right ? 1 : 0);
-    end
-    tree_way = WayW'(base);
-  end
-
-  // An empty way goes first, then the tree's choice.
-  always_comb begin
-    victim_o = tree_way;
-    for (int w = NumWays - 1; w >= 0; w--) begin
-      if (empty[w]) begin
-        victim_o = WayW'(w);
-      end
-    end
-  end
-
-  // SAME CHOICE, ONE-HOT
-  // Every node's direction is found at once, so the one-hot victim takes no serial walk.
+  // TREE CHOICE
+  // Node n has children 2n and 2n+1, bit n-1 points at the less recently used half. Every node's
+  // direction is found at once, so the victim takes no serial walk. An empty way goes first.
   function automatic logic leaf_bit(int unsigned way, int unsigned position);
     return 1'((NumWays + way) >> position);
   endfunction
@@ -93,6 +59,13 @@ module scn_miss_replace
   end
 
   assign victim_onehot_o = (empty != '0) ? (empty & (~empty + 1'b1)) : tree_onehot;
+
+  always_comb begin
+    victim_o = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      victim_o |= victim_onehot_o[w] ? WayW'(w) : '0;
+    end
+  end
 
   assign found_o = |eligible;
 
