@@ -35,11 +35,7 @@ TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "DramToScratchpad64KiB": "streams 27.3 bytes per cycle against the target of 28 (24.2 from the fire to "
-    "the counter read at zero): the loopback carries nine flits per 256-byte packet, which caps the path at "
-    "28.4, and the first 16 bursts return in any order while the reader takes them in order",
-}
+KNOWN_ISSUES = {}
 
 
 def cases(names):
