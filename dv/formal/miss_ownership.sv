@@ -12,17 +12,17 @@ module miss_ownership
     input logic         [NumWays-1:0] poison_i,
 
     // Ops offered to T2 besides the slice's own
-    input logic                valid_i,
-    input requester_e          requester_i,
-    input bank_op_e            op_i,
-    input logic                cached_i,
-    input logic                uncached_i,
-    input logic [         2:0] tag_i,
-    input logic [    WayW-1:0] way_i,
-    input logic                row_i,
-    input logic [RowBytes-1:0] strb_i,
-    input logic [         7:0] data_i,
-    input logic [ ReqTagW-1:0] rtag_i,
+    input logic                      valid_i,
+    input requester_e                requester_i,
+    input bank_op_e                  op_i,
+    input logic                      cached_i,
+    input logic                      uncached_i,
+    input logic       [         2:0] tag_i,
+    input logic       [    WayW-1:0] way_i,
+    input logic                      row_i,
+    input logic       [RowBytes-1:0] strb_i,
+    input logic       [         7:0] data_i,
+    input logic       [ ReqTagW-1:0] rtag_i,
 
     // Event unit answers
     input logic                    slot_grant_i,
@@ -58,12 +58,12 @@ module miss_ownership
 
   // T2 REQUEST
   // A slice op that the port takes enters T2 in place of an offered op.
-  logic      op_valid;
-  bank_req_t op_req;
-  logic      op_take;
-  logic      t2_valid;
+  logic       op_valid;
+  bank_req_t  op_req;
+  logic       op_take;
+  logic       t2_valid;
   requester_e t2_requester;
-  bank_req_t t2_req;
+  bank_req_t  t2_req;
 
   assign op_take = op_valid && op_ready_i;
 
@@ -73,18 +73,18 @@ module miss_ownership
       t2_requester = ReqMiss;
       t2_req       = op_req;
     end else begin
-      t2_valid          = valid_i;
-      t2_requester      = requester_i;
-      t2_req            = '0;
-      t2_req.op         = op_i;
-      t2_req.cached     = cached_i;
-      t2_req.uncached   = uncached_i;
-      t2_req.tag        = TagW'(tag_i);
-      t2_req.way        = way_i;
-      t2_req.row        = row_i;
-      t2_req.strb       = strb_i;
-      t2_req.data       = {WordsPerRow{WordW'(data_i)}};
-      t2_req.rtag       = rtag_i;
+      t2_valid        = valid_i;
+      t2_requester    = requester_i;
+      t2_req          = '0;
+      t2_req.op       = op_i;
+      t2_req.cached   = cached_i;
+      t2_req.uncached = uncached_i;
+      t2_req.tag      = TagW'(tag_i);
+      t2_req.way      = way_i;
+      t2_req.row      = row_i;
+      t2_req.strb     = strb_i;
+      t2_req.data     = {WordsPerRow{WordW'(data_i)}};
+      t2_req.rtag     = rtag_i;
     end
   end
 
@@ -100,6 +100,13 @@ module miss_ownership
   logic         [  PlruW-1:0] plru_next;
   logic                       claim;
   miss_claim_t                claim_info;
+  logic         [NumWays-1:0] match;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      match[w] = (payload_q[w].state inside {StClean, StDirty, StEvicting}) && (payload_q[w].tag == t2_req.tag);
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   scn_tag_decode #(
@@ -111,6 +118,7 @@ module miss_ownership
       .req_i              (t2_req),
       .tile_id_i          ('0),
       .payload_i          (payload_q),
+      .match_i            (match),
       .poison_i           (Poison ? poison_i : '0),
       .pending_add_valid_i('0),
       .pending_add_slot_i ('0),
@@ -129,7 +137,6 @@ module miss_ownership
       .plru_i             (plru_q),
       .slot_claim_o       (),
       .slot_line_o        (),
-      .busy_slot_o        (),
       .xfer_claim_o       (),
       .slot_free_o        (),
       .slot_freed_o       (),
@@ -172,32 +179,32 @@ module miss_ownership
   end
 
   // MISS SLICE
-  logic                  ar_valid;
-  logic [  MshrSelW-1:0] ar_mshr;
-  logic [    PaddrW-1:0] ar_addr;
-  logic                  ar_line;
-  logic                  aw_valid;
-  logic                  aw_store;
-  logic                  aw_line;
-  logic [    PaddrW-1:0] aw_addr;
-  logic [      RowW-1:0] wb_row       [RowsPerLine];
-  logic                  wb_poison    [RowsPerLine];
-  logic [      RowW-1:0] store_data   [RowsPerLine];
-  logic [  RowBytes-1:0] store_strb   [RowsPerLine];
-  logic [     Mshrs-1:0] answerable;
-  logic [     Mshrs-1:0] answer_error;
-  logic [      RowW-1:0] buffer_row   [Mshrs][RowsPerLine];
-  logic                  store_done;
-  logic                  store_error;
-  logic [   ReqTagW-1:0] store_rtag;
-  logic                  maint_done;
-  logic                  read_error;
-  logic [    PaddrW-1:0] read_error_addr;
-  logic                  write_error;
-  logic [    PaddrW-1:0] write_error_addr;
-  logic                  rsp_valid_q;
-  logic                  r_last;
-  bank_rsp_t             rsp_q;
+  logic                     ar_valid;
+  logic      [MshrSelW-1:0] ar_mshr;
+  logic      [  PaddrW-1:0] ar_addr;
+  logic                     ar_line;
+  logic                     aw_valid;
+  logic                     aw_store;
+  logic                     aw_line;
+  logic      [  PaddrW-1:0] aw_addr;
+  logic      [    RowW-1:0] wb_row           [RowsPerLine];
+  logic     [RowBytes-1:0]  wb_strb          [RowsPerLine];
+  logic      [    RowW-1:0] store_data       [RowsPerLine];
+  logic      [RowBytes-1:0] store_strb       [RowsPerLine];
+  logic      [   Mshrs-1:0] answerable;
+  logic      [   Mshrs-1:0] answer_error;
+  logic      [    RowW-1:0] buffer_row       [      Mshrs] [RowsPerLine];
+  logic                     store_done;
+  logic                     store_error;
+  logic      [ ReqTagW-1:0] store_rtag;
+  logic                     maint_done;
+  logic                     read_error;
+  logic      [  PaddrW-1:0] read_error_addr;
+  logic                     write_error;
+  logic      [  PaddrW-1:0] write_error_addr;
+  logic                     rsp_valid_q;
+  logic                     r_last;
+  bank_rsp_t                rsp_q;
 
   scn_miss_slice #(
       .Bank(0)
@@ -230,7 +237,7 @@ module miss_ownership
       .aw_line_o         (aw_line),
       .aw_addr_o         (aw_addr),
       .wb_row_o          (wb_row),
-      .wb_poison_o       (wb_poison),
+      .wb_strb_o         (wb_strb),
       .store_data_o      (store_data),
       .store_strb_o      (store_strb),
       .b_valid_i         (b_valid_i),
