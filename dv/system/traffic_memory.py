@@ -372,9 +372,10 @@ class MemoryErrorTraffic:
 
     async def failing_dram_source(self, op, rng, others):
         """A transfer from own non-cacheable zones with failing source rows into a zone of the own or another
-        tile. A failed beat poisons every packet holding a byte of its row: the receiver answers it with a
-        failure ACK and logs poison, and its destination bytes are old or new; each failed burst is logged
-        once; the counter gains the bytes of the other packets and keeps its sticky error."""
+        tile. Toward another tile a failed beat poisons every packet holding a byte of its row: the receiver
+        answers it with a failure ACK and logs poison, and its destination bytes are old or new. Into the own
+        tile a failed burst writes its other rows and credits none of its bytes. Each failed burst is logged
+        once, and the counter gains the other bytes and keeps its sticky error."""
         state, memory, _ = self.memory_parts(op.origin)
         dest = rng.choice(others + [op.origin])
         ack = rng.choice([dest, op.origin])
@@ -400,7 +401,12 @@ class MemoryErrorTraffic:
         bursts = [piece for piece in _cut(source, size, SOURCE_BURST) if set(_rows(*piece)) & bad]
         packets = _cut(dest_addr, size, PACKET)
         poisoned = [(low, nbytes) for low, nbytes in packets if set(_rows(source + low - dest_addr, nbytes)) & bad]
-        failed_bytes = sum(nbytes for _, nbytes in poisoned)
+        failing = poisoned
+        if dest == op.origin:
+            # Own-tile data is written by NI-out with no packet, and a failed burst credits none of its bytes
+            failing = [(low - source + dest_addr, nbytes) for low, nbytes in bursts]
+            poisoned = []
+        failed_bytes = sum(nbytes for _, nbytes in failing)
         what = (f"tile {op.origin} DRAM transfer {source:#x} -> {dest_addr:#x}+{size}, ack on {ack}, failing rows "
                 f"{sorted(hex(row) for row in bad)}")
         poison_before = await dest_agent.read_reg(reg.err_count(ERR_POISON))
@@ -447,7 +453,7 @@ class MemoryErrorTraffic:
         # one POISON per poisoned packet at its receiver, compared exactly at the end of the run
         op.may_log.clear()
         self.expect_error(dest, ERR_POISON, len(poisoned))
-        await self.failed_bytes_landed(dest, dest_addr, data, old, poisoned, what)
+        await self.failed_bytes_landed(dest, dest_addr, data, old, failing, what)
         await self.free_counter(ack, ack_line, what)
         return True
 
