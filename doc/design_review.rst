@@ -440,6 +440,6 @@ contain.
        error log checker stops the run at the first such report, and a write that a QUEUE descriptor
        refuses does the same.
      - wrong result
-     - Proposed: the REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner
-       domain} that the specification gives.
-     - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow`` (fail, kept as expected failures)
+     - The REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner domain}
+       that NI-out gives. REPLY_DROPPED, which NI-out raises for a denied counter add, captures them too.
+     - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow``, which failed before the fix

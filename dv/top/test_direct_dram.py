@@ -23,10 +23,6 @@ TESTS = [
 KNOWN_ISSUES = {
     "DirectAckOnAnotherTile": "review row R46: the command is accepted and its data lands, but no acknowledgment "
     "reaches the ack tile and nothing is logged",
-    "DirectDeniedDestination": "review row R50: the remote access report of a refused direct write stops the run "
-    "at the error log checker, whose REMOTE_ACCESS class captures no report from NI-out",
-    "DirectQueueDescriptorRow": "review row R50: the remote access report of a refused direct write stops the "
-    "run at the error log checker, whose REMOTE_ACCESS class captures no report from NI-out",
     "DirectRegionReassigned": "review row R47: the transfer's bytes land in the region of another owner that was "
     "locked over the same lines while its DRAM reads were open",
 }

@@ -68,7 +68,11 @@ module scn_err_log
         sources[ErrNiIn]  = 1'b1;
         sources[ErrNiOut] = 1'b1;
       end
-      ErrRemoteAccess, ErrReplyDropped, ErrPoison, ErrMalformed: sources[ErrNiIn] = 1'b1;
+      ErrRemoteAccess, ErrReplyDropped: begin
+        sources[ErrNiIn]  = 1'b1;
+        sources[ErrNiOut] = 1'b1;
+      end
+      ErrPoison, ErrMalformed: sources[ErrNiIn] = 1'b1;
       ErrTimeout, ErrCommandRefused: sources[ErrNiOut] = 1'b1;
       ErrFireOverflow: sources[ErrEvent] = 1'b1;
       default: sources = '0;
