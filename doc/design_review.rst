@@ -401,10 +401,10 @@ contain.
        same command to another tile's window, or the loopback WRITEs that came before, acknowledge tile 9.
        The direct path as built lands the data, sends tile 9 nothing and logs nothing.
      - hang
-     - Proposed: a DRAM source with an own-window destination and a nonzero ack address on another tile is
-       refused at the fire and logged with the ack address, as for a DRAM destination. Not yet in the
-       specification.
-     - cache top ``DirectAckOnAnotherTile`` (fails, kept as an expected failure)
+     - The checks at the fire refuse a DRAM source with an own-window destination and a nonzero ack address
+       on another tile, and log the ack address, as for a DRAM destination. The transfer rules of the
+       specification state it.
+     - cache top ``DirectAckOnAnotherTile``, which failed before the fix
    * - R47
      - A 1 KiB transfer from DRAM into a scratchpad region of domain 3 is fired against a memory that answers
        after 1,000 cycles. While its reads are open, software unlocks the region and locks the same way and

@@ -1341,8 +1341,8 @@ The address logged is that of the first rule broken, in this order:
   entry of the owner domain that grants the local permission;
 - the ack address is nonzero and not in a tile window; or the source is another tile or (spm build) DRAM,
   the destination is a tile, and a nonzero ack address lies on another tile than the destination; or
-  (cache build) the destination is DRAM and a nonzero ack address is not on the own tile (the ack address
-  is logged);
+  (cache build) the destination is DRAM, or the source is DRAM and the destination lies in the own window,
+  and a nonzero ack address is not on the own tile (the ack address is logged);
 - the destination is DRAM and the source is DRAM or another tile; or a DRAM source or destination range,
   from its first byte to its last, does not lie inside the region that holds its first byte (a region
   below 1 KiB counts as 1 KiB). The DRAM address is logged, the source when it is in DRAM, else the

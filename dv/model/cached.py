@@ -283,6 +283,9 @@ class CachedTileModel(TileModel):
         remote_source = not in_dram(transfer.source) and not self.own_window(transfer.source)
         if remote_source and transfer.ack and tile_of(transfer.ack) != tile_of(transfer.dest):
             return "destination and ack on different tiles"
+        credited_here = in_dram(transfer.dest) or (in_dram(transfer.source) and self.own_window(transfer.dest))
+        if credited_here and transfer.ack and not self.own_window(transfer.ack):
+            return "ack counter of a transfer credited by the tile not on the own tile"
         return ""
 
     def begin_transfer(self, transfer):

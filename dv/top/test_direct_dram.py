@@ -21,8 +21,6 @@ TESTS = [
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "DirectAckOnAnotherTile": "review row R46: the command is accepted and its data lands, but no acknowledgment "
-    "reaches the ack tile and nothing is logged",
     "DirectRegionReassigned": "review row R47: the transfer's bytes land in the region of another owner that was "
     "locked over the same lines while its DRAM reads were open",
 }

@@ -218,6 +218,7 @@ module scn_ni_out_table
   logic                   check_allowed;
   logic                   source_dram;
   logic                   dest_dram;
+  logic                   dest_own;
   logic                   source_other;
   logic                   source_remote;
   logic                   source_stream;
@@ -252,11 +253,13 @@ module scn_ni_out_table
   assign source_remote = source_other || (Spm && source_dram);
   assign source_stream = !Spm && source_dram;
 
-  // The cache build credits a DRAM destination's bytes itself, so its counter must be local.
+  // The cache build credits a DRAM destination and a DRAM source to the own window itself, so their
+  // counter must be local.
   assign ack_bad = (check_entry_q.ack != '0) && !check_entry_q.ack[TileBit];
   assign ack_split = source_remote && !dest_dram && (check_entry_q.ack != '0)
       && (check_entry_q.ack[TileBit-1:TileLsb] != check_entry_q.dest[TileBit-1:TileLsb]);
-  assign ack_far = !Spm && dest_dram && (check_entry_q.ack != '0)
+  assign dest_own = !dest_dram && (check_entry_q.dest[TileBit-1:TileLsb] == tile_id_i);
+  assign ack_far = !Spm && (dest_dram || (source_dram && dest_own)) && (check_entry_q.ack != '0)
       && (check_entry_q.ack[TileBit-1:TileLsb] != tile_id_i);
   assign dram_bad = (dest_dram && (source_dram || source_other)) || (source_dram && !range_inside(
       check_entry_q.source, check_entry_q.size, source_size_q

@@ -95,7 +95,8 @@ class NiOutModel:
         stream = source_dram and not self.spm
         if remote and ack and not dest_dram and tile_of(ack) != tile_of(dest):
             return TransferResult(True, ack)
-        if not self.spm and dest_dram and ack and tile_of(ack) != self.tile:
+        direct = stream and not dest_dram and tile_of(dest) == self.tile
+        if not self.spm and (dest_dram or direct) and ack and tile_of(ack) != self.tile:
             return TransferResult(True, ack)
         dram_addr = source if source_dram else dest
         if dest_dram and (source_dram or source_other):

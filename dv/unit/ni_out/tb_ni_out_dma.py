@@ -330,6 +330,8 @@ def random_dram_command(rng, kind):
         return size, own(local), dram(rng.randrange(1 << 20)), own(0x20040)
     if kind == "dram_ack_far":
         return size, own(local), dram(0x3000), remote(THIRD, 0x40)
+    if kind == "direct_ack_far":  # the own tile writes and credits the bytes, so the counter must be local
+        return size, dram(rng.randrange(1 << 20)), own(rng.randrange(0x8000, 0x10000 - size)), remote(THIRD, 0x40)
     if kind == "dram_past_region":
         return 4096, dram((1 << 30) - 2048), own(0x8000), ack_own
     if kind == "dram_no_region":
@@ -339,7 +341,8 @@ def random_dram_command(rng, kind):
 
 DMA_GOOD = ["dram_to_own", "dram_to_remote", "own_to_dram"]
 DMA_ADD_DENIED = ["dram_ack_denied"]
-DMA_BAD = ["dram_to_dram", "remote_to_dram", "dram_ack_far", "dram_past_region", "dram_no_region"]
+DMA_BAD = ["dram_to_dram", "remote_to_dram", "dram_ack_far", "direct_ack_far", "dram_past_region",
+           "dram_no_region"]
 
 
 @cocotb.test()
