@@ -447,8 +447,11 @@ asked for, to a second packetizer, which sends WRITEs cut at 256-byte destinatio
 by two packets stays queued for the second.
 
 DRAM data for the own scratchpad never enters the link. The direct path (``scn_ni_out_dma_direct``) looks
-up the destination of each burst's first and last byte once, and then picks any burst with a row in,
-round robin over the tags, so bursts are written in the order they return. A picked row is read from the
+up the destination of each burst's first and last byte once, after the burst's first beat is in, taking
+the bursts with a beat in round robin over the tags. A lookup at the read request would keep a region
+that software unlocked and locked again for another owner while the read was open. The direct path then
+picks any checked burst with a row in, round robin over the tags, so bursts are written in the order they
+return. A picked row is read from the
 stream buffer into a four-entry queue, rotated to the destination lanes and written through NI-out's own
 bank port, as one write when source and destination share their lanes and as two otherwise. The feeder and
 the direct path share the buffer's read port and take turns when both ask, and on the bank port the direct

@@ -413,10 +413,10 @@ contain.
        looped-back WRITEs, and the direct path as built shows it too. Its text allows it, because a burst may
        look its destinations up at its read request and keeps those entries.
      - data corruption
-     - Proposed: the lookup that admits a write of DRAM data follows the arrival of that data, for a looped-back
-       WRITE and a direct burst alike, or the reconfiguration walk waits for the open DRAM reads of
-       transfers into its way as it waits for MSHRs. Not yet in the specification.
-     - cache top ``DirectRegionReassigned`` (fails, kept as an expected failure)
+     - A direct burst looks up its first and last destination byte after its first beat has arrived, so a
+       region locked for another owner while the read was open refuses it. Bursts with a beat in take turns
+       for the lookup round robin. The direct path section of the specification states it.
+     - cache top ``DirectRegionReassigned``, which failed before the fix
    * - R48
      - The reset row of the direct path says that the adds made before a reset stay in the counter. The walk
        makes every line INVALID and frees every counter slot, so no counter is left, and a counter line locked

@@ -1425,14 +1425,14 @@ row is one bank write of its bytes. Otherwise each source row is written as up t
 destination row that its bytes fall in, so a destination row may be written by two ops from two source
 rows, in either order.
 
-Each burst is checked once, after its read request and before its first write. The destinations of its
-first and last byte are looked up, and a byte is written only when the lookup of its 1 KiB block found a
-SCRATCHPAD entry of the owner domain with remote write permission, and the byte lies in the own window
-outside the control alias. These are the rules a WRITE meets at the network input. A write then meets its
-line as a WRITE packet would: a SCRATCHPAD line takes the bytes, a COUNTER line applies the counter rules,
-and a COMMAND line, a line that is not locked and any row of a QUEUE descriptor refuse it. The direct path
-never enqueues or dequeues. A row that arrived with an error response is not written, and the other rows of
-its burst are.
+Each burst is checked once, after its first read beat has arrived and before its first write. The
+destinations of its first and last byte are looked up in the table as it stands then, and a byte is written
+only when the lookup of its 1 KiB block found a SCRATCHPAD entry of the owner domain with remote write
+permission, and the byte lies in the own window outside the control alias. These are the rules a WRITE
+meets at the network input. A write then meets its line as a WRITE packet would: a SCRATCHPAD line takes the
+bytes, a COUNTER line applies the counter rules, and a COMMAND line, a line that is not locked and any
+row of a QUEUE descriptor refuse it. The direct path never enqueues or dequeues. A row that arrived with
+an error response is not written, and the other rows of its burst are.
 
 Once every write of a burst has been answered by its bank, and the ack address is nonzero, the tile adds the
 burst's byte count (the bytes of the transfer in the burst's rows) to the ack counter. The add is checked
@@ -1472,9 +1472,10 @@ Direct writes meet other ops as follows:
      - the failed rows are not written, the others are, and the burst adds nothing and sets the sticky
        error. The transfer goes on with its other bursts
    * - a destination line or region converted while the transfer runs
-     - a burst uses the entries its lookups matched. A write that meets the line after the conversion takes
-       the new state's rule. A refused write fails its burst, and a write that landed before the conversion
-       stays
+     - a burst uses the entries its lookups matched after its first beat arrived, so a region unlocked and
+       locked again for another owner while the burst's read is open refuses it. A write that meets the line
+       after the conversion takes the new state's rule. A refused write fails its burst, and a write that
+       landed before the conversion stays
    * - the ack counter converted while the transfer runs
      - the add is checked against the table and meets the line as they stand at the add. An add that meets
        a line other than COUNTER changes nothing

@@ -20,10 +20,7 @@ TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "DirectRegionReassigned": "review row R47: the transfer's bytes land in the region of another owner that was "
-    "locked over the same lines while its DRAM reads were open",
-}
+KNOWN_ISSUES = {}
 
 
 def run(tests, seed):

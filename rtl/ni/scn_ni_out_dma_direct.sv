@@ -113,39 +113,69 @@ module scn_ni_out_dma_direct
   end
 
   // CHECK
-  // Two lookups a burst, of its first and last destination byte, in the order the bursts were asked for.
+  // Two lookups a burst, of its first and last destination byte, once its first beat is in. A lookup
+  // at the read request would keep a region that was unlocked and locked for another owner while the
+  // read was open, so the check waits for the data. Bursts take turns round robin.
   typedef enum logic [1:0] {
     CheckIdle,
     CheckFirst,
     CheckLast
   } check_state_e;
 
-  check_state_e               check_state_q;
-  logic                       check_valid;
-  logic         [DmaTagW-1:0] check_tag;
-  logic                       check_pop;
-  logic         [ PaddrW-1:0] check_first_q;
-  logic         [ PaddrW-1:0] check_last_q;
-  logic         [ PaddrW-1:0] head_first;
-  logic         [ PaddrW-1:0] head_last;
-  logic                       check_grant;
-  logic                       add_lookup;
-  logic                       land;
-  region_t                    check_region;
+  check_state_e                    check_state_q;
+  logic                            check_valid;
+  logic         [     DmaTagW-1:0] check_tag;
+  logic         [     DmaTagW-1:0] check_tag_q;
+  logic         [     DmaTagW-1:0] check_next;
+  logic         [NumDmaBursts-1:0] check_waiting;
+  logic         [NumDmaBursts-1:0] check_mask_q;
+  logic         [NumDmaBursts-1:0] check_masked;
+  logic         [NumDmaBursts-1:0] check_any;
+  logic         [NumDmaBursts-1:0] check_one;
+  logic                            check_start;
+  logic                            check_pop;
+  logic         [      PaddrW-1:0] check_first_q;
+  logic         [      PaddrW-1:0] check_last_q;
+  logic         [      PaddrW-1:0] head_first;
+  logic         [      PaddrW-1:0] head_last;
+  logic                            check_grant;
+  logic                            add_lookup;
+  logic                            land;
+  region_t                         check_region;
 
-  scn_ni_out_tag_fifo u_check (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (start_i),
-      .tag_i  (start_tag_i),
-      .pop_i  (check_pop),
-      .valid_o(check_valid),
-      .tag_o  (check_tag)
-  );
+  always_comb begin
+    for (int t = 0; t < NumDmaBursts; t++) begin
+      check_waiting[t] = busy_q[t] && !checked_q[t] && (arrived_q[t] != '0);
+    end
+  end
 
-  assign head_first = {row_q[check_tag], first_lane_q[check_tag]} + delta_q[check_tag];
-  assign head_last = {row_q[check_tag] + RowAddrW'(rows_q[check_tag] - 1'b1), last_lane_q[check_tag]}
-      + delta_q[check_tag];
+  assign check_masked = check_waiting & check_mask_q;
+  assign check_any = (check_masked != '0) ? check_masked : check_waiting;
+  assign check_one = check_any & (~check_any + 1'b1);
+  assign check_valid = (check_waiting != '0);
+  assign check_start = (check_state_q == CheckIdle) && check_valid;
+  assign check_tag = check_tag_q;
+
+  always_comb begin
+    check_next = '0;
+    for (int t = 0; t < NumDmaBursts; t++) begin
+      if (check_one[t]) begin
+        check_next |= DmaTagW'(t);
+      end
+    end
+  end
+
+  assign head_first = {row_q[check_next], first_lane_q[check_next]} + delta_q[check_next];
+  assign head_last = {row_q[check_next] + RowAddrW'(rows_q[check_next] - 1'b1), last_lane_q[check_next]}
+      + delta_q[check_next];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      check_mask_q <= '1;
+    end else if (check_start) begin
+      check_mask_q <= ~(check_one | (check_one - 1'b1));
+    end
+  end
 
   // The rules of a WRITE at the network input
   assign check_region = lookup_result_i.region;
@@ -167,7 +197,7 @@ module scn_ni_out_dma_direct
     end else begin
       unique case (check_state_q)
         CheckIdle: begin
-          if (check_valid) begin
+          if (check_start) begin
             check_state_q <= CheckFirst;
           end
         end
@@ -187,7 +217,8 @@ module scn_ni_out_dma_direct
   end
 
   always_ff @(posedge clk_i) begin
-    if ((check_state_q == CheckIdle) && check_valid) begin
+    if (check_start) begin
+      check_tag_q   <= check_next;
       check_first_q <= head_first;
       check_last_q  <= head_last;
     end
