@@ -422,17 +422,17 @@ contain.
        makes every line INVALID and frees every counter slot, so no counter is left, and a counter line locked
        again after the reset starts from zeroed rows.
      - minor
-     - Proposed: the row says that destination and counter lines are INVALID after the walk like every line,
-       and that no add of an old burst reaches a counter made after the reset.
+     - The reset row says that the walk makes destination and counter lines INVALID like every line, and
+       that no add of a burst cut by the reset reaches a counter made after it.
      - cache top ``DirectResetMidTransfer``
    * - R49
      - The direct path section says that a burst's writes meet their line as a WRITE packet would, and then
        refuses every row of a QUEUE descriptor. A one-row WRITE packet lands in row 1 and in words 2 and 3 of a
        descriptor, so a transfer onto row 1 has two outcomes in the text.
      - minor
-     - Proposed: the section states that, unlike a WRITE packet, the direct path refuses every row of a QUEUE
-       descriptor because it never enqueues or dequeues.
-     - cache top ``DirectQueueDescriptorRow`` (stopped by R50, kept as an expected failure)
+     - The direct path section states that, unlike a WRITE packet, a direct write is refused by every row of a
+       QUEUE descriptor, because the direct path never enqueues or dequeues.
+     - cache top ``DirectQueueDescriptorRow``
    * - R50
      - A direct burst into a region that its owner may write locally but not remotely passes the fire check,
        fails its lookup, and NI-out reports a remote access error. The error log's REMOTE_ACCESS class takes

@@ -1430,9 +1430,10 @@ destinations of its first and last byte are looked up in the table as it stands 
 only when the lookup of its 1 KiB block found a SCRATCHPAD entry of the owner domain with remote write
 permission, and the byte lies in the own window outside the control alias. These are the rules a WRITE
 meets at the network input. A write then meets its line as a WRITE packet would: a SCRATCHPAD line takes the
-bytes, a COUNTER line applies the counter rules, and a COMMAND line, a line that is not locked and any
-row of a QUEUE descriptor refuse it. The direct path never enqueues or dequeues. A row that arrived with
-an error response is not written, and the other rows of its burst are.
+bytes, a COUNTER line applies the counter rules, and a COMMAND line and a line that is not locked refuse
+it. Unlike a WRITE packet, which lands in row 1 and in words 2 and 3 of a QUEUE descriptor, a direct write
+is refused by every row of a QUEUE descriptor, because the direct path never enqueues or dequeues. A row
+that arrived with an error response is not written, and the other rows of its burst are.
 
 Once every write of a burst has been answered by its bank, and the ack address is nonzero, the tile adds the
 burst's byte count (the bytes of the transfer in the burst's rows) to the ack counter. The add is checked
@@ -1465,9 +1466,10 @@ Direct writes meet other ops as follows:
    * - a burst's add and an ACK, an add of another burst or a core store on the same counter
      - the order is free. All add, and each step that takes the value from nonzero to zero fires once
    * - a reset of the tile in mid-transfer
-     - writes already taken by a bank may have landed, and the others are lost. No add is made for a burst
-       after the reset, because the isolator discards the responses of its bursts. The destination bytes
-       of the cut transfer are undefined, and the adds made before the reset stay in the counter
+     - the walk after the reset makes every line INVALID, destination and counter lines included, and frees
+       every counter slot, so neither the bytes nor the adds of the cut transfer are kept. A counter line
+       locked again after the reset starts from zeroed rows, and no add of a burst cut by the reset reaches
+       it, because the isolator discards the responses of its bursts
    * - a memory error on a burst
      - the failed rows are not written, the others are, and the burst adds nothing and sets the sticky
        error. The transfer goes on with its other bursts
