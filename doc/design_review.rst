@@ -401,10 +401,10 @@ contain.
        same command to another tile's window, or the loopback WRITEs that came before, acknowledge tile 9.
        The direct path as built lands the data, sends tile 9 nothing and logs nothing.
      - hang
-     - Proposed: a DRAM source with an own-window destination and a nonzero ack address on another tile is
-       refused at the fire and logged with the ack address, as for a DRAM destination. Not yet in the
-       specification.
-     - cache top ``DirectAckOnAnotherTile`` (fails, kept as an expected failure)
+     - The checks at the fire refuse a DRAM source with an own-window destination and a nonzero ack address
+       on another tile, and log the ack address, as for a DRAM destination. The transfer rules of the
+       specification state it.
+     - cache top ``DirectAckOnAnotherTile``, which failed before the fix
    * - R47
      - A 1 KiB transfer from DRAM into a scratchpad region of domain 3 is fired against a memory that answers
        after 1,000 cycles. While its reads are open, software unlocks the region and locks the same way and
@@ -413,26 +413,26 @@ contain.
        looped-back WRITEs, and the direct path as built shows it too. Its text allows it, because a burst may
        look its destinations up at its read request and keeps those entries.
      - data corruption
-     - Proposed: the lookup that admits a write of DRAM data follows the arrival of that data, for a looped-back
-       WRITE and a direct burst alike, or the reconfiguration walk waits for the open DRAM reads of
-       transfers into its way as it waits for MSHRs. Not yet in the specification.
-     - cache top ``DirectRegionReassigned`` (fails, kept as an expected failure)
+     - A direct burst looks up its first and last destination byte after its first beat has arrived, so a
+       region locked for another owner while the read was open refuses it. Bursts with a beat in take turns
+       for the lookup round robin. The direct path section of the specification states it.
+     - cache top ``DirectRegionReassigned``, which failed before the fix
    * - R48
      - The reset row of the direct path says that the adds made before a reset stay in the counter. The walk
        makes every line INVALID and frees every counter slot, so no counter is left, and a counter line locked
        again after the reset starts from zeroed rows.
      - minor
-     - Proposed: the row says that destination and counter lines are INVALID after the walk like every line,
-       and that no add of an old burst reaches a counter made after the reset.
+     - The reset row says that the walk makes destination and counter lines INVALID like every line, and
+       that no add of a burst cut by the reset reaches a counter made after it.
      - cache top ``DirectResetMidTransfer``
    * - R49
      - The direct path section says that a burst's writes meet their line as a WRITE packet would, and then
        refuses every row of a QUEUE descriptor. A one-row WRITE packet lands in row 1 and in words 2 and 3 of a
        descriptor, so a transfer onto row 1 has two outcomes in the text.
      - minor
-     - Proposed: the section states that, unlike a WRITE packet, the direct path refuses every row of a QUEUE
-       descriptor because it never enqueues or dequeues.
-     - cache top ``DirectQueueDescriptorRow`` (stopped by R50, kept as an expected failure)
+     - The direct path section states that, unlike a WRITE packet, a direct write is refused by every row of a
+       QUEUE descriptor, because the direct path never enqueues or dequeues.
+     - cache top ``DirectQueueDescriptorRow``
    * - R50
      - A direct burst into a region that its owner may write locally but not remotely passes the fire check,
        fails its lookup, and NI-out reports a remote access error. The error log's REMOTE_ACCESS class takes
@@ -440,6 +440,6 @@ contain.
        error log checker stops the run at the first such report, and a write that a QUEUE descriptor
        refuses does the same.
      - wrong result
-     - Proposed: the REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner
-       domain} that the specification gives.
-     - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow`` (fail, kept as expected failures)
+     - The REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner domain}
+       that NI-out gives. REPLY_DROPPED, which NI-out raises for a denied counter add, captures them too.
+     - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow``, which failed before the fix

@@ -1341,8 +1341,8 @@ The address logged is that of the first rule broken, in this order:
   entry of the owner domain that grants the local permission;
 - the ack address is nonzero and not in a tile window; or the source is another tile or (spm build) DRAM,
   the destination is a tile, and a nonzero ack address lies on another tile than the destination; or
-  (cache build) the destination is DRAM and a nonzero ack address is not on the own tile (the ack address
-  is logged);
+  (cache build) the destination is DRAM, or the source is DRAM and the destination lies in the own window,
+  and a nonzero ack address is not on the own tile (the ack address is logged);
 - the destination is DRAM and the source is DRAM or another tile; or a DRAM source or destination range,
   from its first byte to its last, does not lie inside the region that holds its first byte (a region
   below 1 KiB counts as 1 KiB). The DRAM address is logged, the source when it is in DRAM, else the
@@ -1425,14 +1425,15 @@ row is one bank write of its bytes. Otherwise each source row is written as up t
 destination row that its bytes fall in, so a destination row may be written by two ops from two source
 rows, in either order.
 
-Each burst is checked once, after its read request and before its first write. The destinations of its
-first and last byte are looked up, and a byte is written only when the lookup of its 1 KiB block found a
-SCRATCHPAD entry of the owner domain with remote write permission, and the byte lies in the own window
-outside the control alias. These are the rules a WRITE meets at the network input. A write then meets its
-line as a WRITE packet would: a SCRATCHPAD line takes the bytes, a COUNTER line applies the counter rules,
-and a COMMAND line, a line that is not locked and any row of a QUEUE descriptor refuse it. The direct path
-never enqueues or dequeues. A row that arrived with an error response is not written, and the other rows of
-its burst are.
+Each burst is checked once, after its first read beat has arrived and before its first write. The
+destinations of its first and last byte are looked up in the table as it stands then, and a byte is written
+only when the lookup of its 1 KiB block found a SCRATCHPAD entry of the owner domain with remote write
+permission, and the byte lies in the own window outside the control alias. These are the rules a WRITE
+meets at the network input. A write then meets its line as a WRITE packet would: a SCRATCHPAD line takes the
+bytes, a COUNTER line applies the counter rules, and a COMMAND line and a line that is not locked refuse
+it. Unlike a WRITE packet, which lands in row 1 and in words 2 and 3 of a QUEUE descriptor, a direct write
+is refused by every row of a QUEUE descriptor, because the direct path never enqueues or dequeues. A row
+that arrived with an error response is not written, and the other rows of its burst are.
 
 Once every write of a burst has been answered by its bank, and the ack address is nonzero, the tile adds the
 burst's byte count (the bytes of the transfer in the burst's rows) to the ack counter. The add is checked
@@ -1465,16 +1466,18 @@ Direct writes meet other ops as follows:
    * - a burst's add and an ACK, an add of another burst or a core store on the same counter
      - the order is free. All add, and each step that takes the value from nonzero to zero fires once
    * - a reset of the tile in mid-transfer
-     - writes already taken by a bank may have landed, and the others are lost. No add is made for a burst
-       after the reset, because the isolator discards the responses of its bursts. The destination bytes
-       of the cut transfer are undefined, and the adds made before the reset stay in the counter
+     - the walk after the reset makes every line INVALID, destination and counter lines included, and frees
+       every counter slot, so neither the bytes nor the adds of the cut transfer are kept. A counter line
+       locked again after the reset starts from zeroed rows, and no add of a burst cut by the reset reaches
+       it, because the isolator discards the responses of its bursts
    * - a memory error on a burst
      - the failed rows are not written, the others are, and the burst adds nothing and sets the sticky
        error. The transfer goes on with its other bursts
    * - a destination line or region converted while the transfer runs
-     - a burst uses the entries its lookups matched. A write that meets the line after the conversion takes
-       the new state's rule. A refused write fails its burst, and a write that landed before the conversion
-       stays
+     - a burst uses the entries its lookups matched after its first beat arrived, so a region unlocked and
+       locked again for another owner while the burst's read is open refuses it. A write that meets the line
+       after the conversion takes the new state's rule. A refused write fails its burst, and a write that
+       landed before the conversion stays
    * - the ack counter converted while the transfer runs
      - the add is checked against the table and meets the line as they stand at the add. An add that meets
        a line other than COUNTER changes nothing
