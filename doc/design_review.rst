@@ -279,10 +279,10 @@ contain.
        ACK add competes for NI-in's one bank port, so the path's ceiling is 28.44 bytes per cycle and the
        figure falls below 28.
      - target missed
-     - Request rows now win NI-in's bank port, and a reply op takes it after losing 10 slots, which raised the
-       figure from 25.6 to 27.3 bytes per cycle. The proposed fix, writing own-tile rows from NI-out's stream
-       buffer through its own bank port, is not built, and the target is a known issue.
-     - cache top ``DramToScratchpad64KiB`` (expected failure, 27.3 bytes per cycle)
+     - Request rows win NI-in's bank port, and a reply op takes it after losing 10 slots, which raised the
+       figure from 25.6 to 27.3 bytes per cycle. DRAM data bound for the own scratchpad is now written from
+       NI-out's read buffer through its own bank port as each burst returns, and never enters the link.
+     - cache top ``DramToScratchpad64KiB`` (30.8 bytes per cycle); NI-out ``test_ni_out_dma``
    * - R33
      - The streaming figures did not say over which cycles a rate is taken, so buffered bytes could count as
        delivered.

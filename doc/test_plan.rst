@@ -683,8 +683,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - DRAM to scratchpad against a 150-cycle AXI memory: 64 KiB, bytes per cycle from the first to the last
        R beat of the transfer at the memory port, and from the fire to the counter read at zero
      - target
-     - exists, ``dv/top/tb_cache_memory.py`` ``DramToScratchpad64KiB``; measured 27.3 bytes per cycle at the
-       memory port and 24.2 from the fire, below the target (see the README's known issues)
+     - exists, ``dv/top/tb_cache_memory.py`` ``DramToScratchpad64KiB``; measured 30.8 bytes per cycle at the
+       memory port and 27.7 from the fire
    * - TOP-DRAM-2
      - DRAM to scratchpad, scratchpad to DRAM and DRAM to another tile at odd sizes and alignments under
        random backpressure on every memory channel; a tile reset in mid-transfer; a memory error in
