@@ -49,8 +49,10 @@ through `sw/include/scn_regs.h`.
 - Core port: AXI4 slave with 256-bit data and eight IDs, INCR and WRAP bursts, narrow and unaligned transfers
   with strobes, per-ID order, protection checks through the region table with SLVERR and an error-log entry,
   exclusive accesses answered OKAY with no write. Each beat is looked up one cycle before it issues, in its
-  handshake cycle when the port is idle, so a hit still answers in six cycles. In the spm build, DRAM-space beats go to the memory tile
-  named in `MEMORY_TILE` as remote ops.
+  handshake cycle when the port is idle, so a hit still answers in six cycles. Miss unit answers share the
+  return path with NI-out's completions. A refused answer stops the issue of remote ops until it is taken,
+  so it waits at most four cycles. In the spm build, DRAM-space beats go to the memory tile named in
+  `MEMORY_TILE` as remote ops.
 - Miss unit (cache build): a write-back, non-blocking L2 with 16 MSHRs (two per bank) that merge missing
   stores into a 64-byte line buffer under a byte mask, missing loads answered from the buffer after the
   refill, tree pseudo-LRU that skips locked, EVICTING and reconfiguration-blocked ways, an eight-line
@@ -59,6 +61,9 @@ through `sw/include/scn_regs.h`.
   way, from the maintenance registers, retried while the line has a refill or write-back in flight. The
   reconfiguration walk writes dirty lines back, waits out refills of the way and can be aborted. A refill
   that fails writes the bytes of the stores merged into it to memory under their strobes.
+- Bank crossbar: per-requester queues of two ops for every bank, oldest-first grant with a starvation bound
+  of 47 counted cycles with four requesters, same-line order across requesters and the slot rule of the
+  single-port RAM halves.
 - Memory port isolation (cache build): `scn_mem_isolator`, on the port's own reset `mem_rst_ni`, keeps the
   AXI rules through a reset of the tile alone. It holds addresses and write data in slices the tile's reset
   does not clear, closes cut write bursts with zero-strobe beats and discards old responses before a new
@@ -71,14 +76,17 @@ through `sw/include/scn_regs.h`.
   leaves QUEUE only once no follow-on record of it waits. Core ops that a line refuses are logged with the
   access's domain at the beat address.
 - SECDED on tags and data, read-modify-write for partial stores, forwarding, the D3-only write rule, poisoned
-  words that stay uncorrectable under narrow stores, and write-backs that leave a row with a bad word
-  unwritten. A patrol scrubber in every bank, set up in `SCRUB_CONTROL`, checks data rows and tag entries in
-  cycles in which no request waits for the bank, rewrites what it corrects through the bank pipeline and
-  counts what it finds. Errors met by a packet are logged with the packet's source tile.
+  words that stay uncorrectable under narrow stores, and write-backs that send an uncorrectable word with its
+  strobes off, so memory keeps its older copy of those eight bytes and the rest of the line is written. A
+  patrol scrubber in every bank, set up in `SCRUB_CONTROL`, checks data rows and tag entries in cycles in
+  which no request waits for the bank, rewrites what it corrects through the bank pipeline and counts what
+  it finds. A check that has waited 64 counted cycles goes ahead of the queues, so it is granted within 67. Errors met by a packet are logged with the packet's source tile.
 - The network interface: credit link with own-tile loopback, NI-in executing WRITE, READ, ACK and RDATA with
   reply-space reservation, NI-out with 64 transfers, remote pull, DRAM sources and destinations (bursts
   through the memory port in the cache build, packets to the memory tile in the spm build), notifications
-  and core remote ops with timeouts. NI-in gives its bank port to request rows first, and a reply op takes
+  and core remote ops with timeouts. In the cache build, DRAM data bound for the own scratchpad never enters
+  the link: NI-out writes each burst's rows through its own bank port as the burst returns, in any order,
+  looks the destination up once the data arrives, and adds each burst's bytes to the ack counter itself. NI-in gives its bank port to request rows first, and a reply op takes
   it after at most 10 lost slots.
 - Four tiles joined by a reordering network model, all of the cache build or two cache and two spm tiles
   with a memory tile model on the network, carry remote stores and loads, command-buffer RDMA in every
@@ -99,21 +107,25 @@ packages and runs the checks that CI runs.
 | `make test` | unit and top-level cocotb tests, assertions on, random initial state, fixed seeds |
 | `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make coverage` | line and branch coverage of the shipped RTL and the test plan's cover points, from the data that `make test` records; exclusions with their reasons in `dv/coverage_exclusions.txt`, known shortfalls in `dv/coverage_shortfalls.txt` |
-| `make formal` | SymbiYosys proofs in `dv/formal`: order in the bank FIFO and the crossbar queues (bounded), credits of the link (unbounded) |
+| `make formal` | SymbiYosys proofs in `dv/formal` (depths in the known issues); also runs one proof of a known fault that must fail |
 | `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt` |
 | `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI; lists expected failures with their reasons and the time of every run |
 | `make model` | the two rumur protocol models, outside CI |
-| `make synth` | the full-size cache build through the OpenROAD flow on ASAP7, unit by unit, timed at the slow corner before placement; prints cells per unit and slack per unit, outside CI |
+| `make synth` | both builds at full size through the OpenROAD flow on ASAP7, units kept as blocks, timed at the slow corner before placement; prints cells and worst slack per unit for each build, outside CI |
 | `make pnr` | layout of units at 128 KiB through the same flow, outside CI |
+| `make gates` | both builds at 128 KiB through the flow's synthesis, then a reset check from unknown state and one top-level test on each netlist in Icarus, outside CI |
 
-The test command used by CI is `bash .ci/run`.
+The test command used by CI is `bash .ci/run`. A simulation build compiles with as many jobs as the machine
+has cores; `SCN_BUILD_JOBS` sets a lower number when several builds share a machine.
 
 ## Long runs
 
 We ran every test of `make test-slow` one or two at a time, on an eight-core machine shared with other
 builds (a load of 5 to 55), so the times are upper bounds. Every run passed. These runs were made before the
 core port's lookup stage, the queue changes of review rows R36, R41 and R42, and the packet, queue and memory
-error kinds of the random four-tile run were added. The four-tile
+error kinds of the random four-tile run were added, and so before the timing changes, the crossbar's shorter
+queues, the direct DRAM path and the fixes of review rows R43 to R50. They have not been repeated on this
+version, and `make test-slow` now also holds the bank throughput run through the cache top. The four-tile
 runs went at 1,000 to 1,500 simulated ns per second when the load was lowest and at about 270 when it was
 highest, and a four-tile build took about 40 minutes under that load.
 
@@ -146,79 +158,102 @@ hour, the longest run being `CachedRandomLong` seed 21, so it keeps every run.
 |---|---|---|---|
 | core-port hit latency, scratchpad line | 6 cycles | 6 cycles | cache top `HitLatency`, `make test` |
 | core-port hit latency, cached line | 6 cycles | 6 cycles | cache top `CachedHitLatency`, `make test` |
-| bank throughput, three agents, 50,000 cycles, scrubbers on at their reset interval | at least 85% completed | 87.2% | crossbar `bank_throughput`, `make test-slow` |
+| bank throughput through the cache top, three agents, scrubbers on at their reset interval | at least 85% completed | 88.6% over 5,000 cycles; 87.9% over 50,000 cycles before the timing and hazard changes | cache top `BankThroughputShort`, `make test`; `BankThroughput`, `make test-slow` |
+| bank throughput at the crossbar unit, 50,000 cycles, scrubbers on | at least 85% completed | 87.4% | crossbar `bank_throughput`, `make test-slow` |
 | 64 KiB RDMA over a 20-cycle network | at least 28 B/cycle, counter reaches zero | 28.5 B/cycle, reaches zero | four-tile `Rdma64KiB`, `make test` |
-| 64-byte remote write over a 4-cycle network | at most 48 cycles | 41 cycles | four-tile `RemoteWriteLatency`, `make test` |
-| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 27.3 B/cycle from the first to the last read beat, 24.2 from the fire to the counter at zero (missed, see known issues); 28.3 B/cycle at the NI-out unit | cache top `DramToScratchpad64KiB`, NI-out `test_ni_out_dma`, `make test` |
+| 64-byte remote write over a 4-cycle network | at most 48 cycles | 36 cycles | four-tile `RemoteWriteLatency`, `make test` |
+| DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 30.8 B/cycle from the first to the last read beat, 27.7 from the fire to the counter at zero | cache top `DramToScratchpad64KiB`, `make test` |
+| scratchpad to DRAM over a 150-cycle memory | reported, no target | 24.7 B/cycle from the first to the last write beat, 23.1 from the fire to the counter at zero | cache top `ScratchpadToDram64KiB`, `make test` |
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
-| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,117,935 in all; region table 34,674; five units past the limit, before review rows R36, R41 and R42 | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -313 ps, miss unit (missed, see known issues), before review rows R36, R41 and R42 | `make synth` |
+| cells of the full-size cache build before placement | at most 40,000 per unit for layout | 1,127,379 in all, before the timing changes and the crossbar's shorter queues (see known issues) | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | -206 ps, miss unit, before the timing changes; not measured since (see known issues) | `make synth` |
 | layout of the register block at 128 KiB, both corners | every net routed, no DRC violation, no negative setup or hold slack | 20,210 cells, routed with 0 DRC violations, worst setup slack +20 ps, no setup or hold violation, before the second and third incarnation-table ports | `make pnr PNR_UNITS=scn_csr_pnr` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines, 99.5% of branches, four-tile benches not counted; 8 of 16 cover points missed | `make test`, then `make coverage` |
+| gate-level netlist at 128 KiB from unknown state, Icarus | control outputs known after reset, one top-level test passes | cache build: passed, `HitLatency` at 6 cycles, before the timing changes; spm build not run | `make gates` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines, 99.5% of branches, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
 
 ## Known issues
 
-- The full-size cache build misses 360 MHz before placement by 313 ps at the slow corner in the last
-  `make synth` run, made with the core port's lookup stage but before the changes for review rows R36, R41
-  and R42. The core port and NI-out, which failed by 468 and 334 ps before the stage, no longer appear among
-  the 5,000 worst endpoints. The failing endpoints now lie in the miss unit (worst -313 ps, 2,150 failing),
-  the tag pipes (worst -180 ps), the event unit (-102 ps) and the register block (-37 ps, one endpoint); the
-  worst path runs from a tag pipe's blocked-set register through the miss unit's set match into its load
-  capture registers. Three attempts were made: a false path from the tile-number strap took 257 ps off the
-  worst path, a priority-tree select in the region table gained 124 ps in a unit run but added 5,600 cells,
-  so it was not kept, and the core port's lookup stage removed the core-port paths.
-- Five units are past the 40,000-cell layout limit at full size: the crossbar (261,790 cells, most of them its
-  32 request queues with 256-bit rows in flops), the miss unit (147,802), NI-out (90,278), NI-in (53,186) and
-  the core port (45,750); the event unit (39,976) is just below it. `make pnr` has routed one unit, the
-  register block, and that run was made before its second and third incarnation-table read ports were added,
-  and before its wrapper brought out the reconfiguration abort ports and the maintenance registers of the
-  cache build. The region table and the bank have not been laid out (their wrappers elaborate with slang and
-  Yosys), and the gate-level checks of a synthesized netlist (one top-level test, and leaving reset from X in
-  Icarus) have not been run.
-- The DRAM streaming target is missed. `DramToScratchpad64KiB` streams 27.3 bytes per cycle from the first
-  to the last read beat (24.2 from the fire to the counter at zero) and is kept as an expected failure. Each
-  256-byte packet loops back through the own link as nine flits, which caps the path at 28.4, and NI-out's
-  reader drains the first 16 bursts in issue order although they return in any order. Two attempts were
-  made (the measuring window and NI-in's bank-port priority); writing own-tile rows through NI-out's bank
-  port, which the review proposed (R32), is not built.
-- A write-back of a DIRTY line with an uncorrectable word leaves that whole 32-byte row unwritten, so good
-  dirty words of the same row are lost with it. The error is reported at the RAM location only.
+- The full-size `make synth` of this version has not been run to its end: a run of both builds was stopped
+  unfinished to free the machine for the CI run. The last full-size run, of the version before the timing
+  changes and the crossbar's shorter queues, gave a worst slack of -206 ps at the slow corner (miss unit, 948
+  failing endpoints; tag pipes down to -129 ps; register block -61 ps at one endpoint; event unit -39 ps) and
+  1,127,379 cells. The timing changes register the blocked ways, the miss unit's load claims and store
+  captures, move the tag compare and the busy query to T1, take the victim way one-hot, write a counter
+  slot's line a cycle after its claim and make the error log's captures one-hot. They were timed on one bank
+  behind its wrapper at 128 KiB, where the worst slack went from -614 to +141 ps. The miss unit, the event
+  unit and the register block inside the tile, and the new stages of NI-out's direct DRAM path (a round-robin
+  pick, a 16-way select and a 40-bit add in one cycle), have not been timed since. The spm build has not been
+  synthesized at full size.
+- Four units are past the 40,000-cell layout limit at full size. The crossbar alone synthesizes to 122,842
+  cells behind its flat-port wrapper (248,889 with the earlier queues of four, same method), because every
+  queue entry still holds its 256-bit write data. `make pnr` has routed one unit, the register block, before
+  its newer ports and the timing changes. The region table and the bank have not been laid out.
+- The gate-level checks of `make gates` passed for the cache build: its netlist (1,067,719 cells) left
+  reset with every control output known 17 cycles after reset, and `HitLatency` passed at 6 cycles. The
+  spm build's synthesis did not finish, so its checks have not run and count as failed. They were run one
+  build at a time before the timing changes, and an Icarus compile of the cache netlist took about 10.6 GB.
+- A DRAM burst to the own scratchpad looks its destination up once its first beat has arrived, and its
+  rows reach the banks up to about 16 beats later. A region unlocked and locked again for another owner
+  inside that window is not stopped, as for a WRITE packet at the network input. No checker property
+  asserts that the lookup follows the first beat.
+- A lock or unlock walk heals a poisoned tag entry of a way under refill, and the refill then writes that
+  way back to a cache line, so a second miss can also take it. `make formal` keeps this as a proof that
+  must fail (`dv/formal/known`).
 - The merged stores of a failed refill are lost when memory also answers their write with an error; only the
   error log shows it.
 - MSHRs and write-back lines are split per bank (two and one), so a bank with both MSHRs busy retries a miss
   while other banks have free ones. A retried core beat holds every younger core beat of its bank, whatever
-  its line, until it passes. Miss answers share the core port's remote return path and wait while NI-out
-  returns data, with no starvation bound.
-- DRAM-source transfers are read one after another, two at a time, so a long one delays the DRAM-source
-  transfers behind it, though not the others. The incarnation stamp of such a transfer is taken once.
+  its line, until it passes. While a miss answer waits on the shared return path (at most four cycles), the
+  next remote beat and the core beats behind it wait too. The bound of four follows from the core port's
+  four line guards.
+- With queues of two, a core stream to one bank reaches at most two ops in five cycles. No target covers it.
+- DRAM-source transfers to other tiles are read one after another, two at a time, so a long one delays the
+  DRAM-source transfers behind it, though not the others. The incarnation stamp of such a transfer is taken
+  once. Own-tile DRAM transfers whose source and destination differ in address bits [4:0] need two bank
+  writes a row and run at about half rate, and a burst's counter add is made one at a time.
 - Data errors found by a privileged core access of another domain are logged with the region owner's domain.
-- While a bank's queues never empty, its scrubber gets no slot, and the pass synchronisation then holds every
-  bank's scrubber. The scrubber makes one report per row and per tag set write, so the scrub counts can be
-  low when two faults meet in one row or set, and it skips the stale rows of a way being refilled.
+- The scrubber makes one report per row and per tag set write, so the scrub counts can be low when two
+  faults meet in one row or set, and it skips the stale rows of a way being refilled. Its bound of 67
+  cycles counts only cycles with a free output credit.
 - The random four-tile run checks its stale replies as a lower bound only, and a packet closed by the
   network at a sender's reset was not seen in the runs made, so that prediction is covered by the injected
   cut packets alone.
-- Remote core dequeues are not in the rumur message model.
+- The rumur message model with the remote core dequeue (13.1 million states, 337 s of CPU) ran past the
+  five-minute limit of `make model` on a machine at a load of about 40. Its counterexample, a reset of the
+  queue's tile while a remote core dequeue waits in its input, leaves the core's store to complete only
+  through `REMOTE_TIMEOUT`; no directed test covers it yet.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 47 planted faults in `dv/mutants.tsv`, 24 are in control logic and 23 in data paths. M44 survives
-  because it is equivalent (a one-bit pointer), shown with Yosys's equivalence passes rather than eqy, and is
-  waived in `dv/mutants_waived.txt`.
-- A CI run of `.ci/run` on a clean clone with an empty HOME took 24 minutes on eight cores: lint,
-  elaboration and the proofs 2 minutes, `make test` 15 minutes (223 passed, 1 listed expected failure, with
-  coverage), `make coverage` seconds and the planted faults 8 minutes (46 of 47 killed, one waived). The
-  longest part is the two four-tile builds; a two-core machine will take longer.
+- Of the 57 planted faults in `dv/mutants.tsv`, 29 are in control logic and 28 in data paths. M54 to M63
+  were drawn with the script over the miss unit, NI-out's DRAM reader, direct path and counter add, the
+  queue follow-on logic and the core port; none fell in the core port's lookup stage or NI-out's DRAM
+  writer. M44 survives because it is equivalent (a one-bit pointer), which eqy showed in all 6,460
+  partitions (`dv/formal/m44_equivalence.eqy`), and is waived in `dv/mutants_waived.txt`. M54 is killed by
+  a cycle watchdog that fires after 150,000 cycles, which took about 760 s of the 900 s limit on a loaded
+  machine.
+- A rehearsal of `.ci/run` on a clean clone of this version with an empty HOME, on eight cores, passed lint,
+  elaboration and the proofs in about 3 minutes, `make test` in 31 minutes (242 passed, with coverage) and
+  `make coverage`. Its planted-fault step (57 rows) had not finished when this version landed, so the time of
+  a whole CI run, and the half-hour aim, are not measured. The ten new rows were each run alone and killed.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
-  99.7% of the lines (4,130 of 4,144) and 99.5% of the branches (1,491 of 1,498) of the shipped RTL from the
+  99.6% of the lines (4,452 of 4,471) and 99.5% of the branches (1,632 of 1,640) of the shipped RTL from the
   unit and single-tile tests; the lines not hit are listed by `make coverage`.
-- Eight of the test plan's 16 cover points are missed: seven have no cover property yet (CV-2, CV-5, CV-7,
-  CV-8, CV-10, CV-13, CV-16), and no test drives a crossbar head to the full starvation bound (CV-3). They
-  stand in `dv/coverage_shortfalls.txt`.
-- The formal proofs of the bank FIFO and the crossbar queues are bounded at 16 cycles from reset and fill
-  the payload from a two-bit sample. The crossbar's starvation bound, the slot rule and the event unit's
-  slot claims are asserted in simulation only, and one MSHR per line is neither proved nor asserted.
+- Two of the test plan's 16 cover points are missed and stand in `dv/coverage_shortfalls.txt`. No test drives
+  a crossbar head to the full starvation bound (CV-3): the directed worst-case test reaches 12 of the 47
+  counted cycles. A nack with core ops in both T1 and X (CV-4) can no longer arise, because a bank's core
+  queue holds two ops and keeps each until it retires. CV-16 is hit only by the register block's unit
+  bench, and CV-10 mostly by the network-interface unit benches.
+- `make formal` proves the pseudo-LRU victim rules, the counter slots' ownership and fires, the parked
+  queue reads, the follow-on order, the bank slot rule and the link credits by induction. The bank FIFO and
+  crossbar queue order are bounded at 16 cycles from reset with the payload filled from a two-bit sample,
+  the follow-on drain bound at 32, and the crossbar's progress at 30 cycles for queue heads (two
+  requesters, no scrub checks) and 20 for the scrub bound, where induction did not close. The miss unit
+  ownership proof (one MSHR a line, one refill a way, EVICTING held until the fill) reached 32 cycles
+  before the miss unit registered its load claims and store captures. Against the current unit five cycles
+  take seconds, a sixth took about three minutes and a seventh did not finish in ten, so CI runs it at 5
+  cycles. A fault deeper than that is not excluded by the proof; its assertions also run in every simulation.
