@@ -165,6 +165,25 @@ module scn_art
   assign art_config.read_active = (last_commit_q && (last_commit_index_q == read_index_q))
       ? last_commit_entry_q : read_committed_q ? region_t'(active_word) : '0;
 
+  // WRITE FENCE
+  // A fence flips the epoch at the edge that also applies a commit of its cycle, so a lookup sees
+  // either the old entry in the old epoch or the new entry in the new one.
+  logic epoch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+    end else if (art_config.fence) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
+  assign core_lookup.epoch = epoch_q;
+  assign ni_in_lookup.epoch = epoch_q;
+  assign ni_out_lookup.epoch = epoch_q;
+  assign art_config.fence_busy = core_lookup.unlanded[!epoch_q] || ni_in_lookup.unlanded[!epoch_q]
+      || ni_out_lookup.unlanded[!epoch_q];
+
   // LOOKUP
   logic        [    PaddrW-1:0] lookup_addr  [NumPorts];
   region_hit_t                  lookup_result[NumPorts];

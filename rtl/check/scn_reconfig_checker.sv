@@ -25,7 +25,11 @@ module scn_reconfig_checker
     input logic    [RegionIdxW-1:0] art_shadow_index,
     input region_t                  art_shadow_entry,
     input logic                     art_commit,
-    input logic    [RegionIdxW-1:0] art_commit_index
+    input logic    [RegionIdxW-1:0] art_commit_index,
+    input logic                     unlock_q,
+    input logic                     fence,
+    input logic                     fence_busy,
+    input logic                     line_op
 );
 
   // The initial value only holds the checks off until the first reset; it is not design state.
@@ -99,6 +103,30 @@ module scn_reconfig_checker
   a_walk_ends_when_finished :
   assert property (walk_run && walk_finished |=> !walk_run);
 
+  // WRITE FENCE
+  // A walk fences once, with the removal of an unlock, and sends no line op while a write looked
+  // up before the fence is unanswered.
+  logic fenced_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || accept) begin
+      fenced_q <= 1'b0;
+    end else if (fence) begin
+      fenced_q <= 1'b1;
+    end
+  end
+
+  a_fence_in_walk :
+  assert property (fence |-> busy_o && !fenced_q);
+  a_fence_with_removal :
+  assert property (fence && unlock_q |-> own_commit);
+  a_fence_on_empty_epoch :
+  assert property (fence |-> !fence_busy);
+  a_no_op_before_fence :
+  assert property (line_op |-> fenced_q);
+  a_no_op_over_pending_write :
+  assert property (line_op |-> !fence_busy);
+
 endmodule
 
 bind scn_reconfig scn_reconfig_checker u_reconfig_checker (
@@ -125,5 +153,9 @@ bind scn_reconfig scn_reconfig_checker u_reconfig_checker (
     .art_shadow_index(art_config.shadow_index),
     .art_shadow_entry(art_config.shadow_entry),
     .art_commit      (art_config.commit),
-    .art_commit_index(art_config.commit_index)
+    .art_commit_index(art_config.commit_index),
+    .unlock_q        (unlock_q),
+    .fence           (art_config.fence),
+    .fence_busy      (art_config.fence_busy),
+    .line_op         (bank_req.valid)
 );

@@ -412,6 +412,11 @@ module scn_csr
   assign art_config.commit = write_to(RegArtCommit) && merged[0];
   assign art_config.commit_index = art_index_q;
 
+  // Only the reconfiguration walk fences
+  logic unused_fence;
+  assign art_config.fence = 1'b0;
+  assign unused_fence = art_config.fence_busy;
+
   // REGISTERS
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

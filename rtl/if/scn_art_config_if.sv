@@ -13,6 +13,10 @@ interface scn_art_config_if;
   region_t                  read_shadow;
   region_t                  read_active;
 
+  // WRITE FENCE
+  logic                     fence;  // next lookups take the other epoch
+  logic                     fence_busy;  // a write of the earlier epoch has not landed
+
   modport csr(
       output shadow_write,
       output shadow_index,
@@ -21,7 +25,9 @@ interface scn_art_config_if;
       output commit_index,
       output read_index,
       input read_shadow,
-      input read_active
+      input read_active,
+      output fence,
+      input fence_busy
   );
   modport table_port(
       input shadow_write,
@@ -31,6 +37,8 @@ interface scn_art_config_if;
       input commit_index,
       input read_index,
       output read_shadow,
-      output read_active
+      output read_active,
+      input fence,
+      output fence_busy
   );
 endinterface

@@ -5,6 +5,12 @@ interface scn_art_lookup_if;
   logic        [PaddrW-1:0] addr;
   region_hit_t              result;
 
-  modport client(output addr, input result);
-  modport table_port(input addr, output result);
+  // WRITE FENCE
+  // A lookup of this cycle belongs to epoch. The client keeps, per epoch, whether a write it looked
+  // up then has not yet been answered by its bank.
+  logic                     epoch;
+  logic        [       1:0] unlanded;
+
+  modport client(output addr, output unlanded, input result, input epoch);
+  modport table_port(input addr, input unlanded, output result, output epoch);
 endinterface

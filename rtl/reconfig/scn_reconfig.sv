@@ -31,14 +31,16 @@ module scn_reconfig
     output logic [SetW-1:0] block_set_mask_o  // set s is blocked when (s ^ set) & mask == 0
 );
 
-  typedef enum logic [2:0] {
-    StepIdle          = 3'd0,
-    StepClear         = 3'd1,  // shadow of the index written invalid
-    StepClearCommit   = 3'd2,
-    StepWalk          = 3'd3,
-    StepInstall       = 3'd4,  // checked entry written back to the shadow
-    StepInstallCommit = 3'd5,
-    StepFinish        = 3'd6
+  typedef enum logic [3:0] {
+    StepIdle          = 4'd0,
+    StepSettle        = 4'd1,  // writes left by an aborted wait land
+    StepClear         = 4'd2,  // shadow of the index written invalid
+    StepClearCommit   = 4'd3,
+    StepDrain         = 4'd4,  // writes looked up before the fence land
+    StepWalk          = 4'd5,
+    StepInstall       = 4'd6,  // checked entry written back to the shadow
+    StepInstallCommit = 4'd7,
+    StepFinish        = 4'd8
   } step_e;
 
   step_e                    step_q;
@@ -101,12 +103,34 @@ module scn_reconfig
   assign own_write  = (step_q inside {StepClear, StepInstall}) && !csr_config.shadow_write;
   assign own_commit = step_q inside {StepClearCommit, StepInstallCommit};
 
+  // WRITE FENCE
+  // The fence flips the table's epoch with the removal of an unlock, or before the first op of a
+  // lock, and the walk waits until every write of the earlier epoch has been answered by its bank.
+  // A fence is only made once the epoch before it is empty, so an aborted wait leaves its writes
+  // for the settle of the next walk.
+  logic writes_pending;
+
+  assign writes_pending = art_config.fence_busy;
+  assign art_config.fence = !aborting_q && (((step_q == StepSettle) && !unlock_q && !writes_pending)
+      || (step_q == StepClearCommit));
+  assign csr_config.fence_busy = writes_pending;
+
+  logic unused_fence;
+  assign unused_fence = csr_config.fence;
+
   always_comb begin
     step_d = step_q;
     unique case (step_q)
       StepIdle: begin
         if (accept) begin
-          step_d = unlock_i ? StepClear : StepWalk;
+          step_d = StepSettle;
+        end
+      end
+      StepSettle: begin
+        if (aborting_q) begin
+          step_d = unlock_q ? StepClear : StepFinish;
+        end else if (!writes_pending) begin
+          step_d = unlock_q ? StepClear : StepDrain;
         end
       end
       StepClear: begin
@@ -114,7 +138,14 @@ module scn_reconfig
           step_d = StepClearCommit;
         end
       end
-      StepClearCommit: step_d = StepWalk;
+      StepClearCommit: step_d = aborting_q ? StepFinish : StepDrain;
+      StepDrain: begin
+        if (aborting_q) begin
+          step_d = StepFinish;
+        end else if (!writes_pending) begin
+          step_d = StepWalk;
+        end
+      end
       StepWalk: begin
         if (walk_finished) begin
           step_d = unlock_q ? StepFinish : StepInstall;
@@ -160,13 +191,19 @@ module scn_reconfig
   assign done_o    = (step_q == StepFinish) && !aborting_q;
   assign aborted_o = (step_q == StepFinish) && aborting_q;
 
-  // An abort stops new line ops and waits for those in flight; the entry is left as it is.
+  // An abort stops new line ops and waits for those in flight; the entry is left as it is. An
+  // unlock still removes its entry.
+  logic abortable;
+
+  assign abortable = (step_q inside {StepSettle, StepClear, StepClearCommit, StepDrain})
+      || ((step_q == StepWalk) && !walk_finished);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       aborting_q <= 1'b0;
     end else if (step_q == StepFinish) begin
       aborting_q <= 1'b0;
-    end else if (abort_i && (step_q == StepWalk) && !walk_finished) begin
+    end else if (abort_i && abortable) begin
       aborting_q <= 1'b1;
     end
   end

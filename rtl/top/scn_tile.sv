@@ -244,6 +244,8 @@ module scn_tile
     assign art_config.read_index = csr_art_config.read_index;
     assign csr_art_config.read_shadow = art_config.read_shadow;
     assign csr_art_config.read_active = art_config.read_active;
+    assign art_config.fence = csr_art_config.fence;
+    assign csr_art_config.fence_busy = art_config.fence_busy;
 
     // Start and unlock are refused in this build.
     assign reconf_busy = 1'b0;

@@ -40,6 +40,10 @@ module art_tb
   assign art_config.read_index   = read_index;
   assign read_shadow             = art_config.read_shadow;
   assign read_active             = art_config.read_active;
+  assign art_config.fence        = 1'b0;
+  assign core_lookup.unlanded    = '0;
+  assign ni_in_lookup.unlanded   = '0;
+  assign ni_out_lookup.unlanded  = '0;
 
   scn_art u_art (
       .clk_i        (clk_i),

@@ -81,10 +81,13 @@ module csr_tb
     assign err_reports[reporter].report = err_report[reporter];
   end
 
-  assign core_lookup.addr   = lookup_addr;
-  assign ni_in_lookup.addr  = '0;
-  assign ni_out_lookup.addr = '0;
-  assign lookup_result      = core_lookup.result;
+  assign core_lookup.addr       = lookup_addr;
+  assign ni_in_lookup.addr      = '0;
+  assign ni_out_lookup.addr     = '0;
+  assign lookup_result          = core_lookup.result;
+  assign core_lookup.unlanded   = '0;
+  assign ni_in_lookup.unlanded  = '0;
+  assign ni_out_lookup.unlanded = '0;
 
   // As at the top: the later units are absent, so every start is refused.
   scn_csr u_csr (

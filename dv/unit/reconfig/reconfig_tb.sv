@@ -34,6 +34,8 @@ module reconfig_tb
     output logic                     art_commit,
     output logic    [RegionIdxW-1:0] art_commit_index,
     output logic    [RegionIdxW-1:0] art_read_index,
+    output logic                     art_fence,
+    input  logic                     art_fence_busy,
 
     // BANK SIDE
     output logic                req_valid,
@@ -75,6 +77,7 @@ module reconfig_tb
   assign csr_config.read_index   = soft_read_index;
   assign soft_read_shadow        = csr_config.read_shadow;
   assign soft_read_active        = csr_config.read_active;
+  assign csr_config.fence        = 1'b0;
 
   // TABLE
   region_t shadow[NumRegions];
@@ -105,6 +108,8 @@ module reconfig_tb
   assign art_commit = art_config.commit;
   assign art_commit_index = art_config.commit_index;
   assign art_read_index = art_config.read_index;
+  assign art_fence = art_config.fence;
+  assign art_config.fence_busy = art_fence_busy;
 
   // BANK SIDE
   assign req_valid = bank_req.valid;

@@ -143,6 +143,8 @@ class Walk:
         self.phase = "clear" if unlock else "walk"
         self.own_write = None
         self.own_commit = None
+        self.fence = None
+        self.must_land = 0  # cycle by which every write looked up before the fence is answered
         self.first_request = None
         self.last_ok = None
         self.ok = {}
@@ -183,6 +185,13 @@ class Bench:
         self.read_index = 0
         self.abort_request = False
         self.aborted = []
+        # Writes looked up in the region table and not yet answered by their bank
+        self.epoch = 0
+        self.writes = []  # (lookup cycle, epoch, answer cycle)
+        self.write_plan = []
+        self.p_write = 0.0
+        self.write_delay = (1, 40)
+        self.held_walks = 0
         dut.rst_ni.value = 0
         self.idle()
 
@@ -205,6 +214,7 @@ class Bench:
         dut.rsp_rtag.value = 0
         dut.rsp_resp.value = 0
         dut.rsp_junk.value = 0
+        dut.art_fence_busy.value = 0
 
     async def begin(self, limit):
         cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_NS, unit="ns").start())
@@ -228,6 +238,23 @@ class Bench:
 
     def commit(self, index):
         self.soft_commit_plan.append(index)
+
+    def look_up_write(self, delay):
+        """A write looks up in the next cycle and is answered by its bank delay cycles later."""
+        self.write_plan.append(delay)
+
+    def _drive_writes(self):
+        """Writes of other units: the table's epoch at their lookup, pending until answered."""
+        now = self.now
+        self.writes = [write for write in self.writes if write[2] > now]
+        delays = self.write_plan
+        self.write_plan = []
+        if self.rng.random() < self.p_write:
+            delays.append(self.rng.randint(*self.write_delay))
+        for delay in delays:
+            self.writes.append((now, self.epoch, now + delay))
+        busy = any(write[1] != self.epoch for write in self.writes)
+        self.dut.art_fence_busy.value = int(busy)
 
     def _drive_bus(self):
         """One register access at most every other cycle; a start pulse follows its write by one."""
@@ -296,6 +323,7 @@ class Bench:
             start, soft_write, soft_commit = self._drive_bus()
             dut.abort_i.value = int(self.abort_request)
             self.abort_request = False
+            self._drive_writes()
             ready = int(self.rng.random() < self.p_ready)
             presented = self.bank.present(self.now)
         dut.req_ready.value = ready
@@ -316,6 +344,10 @@ class Bench:
             self.table.reset()
         self.bank.reset()
         self.walk = None
+        # A reset cuts the writers too, and the table starts again in epoch 0.
+        self.writes = []
+        self.write_plan = []
+        self.epoch = 0
         self.held_commit = None
         self.start_pulse = None
         self.start_request = None
@@ -402,11 +434,29 @@ class Bench:
             commit=art_commit,
         )
 
+        # Write fence: one per walk, with the removal of an unlock, before the first op of a lock.
+        # Lookups of this cycle still belong to the epoch before it.
+        if int(dut.art_fence.value):
+            assert walk is not None and walk.fence is None, f"fence outside a walk at {now}"
+            assert walk.first_request is None, "fence after the first op"
+            if walk.unlock:
+                assert walk.own_commit == now, "unlock fence apart from the removal"
+            walk.fence = now
+            walk.must_land = max((write[2] for write in self.writes), default=0)
+            self.epoch ^= 1
+
         # Requests
         if int(dut.req_valid.value):
             assert walk is not None and walk.phase == "walk", f"request outside the walk at {now}"
             if walk.first_request is None:
                 walk.first_request = now
+                assert walk.fence is not None and walk.fence < now, f"first op at {now} without a fence"
+                assert now > walk.must_land, (
+                    f"first op at {now}, a write looked up before the fence at {walk.fence} "
+                    f"is answered at {walk.must_land}"
+                )
+                if walk.must_land > walk.fence:
+                    self.held_walks += 1
             assert int(dut.req_op.value) == BOP_MAINT
             assert int(dut.req_cached.value) == 0
             assert int(dut.req_way.value) == walk.entry.way
@@ -754,3 +804,80 @@ async def abort_stuck_walk(dut):
     bench.bank.line(stuck, region.way).busy = 0
     walk = await lock(bench, 3, region)
     assert walk.done is not None
+
+
+@cocotb.test()
+async def walk_waits_for_looked_up_writes(dut):
+    """Writes looked up before the fence are answered before the first line op; later ones are not waited for."""
+    bench = Bench(dut, 19)
+    await bench.begin(80000)
+    rng = bench.rng
+    for round_index in range(8):
+        index = rng.randrange(NUM_REGIONS)
+        bench.p_ready = rng.choice([1.0, 0.6])
+        bench.bank.delay = rng.choice([(1, 4), (2, 16)])
+        bench.p_write = rng.choice([0.05, 0.3, 0.9])
+        bench.write_delay = rng.choice([(1, 8), (1, 60), (100, 400)])
+        region = scratchpad_region(rng, bench.sets, size_log2=rng.randint(10, 12))
+        walk = await lock(bench, index, region)
+        walk = await unlock(bench, index)
+        dut._log.info("round %d: unlock fence at +%d, first op at +%d",
+                      round_index, walk.fence - walk.start, walk.first_request - walk.start)
+    bench.p_write = 0.0
+    assert bench.held_walks >= 4, f"only {bench.held_walks} walks waited for a write"
+
+    # One long write before an unlock: no op, busy high, until it is answered
+    region = scratchpad_region(rng, bench.sets, size_log2=10, way=3)
+    await lock(bench, 5, region)
+    bench.look_up_write(900)
+    await bench.cycle()
+    bench.request_start(1, 5)
+    await bench.idle_cycles(800)
+    assert bench.walk is not None and bench.walk.first_request is None
+    assert not bench.table.active[5].valid, "entry not removed while the walk waits"
+    await bench.run_until_done()
+    assert bench.finished[-1].first_request > bench.finished[-1].must_land
+
+
+@cocotb.test()
+async def abort_while_writes_pending(dut):
+    """Abort in the wait ends the walk with no op; the next walk still waits for those writes."""
+    bench = Bench(dut, 20)
+    await bench.begin(20000)
+    rng = bench.rng
+    region = scratchpad_region(rng, bench.sets, size_log2=11, way=6)
+    await lock(bench, 9, region)
+    sets = region_sets(region, bench.sets)
+    bench.look_up_write(3000)
+    await bench.cycle()
+    old_write = bench.writes[-1][2]
+    bench.request_start(1, 9)
+    await bench.idle_cycles(200)
+    walk = bench.walk
+    assert walk is not None and walk.fence is not None and walk.first_request is None
+    bench.abort_request = True
+    while bench.walk is not None:
+        await bench.cycle()
+    assert bench.aborted == [walk] and walk.first_request is None
+    assert not bench.table.active[9].valid, "aborted unlock put its entry back"
+    for set_index in sets:
+        assert bench.bank.line(set_index, region.way).state == ST_SCRATCHPAD
+
+    # A lock of another region started at once waits for the old write as well
+    other = scratchpad_region(rng, bench.sets, size_log2=10, way=4)
+    walk = await lock(bench, 11, other)
+    assert walk.first_request > old_write, "lock went ahead of a write left by the aborted wait"
+
+    # Abort of a lock while its own writes are pending, before any op
+    bench.look_up_write(500)
+    await bench.cycle()
+    third = scratchpad_region(rng, bench.sets, size_log2=10, way=8)
+    await make_region(bench, 12, third)
+    bench.request_start(0, 12)
+    await bench.idle_cycles(100)
+    walk = bench.walk
+    assert walk is not None and walk.first_request is None
+    bench.abort_request = True
+    while bench.walk is not None:
+        await bench.cycle()
+    assert bench.aborted[-1] is walk and not bench.table.active[12].valid
