@@ -32,8 +32,26 @@ module scn_ni_in_checker
     input logic  request_valid,
     input flit_t request_flit,
     input logic  reply_valid,
-    input flit_t reply_flit
+    input flit_t reply_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // UNLANDED WRITES
+    input logic       job_done,
+    input logic [1:0] job_done_index,
+    input logic       job_issue,
+    input logic [1:0] job_issue_index,
+    input logic [3:0] job_used,
+    input logic [4:0] job_count       [4],
+    input logic       land_done,
+    input logic [1:0] land_done_index,
+    input logic       land_issue,
+    input logic [1:0] land_issue_index,
+    input logic [3:0] land_used,
+    input logic [4:0] land_count      [4],
+    input logic       add_answer,
+    input logic [2:0] add_answer_index,
+    input logic [7:0] add_busy,
+    input logic [7:0] add_failed
 );
 
   // Checks start at the first reset, as state is random before it. The flag's initial value
@@ -202,6 +220,22 @@ module scn_ni_in_checker
   c_sent_rdata_failure :
   cover property (sent_head && (sent_header.opcode == OpRdata) && sent_header.flags.failure);
 
+  // UNLANDED WRITES
+  // A packet stays unlanded while its op count is above zero, so no answer may take the count
+  // below zero or reach an entry that is free, and no issue may wrap it.
+  a_job_answer_counted :
+  assert property (job_done |-> job_used[job_done_index] && ((job_count[job_done_index] != '0)
+      || (job_issue && (job_issue_index == job_done_index))));
+  a_job_count_no_overflow :
+  assert property (job_issue |-> job_count[job_issue_index] != '1);
+  a_landing_answer_counted :
+  assert property (land_done |-> land_used[land_done_index] && ((land_count[land_done_index] != '0)
+      || (land_issue && (land_issue_index == land_done_index))));
+  a_landing_count_no_overflow :
+  assert property (land_issue |-> land_count[land_issue_index] != '1);
+  a_add_answer_counted :
+  assert property (add_answer |-> add_busy[add_answer_index] && !add_failed[add_answer_index]);
+
 endmodule
 
 bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
@@ -229,5 +263,21 @@ bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
     .request_valid       (request_in.valid),
     .request_flit        (request_in.flit),
     .reply_valid         (reply_in.valid),
-    .reply_flit          (reply_in.flit)
+    .reply_flit          (reply_in.flit),
+    .job_done            (u_request.u_jobs.done_i),
+    .job_done_index      (u_request.u_jobs.done_index_i),
+    .job_issue           (u_request.u_jobs.issue_i),
+    .job_issue_index     (u_request.u_jobs.issue_index_i),
+    .job_used            (u_request.u_jobs.used_q),
+    .job_count           (u_request.u_jobs.count_q),
+    .land_done           (u_reply.u_landings.done_i),
+    .land_done_index     (u_reply.u_landings.done_index_i),
+    .land_issue          (u_reply.u_landings.issue_i),
+    .land_issue_index    (u_reply.u_landings.issue_index_i),
+    .land_used           (u_reply.u_landings.used_q),
+    .land_count          (u_reply.u_landings.count_q),
+    .add_answer          (u_reply.u_adds.rsp_valid_i),
+    .add_answer_index    (u_reply.u_adds.rsp_index_i),
+    .add_busy            (u_reply.u_adds.busy_q),
+    .add_failed          (u_reply.u_adds.failed_q)
 );

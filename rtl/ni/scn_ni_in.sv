@@ -254,6 +254,12 @@ module scn_ni_in
       .report_o(err.report)
   );
 
+  // UNLANDED WRITES
+  logic [1:0] request_unlanded;
+  logic [1:0] reply_unlanded;
+
+  assign art_lookup.unlanded = request_unlanded | reply_unlanded;
+
   // REQUEST CLASS
   scn_ni_in_request u_request (
       .clk_i           (clk_i),
@@ -267,6 +273,8 @@ module scn_ni_in
       .lookup_addr_o   (request_lookup_addr),
       .lookup_grant_i  (request_grant),
       .lookup_result_i (art_lookup.result),
+      .lookup_epoch_i  (art_lookup.epoch),
+      .unlanded_o      (request_unlanded),
       .op_valid_o      (request_op_valid),
       .op_bank_o       (request_op_bank),
       .op_req_o        (request_op),
@@ -305,6 +313,8 @@ module scn_ni_in
       .ack_lookup_addr_o   (ack_lookup_addr),
       .ack_lookup_grant_i  (ack_grant),
       .lookup_result_i     (art_lookup.result),
+      .lookup_epoch_i      (art_lookup.epoch),
+      .unlanded_o          (reply_unlanded),
       .op_valid_o          (reply_op_valid),
       .op_bank_o           (reply_op_bank),
       .op_req_o            (reply_op),

@@ -15,6 +15,7 @@ module scn_ni_in_adds
     input  logic [ PaddrW-1:0] addr_i,
     input  logic [  TileW-1:0] tile_i,
     input  logic [DomainW-1:0] domain_i,
+    input  logic               epoch_i,   // region table epoch of the add's lookup
 
     // Bank responses of adds
     input logic                  rsp_valid_i,
@@ -24,7 +25,10 @@ module scn_ni_in_adds
     // An add that found no counter
     output logic        err_valid_o,
     output err_report_t err_o,
-    input  logic        err_ready_i
+    input  logic        err_ready_i,
+
+    // Adds not yet answered, per epoch
+    output logic [1:0] unlanded_o
 );
 
   logic [NumAdds-1:0] busy_q;
@@ -33,6 +37,11 @@ module scn_ni_in_adds
   logic [  TileW-1:0] tile_q       [NumAdds];
   logic [DomainW-1:0] domain_q     [NumAdds];
   logic [   AddW-1:0] report_index;
+  logic [NumAdds-1:0] epoch_q;
+
+  // A failed add has been answered and only waits for its report.
+  assign unlanded_o[0] = |(busy_q & ~failed_q & ~epoch_q);
+  assign unlanded_o[1] = |(busy_q & ~failed_q & epoch_q);
 
   // LOWEST FREE AND LOWEST FAILED ENTRY
   always_comb begin
@@ -86,6 +95,7 @@ module scn_ni_in_adds
       addr_q[pick_o]   <= addr_i;
       tile_q[pick_o]   <= tile_i;
       domain_q[pick_o] <= domain_i;
+      epoch_q[pick_o]  <= epoch_i;
     end
   end
 

@@ -13,13 +13,15 @@ module scn_ni_in_reply
     output logic  flit_ready_o,
 
     // Region lookups: the target as a head is taken, the ack address of an RDATA in C
-    output logic                     lookup_request_o,
-    output logic        [PaddrW-1:0] lookup_addr_o,
-    input  logic                     lookup_grant_i,
-    output logic                     ack_lookup_request_o,
-    output logic        [PaddrW-1:0] ack_lookup_addr_o,
-    input  logic                     ack_lookup_grant_i,
-    input  region_hit_t              lookup_result_i,
+    output logic lookup_request_o,
+    output logic [PaddrW-1:0] lookup_addr_o,
+    input logic lookup_grant_i,
+    output logic ack_lookup_request_o,
+    output logic [PaddrW-1:0] ack_lookup_addr_o,
+    input logic ack_lookup_grant_i,
+    input region_hit_t lookup_result_i,
+    input logic lookup_epoch_i,
+    output logic [1:0] unlanded_o,  // writes and adds not answered, per epoch
 
     // Bank ops
     output logic                  op_valid_o,
@@ -93,6 +95,7 @@ module scn_ni_in_reply
   flit_t       c_flit_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        c_start_q;
+  logic        c_epoch_q;  // epoch of the target lookup, also taken for the ack lookup after it
   region_hit_t c_target_q;
   region_hit_t c_ack_q;
   logic        c_ack_done_q;  // ack address looked up
@@ -115,6 +118,7 @@ module scn_ni_in_reply
       c_flit_q   <= flit_i;
       c_start_q  <= !in_packet_q;
       c_target_q <= lookup_result_i;
+      c_epoch_q  <= lookup_epoch_i;
     end
     if (ack_lookup_request_o && ack_lookup_grant_i) begin
       c_ack_q <= lookup_result_i;
@@ -246,11 +250,16 @@ module scn_ni_in_reply
   logic             land_head_refused;  // never set: replies meet no queue rule
   logic             land_pop;
   logic             land_rsp;
+  logic             land_head_epoch;
+  logic [      1:0] land_unlanded;
+  logic [      1:0] add_unlanded;
 
   assign land_rsp = rsp_valid_i && !rsp_i.rtag[AddTagBit];
 
+  // A landing stays unlanded until its counter add is taken, as the add uses its ack lookup.
   scn_ni_in_tracker #(
-      .Depth(NumLandings)
+      .Depth   (NumLandings),
+      .UntilPop(1'b1)
   ) u_landings (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -271,7 +280,11 @@ module scn_ni_in_reply
       .head_error_o  (land_head_error),
       .head_ecc_o    (land_head_ecc),
       .head_refused_o(land_head_refused),
-      .pop_i         (land_pop)
+      .head_epoch_o  (land_head_epoch),
+      .pop_i         (land_pop),
+      .push_epoch_i  (c_epoch_q),
+      .push_watch_i  (1'b1),
+      .unlanded_o    (land_unlanded)
   );
 
   noc_header_t                land_header   [NumLandings];
@@ -588,13 +601,23 @@ module scn_ni_in_reply
       .addr_i     (add_addr),
       .tile_i     (add_tile),
       .domain_i   (add_domain),
+      .epoch_i    (land_op ? land_head_epoch : c_epoch_q),
       .rsp_valid_i(rsp_valid_i && rsp_i.rtag[AddTagBit]),
       .rsp_index_i(rsp_i.rtag[AddW-1:0]),
       .rsp_resp_i (rsp_i.resp),
       .err_valid_o(add_err_valid_o),
       .err_o      (add_err_o),
-      .err_ready_i(add_err_ready_i)
+      .err_ready_i(add_err_ready_i),
+      .unlanded_o (add_unlanded)
   );
+
+  // UNLANDED WRITES
+  // A head that will write or add counts from its lookup until a landing or an add holds it.
+  logic c_head_write;
+
+  assign c_head_write  = c_head && !c_header.flags.core && (c_rdata || c_land);
+  assign unlanded_o[0] = land_unlanded[0] || add_unlanded[0] || (c_head_write && !c_epoch_q);
+  assign unlanded_o[1] = land_unlanded[1] || add_unlanded[1] || (c_head_write && c_epoch_q);
 
   // CORE COMPLETION
   logic                core_valid_q;

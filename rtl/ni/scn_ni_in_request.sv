@@ -13,10 +13,12 @@ module scn_ni_in_request
     output logic  flit_ready_o,
 
     // Region lookup
-    output logic                     lookup_request_o,
-    output logic        [PaddrW-1:0] lookup_addr_o,
-    input  logic                     lookup_grant_i,
-    input  region_hit_t              lookup_result_i,
+    output logic lookup_request_o,
+    output logic [PaddrW-1:0] lookup_addr_o,
+    input logic lookup_grant_i,
+    input region_hit_t lookup_result_i,
+    input logic lookup_epoch_i,
+    output logic [1:0] unlanded_o,  // writes looked up and not answered, per epoch
 
     // Bank ops
     output logic                  op_valid_o,
@@ -91,6 +93,7 @@ module scn_ni_in_request
   flit_t       c_flit_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        c_start_q;
+  logic        c_epoch_q;
   // Index of the winning entry is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   region_hit_t c_region_q;
@@ -112,6 +115,7 @@ module scn_ni_in_request
       c_flit_q   <= flit_i;
       c_start_q  <= !in_packet_q;
       c_region_q <= lookup_result_i;
+      c_epoch_q  <= lookup_epoch_i;
     end
   end
 
@@ -179,6 +183,8 @@ module scn_ni_in_request
   logic                    job_head_ecc;
   logic                    job_head_refused;
   logic                    job_pop;
+  logic                    job_head_epoch;
+  logic [             1:0] job_unlanded;
   logic [NumReadSlots-1:0] slot_busy_q;
   logic                    slot_free;
   logic                    slot_pick;
@@ -416,8 +422,20 @@ module scn_ni_in_request
       .head_error_o  (job_head_error),
       .head_ecc_o    (job_head_ecc),
       .head_refused_o(job_head_refused),
-      .pop_i         (job_pop)
+      .head_epoch_o  (job_head_epoch),
+      .pop_i         (job_pop),
+      .push_epoch_i  (c_epoch_q),
+      .push_watch_i  (!c_read && c_land),
+      .unlanded_o    (job_unlanded)
   );
+
+  // UNLANDED WRITES
+  // A WRITE head that will land counts from its lookup, while it waits for a job entry.
+  logic c_head_write;
+
+  assign c_head_write  = c_valid_q && c_start_q && !c_drop && !c_read && c_land;
+  assign unlanded_o[0] = job_unlanded[0] || (c_head_write && !c_epoch_q);
+  assign unlanded_o[1] = job_unlanded[1] || (c_head_write && c_epoch_q);
 
   noc_header_t                    job_header    [NumJobs];
   logic                           job_land      [NumJobs];
@@ -700,6 +718,6 @@ module scn_ni_in_request
 
   // Only the job index, slot and row of the return tag are used here
   logic unused;
-  assign unused = ^{job_head_valid, c_failure_unused, rsp_i.requester, rsp_i.poison};
+  assign unused = ^{job_head_valid, job_head_epoch, c_failure_unused, rsp_i.requester, rsp_i.poison};
 
 endmodule

@@ -2,7 +2,8 @@
 module scn_ni_in_tracker
   import scn_pkg::*;
 #(
-    parameter  int unsigned Depth  = 4,
+    parameter int unsigned Depth = 4,
+    parameter bit UntilPop = 1'b0,  // a watched packet stays unlanded until it leaves
     localparam int unsigned IndexW = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -13,6 +14,8 @@ module scn_ni_in_tracker
     input  logic              push_closed_i,  // no op will be issued
     output logic              full_o,
     output logic [IndexW-1:0] push_index_o,
+    input  logic              push_epoch_i,   // region table epoch of the packet's lookup
+    input  logic              push_watch_i,   // the packet will write under its lookup
 
     // Ops issued and closed
     input logic              issue_i,
@@ -32,7 +35,11 @@ module scn_ni_in_tracker
     output logic              head_error_o,
     output logic              head_ecc_o,
     output logic              head_refused_o,  // a queue refused the op: not an error
-    input  logic              pop_i
+    output logic              head_epoch_o,
+    input  logic              pop_i,
+
+    // Watched packets not yet answered, per epoch
+    output logic [1:0] unlanded_o
 );
 
   localparam int unsigned CountW = $clog2(MaxPacketFlits + 1) + 1;
@@ -45,6 +52,9 @@ module scn_ni_in_tracker
   logic [CountW-1:0] count_q[Depth];
   logic [IndexW-1:0] head_q;
   logic [IndexW-1:0] tail_q;
+  logic [Depth-1:0] epoch_q;
+  logic [Depth-1:0] watch_q;
+  logic [Depth-1:0] unlanded;
 
   assign full_o = used_q[tail_q];
   assign push_index_o = tail_q;
@@ -54,6 +64,16 @@ module scn_ni_in_tracker
   assign head_error_o = error_q[head_q];
   assign head_ecc_o = ecc_q[head_q];
   assign head_refused_o = refused_q[head_q];
+  assign head_epoch_o = epoch_q[head_q];
+
+  // UNLANDED PACKETS
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_unlanded
+    assign unlanded[entry] = used_q[entry] && watch_q[entry]
+        && (UntilPop || !closed_q[entry] || (count_q[entry] != '0));
+  end
+
+  assign unlanded_o[0] = |(unlanded & ~epoch_q);
+  assign unlanded_o[1] = |(unlanded & epoch_q);
 
   // POINTERS
   always_ff @(posedge clk_i) begin
@@ -86,7 +106,9 @@ module scn_ni_in_tracker
         ecc_q[entry]    <= 1'b0;
         refused_q[entry] <= 1'b0;
         count_q[entry]  <= '0;
+        watch_q[entry]  <= 1'b0;
       end else if (push_i && (tail_q == IndexW'(entry))) begin
+        watch_q[entry]  <= push_watch_i;
         used_q[entry]   <= 1'b1;
         closed_q[entry] <= push_closed_i;
         error_q[entry]  <= 1'b0;
@@ -106,6 +128,12 @@ module scn_ni_in_tracker
           refused_q[entry] <= refused_q[entry] || (done_resp_i == BrspMiss);
         end
         count_q[entry] <= count_q[entry] + CountW'(inc) - CountW'(dec);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push_i && (tail_q == IndexW'(entry))) begin
+        epoch_q[entry] <= push_epoch_i;
       end
     end
   end

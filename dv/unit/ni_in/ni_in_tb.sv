@@ -73,7 +73,11 @@ module ni_in_tb
     output logic                  err_valid,
     output logic [           3:0] err_cls,
     output logic [    PaddrW-1:0] err_addr,
-    output logic [ErrSourceW-1:0] err_source
+    output logic [ErrSourceW-1:0] err_source,
+
+    // WRITE FENCE
+    input  logic       lookup_epoch,
+    output logic [1:0] lookup_unlanded
 );
 
   localparam int unsigned NumTableEntries = 8;
@@ -84,6 +88,9 @@ module ni_in_tb
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_art_lookup_if art_lookup ();
+
+  assign art_lookup.epoch = lookup_epoch;
+  assign lookup_unlanded  = art_lookup.unlanded;
   scn_core_reply_if core_reply ();
   scn_err_if err ();
   scn_queue_follow_if follow ();

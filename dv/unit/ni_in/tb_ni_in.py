@@ -100,6 +100,7 @@ class Bench:
         self.latency = (1, 8)
         self.out_blocked = False
         self.follow_ready_rate = 1.0
+        self.epoch = 0
         self.clock_started = False
         self.clear()
 
@@ -163,6 +164,7 @@ class Bench:
         dut.follow_reserve_ready.value = 1
         dut.follow_valid.value = 0
         dut.follow_record.value = 0
+        dut.lookup_epoch.value = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -205,6 +207,7 @@ class Bench:
                 getattr(dut, f"{prefix}_tail").value = current.tail
                 getattr(dut, f"{prefix}_poison").value = current.poison
                 getattr(dut, f"{prefix}_data").value = current.data
+        dut.lookup_epoch.value = self.epoch
         dut.bank_ready.value = int(rng.random() < self.bank_ready_rate)
         dut.out_ready.value = int(not self.out_blocked and rng.random() < self.out_ready_rate)
         dut.follow_reserve_ready.value = int(rng.random() < self.follow_ready_rate)
@@ -1094,3 +1097,58 @@ async def queue_follow_space(dut):
 
 def bits_bank(addr):
     return (addr >> 6) & 7
+
+
+@cocotb.test()
+async def unlanded_writes_by_epoch(dut):
+    """A WRITE and an RDATA looked up in one epoch stay unlanded across an epoch change until every
+    row and the counter add are answered, however long their data flits take."""
+    bench = Bench(dut, 31)
+    bench.gap_rate = 0.0
+    memory = initial_memory(bench.rng)
+    await bench.start(memory.copy())
+    traffic = Traffic(bench.rng)
+    write = traffic.write(SPM_A + 0x40, 200, ack=traffic.remote_ack())
+    rdata = traffic.rdata(SPM_B + 0x20, 150, ack=counter(1))
+    late_ack = traffic.ack(counter(2), 64)
+    model = model_for(memory, [write], [rdata, late_ack])
+
+    def unlanded():
+        value = int(dut.lookup_unlanded.value)
+        return value & 1, value >> 1
+
+    def data_ops_open():
+        return any(entry[4][0] in ("request", "reply") for fifo in bench.bank_fifos for entry in fifo)
+
+    # Heads only: both are looked up in epoch 0, then the epoch changes
+    bench.request_queue.append(write.flits[0])
+    bench.reply_queue.append(rdata.flits[0])
+    for _ in range(6):
+        await bench.step()
+    assert not bench.request_queue and bench.request_flit is None, "WRITE head not taken"
+    assert not bench.reply_queue and bench.reply_flit is None, "RDATA head not taken"
+    bench.epoch = 1
+    for _ in range(40):
+        await bench.step()
+        assert unlanded() == (1, 0), f"flags {unlanded()} while the data flits are held"
+
+    # The flits arrive; epoch 0 holds until the last of its rows is answered
+    bench.request_queue.extend(write.flits[1:])
+    bench.reply_queue.extend(rdata.flits[1:] + late_ack.flits)
+    seen_new = False
+    expected_out = sum(len(flits) for flits in model.replies)
+    quiet = 0
+    cycles = 0
+    while quiet < 40:
+        await bench.step()
+        cycles += 1
+        assert cycles < 4000, "watchdog"
+        old, new = unlanded()
+        seen_new |= bool(new)
+        if bench.request_queue or bench.reply_queue or data_ops_open():
+            assert old == 1, f"epoch 0 shown landed at cycle {bench.cycle} with its rows open"
+        done = not bench.busy() and len(bench.out_flits) >= expected_out
+        quiet = quiet + 1 if done else 0
+    assert unlanded() == (0, 0), f"flags {unlanded()} after every op answered"
+    assert seen_new, "the ACK looked up after the change never showed in epoch 1"
+    bench.check(model)
