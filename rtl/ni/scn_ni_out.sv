@@ -282,6 +282,9 @@ module scn_ni_out
   logic                     direct_err_ready;
   err_report_t              direct_err_report;
 
+  logic        [       1:0] direct_unlanded;
+  logic        [       1:0] add_unlanded;
+
   assign direct_rsp_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && bank_rsp.rsp.rtag[DmaBit]
       && bank_rsp.rsp.rtag[DirectBit];
 
@@ -328,6 +331,8 @@ module scn_ni_out
     assign direct_bank_req = '0;
     assign direct_err_valid = 1'b0;
     assign direct_err_report = '0;
+    assign direct_unlanded = '0;
+    assign add_unlanded = '0;
 
     assign dma.ar_valid = 1'b0;
     assign dma.ar_addr = '0;
@@ -346,7 +351,7 @@ module scn_ni_out
     assign unused_dma = ^{job_valid, job, flit_ready[3], dram_flit_valid, dma_release_ready, read_err_ready,
         write_err_ready, add_bank_ready, direct_bank_ready, direct_rsp_valid, direct_err_ready, dma.ar_ready,
         dma.r_valid, dma.r_data, dma.r_tag, dma.r_error, dma.aw_ready, dma.w_ready, dma.b_valid, dma.b_tag,
-        dma.b_error};
+        dma.b_error, lookup.epoch};
   end else begin : g_dma
     scn_ni_out_dma_read #(
         .WriteTag((ReqTagW'(1) << DmaBit) | (ReqTagW'(1) << DirectBit)),
@@ -380,6 +385,8 @@ module scn_ni_out
         .direct_lookup_addr_o  (direct_addr),
         .direct_lookup_grant_i (lookup_grant[4]),
         .direct_lookup_result_i(lookup.result),
+        .direct_lookup_epoch_i (lookup.epoch),
+        .direct_unlanded_o     (direct_unlanded),
         .direct_bank_valid_o   (direct_bank_valid),
         .direct_bank_ready_i   (direct_bank_ready),
         .direct_bank_o         (direct_bank),
@@ -418,6 +425,8 @@ module scn_ni_out
         .lookup_addr_o  (add_addr),
         .lookup_grant_i (lookup_grant[3]),
         .lookup_result_i(lookup.result),
+        .lookup_epoch_i (lookup.epoch),
+        .unlanded_o     (add_unlanded),
         .bank_valid_o   (add_bank_valid),
         .bank_ready_i   (add_bank_ready),
         .bank_o         (add_bank),
@@ -521,6 +530,34 @@ module scn_ni_out
         bank_turn_q <= !bank_direct;
       end
     end
+  end
+
+  // UNLANDED COUNTER ADDS
+  // Adds carry the epoch of their lookup in bit 0 of the return tag and count until answered.
+  localparam int unsigned AddsW = 6;
+
+  logic             add_sent;
+  logic             add_answered;
+  logic [AddsW-1:0] adds_open_q  [2];
+
+  assign add_sent = bank_req.valid && bank_req.ready && !bank_req.req.rtag[NotifyBit]
+      && bank_req.req.rtag[DmaBit] && !bank_req.req.rtag[DirectBit];
+  assign add_answered = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && bank_rsp.rsp.rtag[DmaBit]
+      && !bank_rsp.rsp.rtag[DirectBit];
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_adds_open
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        adds_open_q[epoch] <= '0;
+      end else begin
+        adds_open_q[epoch] <= adds_open_q[epoch]
+            + AddsW'(add_sent && (bank_req.req.rtag[0] == 1'(epoch)))
+            - AddsW'(add_answered && (bank_rsp.rsp.rtag[0] == 1'(epoch)));
+      end
+    end
+
+    assign lookup.unlanded[epoch] = direct_unlanded[epoch] || add_unlanded[epoch]
+        || (adds_open_q[epoch] != '0);
   end
 
   // REQUEST OUTPUT

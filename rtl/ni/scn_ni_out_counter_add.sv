@@ -26,12 +26,14 @@ module scn_ni_out_counter_add
     output logic        [PaddrW-1:0] lookup_addr_o,
     input  logic                     lookup_grant_i,
     input  region_hit_t              lookup_result_i,
+    input  logic                     lookup_epoch_i,
 
     // COUNTER ADD
     output logic                  bank_valid_o,
     input  logic                  bank_ready_i,
     output logic      [BankW-1:0] bank_o,
     output bank_req_t             bank_req_o,
+    output logic      [      1:0] unlanded_o,    // looked up, not yet taken, per epoch
 
     // ERRORS
     output logic        err_valid_o,
@@ -53,6 +55,7 @@ module scn_ni_out_counter_add
   logic                  allowed;
   logic                  allowed_q;
   logic       [WayW-1:0] way_q;
+  logic                  epoch_q;
   logic       [RowW-1:0] add_data;
   logic                  no_ack;
 
@@ -84,6 +87,8 @@ module scn_ni_out_counter_add
   end
 
   assign bank_valid_o = (add_state_q == AddIssue) && allowed_q;
+  assign unlanded_o[0] = bank_valid_o && !epoch_q;
+  assign unlanded_o[1] = bank_valid_o && epoch_q;
   assign bank_o = ack_i[BankLsb+:BankW];
 
   always_comb begin
@@ -97,7 +102,7 @@ module scn_ni_out_counter_add
     bank_req_o.owner    = owner_i;
     bank_req_o.strb     = RowBytes'({(WordW / 8) {1'b1}});
     bank_req_o.data     = add_data;
-    bank_req_o.rtag     = AddTag;
+    bank_req_o.rtag     = AddTag | ReqTagW'(epoch_q);  // epoch in bit 0, counted until the answer
   end
 
   // A counter the domain may not write is logged at the ack address.
@@ -176,6 +181,7 @@ module scn_ni_out_counter_add
     if ((add_state_q == AddLookup) && lookup_grant_i) begin
       allowed_q <= allowed;
       way_q     <= lookup_result_i.region.way;
+      epoch_q   <= lookup_epoch_i;
     end
   end
 

@@ -38,10 +38,12 @@ module scn_ni_out_dma_direct
     output logic [DmaTagW-1:0] free_tag_o,
 
     // REGION LOOKUP
-    output logic                     lookup_o,
-    output logic        [PaddrW-1:0] lookup_addr_o,
-    input  logic                     lookup_grant_i,
-    input  region_hit_t              lookup_result_i,
+    output logic lookup_o,
+    output logic [PaddrW-1:0] lookup_addr_o,
+    input logic lookup_grant_i,
+    input region_hit_t lookup_result_i,
+    input logic lookup_epoch_i,
+    output logic [1:0] unlanded_o,  // checked bursts and adds not answered, per epoch
 
     // BANK PORT
     output logic                     bank_valid_o,
@@ -237,6 +239,8 @@ module scn_ni_out_dma_direct
   end
 
   assign check_done = check_pop ? (NumDmaBursts'(1) << check_tag) : '0;
+
+  logic [               1:0] add_unlanded;  // the burst add's own lookup
 
   // PICK
   // Any burst with a row in may go next, so bursts are written in the order their data returns.
@@ -492,6 +496,8 @@ module scn_ni_out_dma_direct
       .lookup_addr_o  (add_lookup_addr),
       .lookup_grant_i (lookup_grant_i),
       .lookup_result_i(lookup_result_i),
+      .lookup_epoch_i (lookup_epoch_i),
+      .unlanded_o     (add_unlanded),
       .bank_valid_o   (add_valid),
       .bank_ready_i   (add_ready),
       .bank_o         (add_bank),
@@ -500,6 +506,41 @@ module scn_ni_out_dma_direct
       .err_ready_i    (err_ready_i),
       .err_report_o   (err_report_o)
   );
+
+  // UNLANDED BURSTS
+  // A burst counts in the epoch of its first lookup until its last write is answered. A fence
+  // between its two lookups leaves it in the earlier epoch, which the walk waits for.
+  localparam int unsigned UnlandedW = DmaTagW + 1;
+
+  logic [NumDmaBursts-1:0] epoch_q;
+  logic [   UnlandedW-1:0] unlanded_count_q[2];
+  logic                    unlanded_add;
+  logic                    unlanded_remove;
+  logic                    remove_epoch;
+
+  assign unlanded_add = check_grant && (check_state_q == CheckFirst);
+  assign unlanded_remove = done_push;
+  assign remove_epoch = epoch_q[done_push_tag];
+
+  always_ff @(posedge clk_i) begin
+    if (unlanded_add) begin
+      epoch_q[check_tag] <= lookup_epoch_i;
+    end
+  end
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_unlanded
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        unlanded_count_q[epoch] <= '0;
+      end else begin
+        unlanded_count_q[epoch] <= unlanded_count_q[epoch]
+            + UnlandedW'(unlanded_add && (lookup_epoch_i == 1'(epoch)))
+            - UnlandedW'(unlanded_remove && (remove_epoch == 1'(epoch)));
+      end
+    end
+
+    assign unlanded_o[epoch] = (unlanded_count_q[epoch] != '0) || add_unlanded[epoch];
+  end
 
   // The add goes first; a lookup of the checker waits behind it.
   assign lookup_o = add_lookup || (check_state_q != CheckIdle);

@@ -33,6 +33,8 @@ module scn_ni_out_dma_write
     output logic        [PaddrW-1:0] lookup_addr_o,
     input  logic                     lookup_grant_i,
     input  region_hit_t              lookup_result_i,
+    input  logic                     lookup_epoch_i,
+    output logic        [       1:0] unlanded_o,
 
     // COUNTER ADDS
     output logic                  bank_valid_o,
@@ -223,6 +225,8 @@ module scn_ni_out_dma_write
       .lookup_addr_o  (lookup_addr_o),
       .lookup_grant_i (lookup_grant_i),
       .lookup_result_i(lookup_result_i),
+      .lookup_epoch_i (lookup_epoch_i),
+      .unlanded_o     (unlanded_o),
       .bank_valid_o   (bank_valid_o),
       .bank_ready_i   (bank_ready_i),
       .bank_o         (bank_o),

@@ -102,7 +102,11 @@ module ni_out_tb
     output logic                  err_valid,
     output logic [           3:0] err_cls,
     output logic [    PaddrW-1:0] err_addr,
-    output logic [ErrSourceW-1:0] err_source
+    output logic [ErrSourceW-1:0] err_source,
+
+    // WRITE FENCE
+    input  logic       lookup_epoch,
+    output logic [1:0] lookup_unlanded
 );
 
   // The spm build of the unit comes from a define, as the test builds take no parameters.
@@ -129,6 +133,9 @@ module ni_out_tb
   scn_remote_if remote_port ();
   scn_core_reply_if core_reply ();
   scn_art_lookup_if lookup ();
+
+  assign lookup.epoch = lookup_epoch;
+  assign lookup_unlanded = lookup.unlanded;
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_flit_if request_out ();

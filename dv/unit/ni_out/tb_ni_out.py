@@ -232,6 +232,7 @@ class Bench:
         dut.bank_rsp_resp.value = 0
         dut.bank_rsp_data.value = 0
         dut.out_ready.value = 0
+        dut.lookup_epoch.value = getattr(self, "epoch", 0)
         dut.memory_tile_i.value = getattr(self, "memory_tile", 0)
         for name in ("ar_ready", "r_valid", "r_data", "r_tag", "r_last", "r_error", "aw_ready", "w_ready", "b_valid",
                      "b_tag", "b_error"):
@@ -318,6 +319,7 @@ class Bench:
             dut.bank_rsp_data.value = data
 
         dut.out_ready.value = int(rng.random() < self.out_ready)
+        dut.lookup_epoch.value = getattr(self, "epoch", 0)
 
         await Timer(100, unit="ps")
         if self.in_reset:

@@ -495,3 +495,43 @@ async def test_dram_jobs_wait_alone(dut):
     dram_packets = [cycle for cycle, header, _ in bench.sent_packets if header.dest_tile == REMOTE]
     first_job_end = sorted(dram_packets)[63]
     assert max(local) < first_job_end, f"the local transfer ended at {max(local)}, the first DRAM one at {first_job_end}"
+
+
+@cocotb.test()
+async def test_dram_direct_unlanded_by_epoch(dut):
+    """A direct burst checked before an epoch change stays unlanded in its epoch while its beats trickle in
+    from memory and until its writes and its counter add are answered; bursts checked after it count in the
+    new epoch."""
+    bench = await start_dma(dut, 39, r_rate=0.25)
+    bench.shuffle = True
+    bench.command(4096, dram(0x5000), own(0x8000), own(0x7F00))
+
+    def unlanded():
+        value = int(dut.lookup_unlanded.value)
+        return value & 1, value >> 1
+
+    while not bench.direct_writes:
+        await bench.step()
+    # The burst just written was checked in epoch 0; from here on the table is in epoch 1.
+    number = bench.direct_writes[-1][1]
+    tag = next(t for t, n in bench.burst_of_tag.items() if n == number)
+    bench.epoch = 1
+    held = 0
+    seen_new = False
+    start = bench.cycle
+    while bench.busy() or bench.completions:
+        await bench.step()
+        assert bench.cycle - start < 20000, "watchdog"
+        old, new = unlanded()
+        seen_new |= bool(new)
+        if tag in bench.reads:
+            held += 1
+            assert old == 1, f"cycle {bench.cycle}: burst {number} shown landed with beats still to come"
+    for _ in range(40):
+        await bench.step()
+    bench.check_errors()
+    bench.check_dma()
+    dut._log.info(f"burst {number} unlanded over {held} cycles of its read")
+    assert held > 0, "the burst had no beats left after the change"
+    assert seen_new, "no burst checked after the change showed in epoch 1"
+    assert unlanded() == (0, 0), f"flags {unlanded()} after every write and add answered"
