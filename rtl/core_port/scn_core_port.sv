@@ -76,6 +76,9 @@ module scn_core_port
   localparam int unsigned OrderPtrW = $clog2(OrderDepth);
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
   localparam int unsigned WriteBit = ReqTagW - 1;
+  localparam int unsigned EpochBit = IndexW;  // region table epoch of a scratchpad write
+  localparam int unsigned WatchBit = IndexW + 1;  // the write counts until its bank answers
+  localparam int unsigned UnlandedW = 6;
   localparam int unsigned GuardLsb = WriteBit - GuardW;
 
   // BURST QUEUES
@@ -166,7 +169,7 @@ module scn_core_port
     s_axi_wlast,
     bank_rsp.rsp.requester,
     remote.rsp.tag[GuardLsb-1:IndexW],
-    bank_rsp.rsp.rtag[WriteBit-1:IndexW]
+    bank_rsp.rsp.rtag[WriteBit-1:WatchBit+1]
   };
 
   // WRITE DATA
@@ -306,6 +309,7 @@ module scn_core_port
   logic                       beat_last_q;
   logic                       beat_bad_q;
   region_hit_t                beat_region_q;
+  logic                       beat_epoch_q;
   logic                       beat_take;
   logic                       issue;
 
@@ -338,6 +342,7 @@ module scn_core_port
       beat_last_q  <= feed_last;
       beat_bad_q   <= feed_bad;
       beat_region_q <= lookup.result;
+      beat_epoch_q <= lookup.epoch;
     end
   end
 
@@ -470,12 +475,44 @@ module scn_core_port
   assign exclusive = beat_write_q && beat_lock_q && !fault;
 
   assign bank_req.valid = go && local_op && !exclusive;
+
+  // UNLANDED WRITES
+  // A write that matched a scratchpad entry counts from its lookup, while it waits in the lookup
+  // stage for its data, and then in flight until its bank answers.
+  logic                 beat_watch;
+  logic                 watch_sent;
+  logic                 watch_answered;
+  logic                 answered_epoch;
+  logic [UnlandedW-1:0] watch_open_q   [2];
+
+  assign beat_watch = beat_valid_q && beat_write_q && beat_region_q.hit
+      && (beat_region_q.region.kind == KindScratchpad);
+  assign watch_sent = bank_req.valid && bank_req.ready && beat_watch;
+  assign watch_answered = bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit] && bank_rsp.rsp.rtag[WatchBit];
+  assign answered_epoch = bank_rsp.rsp.rtag[EpochBit];
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_unlanded
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        watch_open_q[epoch] <= '0;
+      end else begin
+        watch_open_q[epoch] <= watch_open_q[epoch]
+            + UnlandedW'(watch_sent && (beat_epoch_q == 1'(epoch)))
+            - UnlandedW'(watch_answered && (answered_epoch == 1'(epoch)));
+      end
+    end
+
+    assign lookup.unlanded[epoch] = (watch_open_q[epoch] != '0)
+        || (beat_watch && (beat_epoch_q == 1'(epoch)));
+  end
   assign bank_req.bank = op_bank;
 
   always_comb begin
     bank_req.req = op_req;
     bank_req.req.rtag = '0;
     bank_req.req.rtag[WriteBit] = beat_write_q;
+    bank_req.req.rtag[WatchBit] = beat_watch;
+    bank_req.req.rtag[EpochBit] = beat_epoch_q;
     bank_req.req.rtag[IndexW-1:0] = op_index;
     if (stamp_carried) begin
       bank_req.req.data[QueueSideSlot*WordW+:WordW] = WordW'(stamp_side);

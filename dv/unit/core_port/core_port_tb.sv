@@ -120,6 +120,8 @@ module core_port_tb
 `endif
 
   scn_art_lookup_if lookup ();
+
+  assign lookup.epoch = 1'b0;
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_remote_if remote ();
