@@ -559,6 +559,23 @@ locked are never victims, and the unlock that software runs next leaves the cach
 reached, DIRTY or not, as they are. A register commit in the same cycle as the walk's own commit is held for
 one cycle.
 
+Writers that look a region up and write later are fenced by an epoch bit in the region table, which every
+lookup takes. Each lookup port reports, per epoch, whether a write it looked up is still unanswered:
+
+- the core port counts scratchpad stores from the lookup stage until the bank answers, with the epoch in a
+  spare bit of the return tag;
+- NI-in keeps the epoch with each job, landing and add entry, and with a head waiting in its C stage, and
+  reports an entry until its ops are answered (a landing until its add is taken, the add until answered);
+- NI-out's direct path counts bursts per epoch from the first lookup until the burst queues for its add,
+  and both add units report an add from its lookup until the crossbar takes it, then count it in flight
+  with the epoch in bit 0 of the return tag until it is answered.
+
+The walk flips the epoch with the removal of an unlock, in the cycle its commit applies, or at the start of
+a lock, and waits until the earlier epoch is empty before its first line op. It flips only when the epoch it
+would reuse is empty, so after an abort in the wait the next walk first waits out the writes left behind.
+The table ORs three pairs of flags, so neither the table nor the walk searches anything, and the lookups
+and the bank paths keep their timing.
+
 
 Region table and error log
 ==========================

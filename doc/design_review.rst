@@ -443,3 +443,20 @@ contain.
      - The REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner domain}
        that NI-out gives. REPLY_DROPPED, which NI-out raises for a denied counter add, captures them too.
      - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow``, which failed before the fix
+   * - R52
+     - A 1 KiB transfer from DRAM into a scratchpad region of domain 3 has its bursts checked, and the memory
+       holds their later beats for 1,000 cycles. Software unlocks the region and locks the same way and sets
+       for domain 7, whose walk zeroes the lines. The remaining rows of the checked bursts then land in the
+       domain 7 lines. A WRITE or RDATA packet whose data flits the network holds back after its head does
+       the same, as does a core store whose data the core sends late. The lookup after the first beat (R47)
+       only shortens the window of a burst.
+     - data corruption
+     - The region table keeps an epoch, which every lookup takes. The core port, NI-in and NI-out each report
+       per epoch whether a write they looked up has not yet been answered by its bank. An unlock flips the
+       epoch with the removal of its entry, and a lock at its start, and the walk sends its first line op
+       only once no write of the earlier epoch is unanswered. The reconfiguration section of the
+       specification states the rule and its bound.
+     - reconfiguration ``walk_waits_for_looked_up_writes``, ``abort_while_writes_pending``; NI-in
+       ``unlanded_writes_by_epoch``; NI-out ``test_dram_direct_unlanded_by_epoch``, all of which failed
+       before the fix; reconfiguration checker ``a_no_op_over_pending_write``; cache top tests not
+       yet written

@@ -1290,8 +1290,10 @@ the stale check.
 Receiving errors
 ----------------
 
-A packet's header is checked at its head flit. Network-side errors never stop the input: the packet is
-always consumed to its tail. Within an open packet a flit with the head bit set is data. A flit without
+A packet's header is checked at its head flit, and its target (and an RDATA's ack address) is looked up in
+the region table then, once for the whole packet. A reconfiguration walk waits until the packets looked up
+before its entry was removed have landed (see Reconfiguration and maintenance). Network-side errors never
+stop the input: the packet is always consumed to its tail. Within an open packet a flit with the head bit set is data. A flit without
 the head bit where a head is expected is drained up to its tail and logged as malformed once.
 
 - Malformed: an unknown opcode, an opcode in the wrong class, dest_tile not this tile, a length over 256
@@ -1425,7 +1427,9 @@ row is one bank write of its bytes. Otherwise each source row is written as up t
 destination row that its bytes fall in, so a destination row may be written by two ops from two source
 rows, in either order.
 
-Each burst is checked once, after its first read beat has arrived and before its first write. The
+Each burst is checked once, after its first read beat has arrived and before its first write, and a
+reconfiguration walk waits for a burst checked before its entry was removed (see Reconfiguration and
+maintenance). The
 destinations of its first and last byte are looked up in the table as it stands then, and a byte is written
 only when the lookup of its 1 KiB block found a SCRATCHPAD entry of the owner domain with remote write
 permission, and the byte lies in the own window outside the control alias. These are the rules a WRITE
@@ -1475,9 +1479,11 @@ Direct writes meet other ops as follows:
        error. The transfer goes on with its other bursts
    * - a destination line or region converted while the transfer runs
      - a burst uses the entries its lookups matched after its first beat arrived, so a region unlocked and
-       locked again for another owner while the burst's read is open refuses it. A write that meets the line
-       after the conversion takes the new state's rule. A refused write fails its burst, and a write that
-       landed before the conversion stays
+       locked again for another owner while the burst's read is open refuses it. A reconfiguration walk
+       waits for a burst checked before its entry was removed until the burst's rows are answered (see
+       Reconfiguration and maintenance), so such a burst never writes into the lines of the new owner. A
+       write that meets the line after a conversion by other means takes the new state's rule. A refused
+       write fails its burst, and a write that landed before the conversion stays
    * - the ack counter converted while the transfer runs
      - the add is checked against the table and meets the line as they stand at the add. An add that meets
        a line other than COUNTER changes nothing
@@ -1561,7 +1567,9 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - the order of the two is no longer guaranteed; the timeout is logged
    * - reconfiguration or a commit against in-flight ops
      - an op uses the entry it matched. Ops matched before a removal that find their line no longer locked
-       fail (SLVERR or failure reply); ops that still find it locked complete normally
+       fail (SLVERR or failure reply); ops that still find it locked complete normally. A reconfiguration
+       walk sends no line op before the writes matched before its removal or start are answered (see
+       Reconfiguration and maintenance), so they land in the old owner's lines or are refused
    * - a core beat and an EVICTING line
      - the beat waits until the line is replaced, invalidated or cleaned, unless an open MSHR holds the
        beat's line (see Memory beats)
@@ -1632,12 +1640,38 @@ line INVALID and leaves any other line as it is. An op on a COUNTER line is refu
 is idle, and then frees the slot. An op on a QUEUE line is refused and retried while reads are parked. When
 every line is done, allocation into the way resumes.
 
+A writer looks a region up once and writes its rows later: a WRITE or RDATA packet at the network input
+looks up its target at the head and writes its rows as the data flits arrive, an RDATA or ACK adds to its
+counter after it, a direct DRAM burst looks up after its first beat and writes its rows as the later beats
+arrive, a counter add of a DRAM transfer is made after its lookup, and a core store is looked up one cycle
+before it issues and may wait there for its write data. A row written after its region was unlocked and
+locked again would land in the new owner's lines. The walk therefore waits for these writes before its
+first line op:
+
+- The point of the wait is the removal of the active entry for an unlock, and the start of the walk for a
+  lock. Lookups up to and including the cycle of the removal use the old entry, and later ones fault as
+  usual.
+- The walk issues its first line op only once every write whose lookup matched before that point has been
+  answered by its bank (written or refused). A packet counts from its lookup until its last row, and for an
+  RDATA its counter add, is answered. A burst counts from its first lookup until its last row is answered.
+  A counter add counts from its lookup until its answer. A core store to a scratchpad region counts from its
+  lookup until its answer.
+- Writes looked up after the point are not waited for.
+- The wait also covers writes left unanswered by an earlier walk that was aborted in its wait.
+
+The wait lasts as long as those writes take: a burst waits on its memory for its remaining beats, a packet
+on the network for its remaining data flits (and a WRITE head on a job entry, which the replies of the
+packets before it free), a core store on its write data from the core, and each of them on the banks.
+Nothing the writes wait on waits for the walk, so the wait ends. ``RECONF_STATUS.BUSY`` stays high during
+it. An unlock has removed its entry before it waits.
+
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
 scratchpad, or breaks the size, alignment or window rules of a scratchpad entry (see Size and placement
 rules). While one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high. Writing ``RECONF_CONTROL.ABORT``
-while a walk issues its line ops ends it: no new or retried op is sent, the ops in flight are answered, and
-then BUSY falls with ABORTED set and DONE clear. The entry is left as the abort found it: a lock commits
+while a walk waits for looked-up writes or issues its line ops ends it: no new or retried op is sent, the
+ops in flight are answered, and then BUSY falls with ABORTED set and DONE clear. An abort in the wait sends
+no line op, and the writes it left are waited for by the next walk. The entry is left as the abort found it: a lock commits
 nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay locked; an unlock leaves its
 entry removed and its remaining lines locked. The allocation block ends with BUSY, which is safe because lines
 already locked are never victims. Software recovers by committing the entry and unlocking it: the unlock walk
