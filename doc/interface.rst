@@ -1648,16 +1648,17 @@ before it issues and may wait there for its write data. A row written after its 
 locked again would land in the new owner's lines. The walk therefore waits for these writes before its
 first line op:
 
-- The point of the wait is the removal of the active entry for an unlock, and the start of the walk for a
-  lock. Lookups up to and including the cycle of the removal use the old entry, and later ones fault as
-  usual.
-- The walk issues its first line op only once every write whose lookup matched before that point has been
-  answered by its bank (written or refused). A packet counts from its lookup until its last row, and for an
-  RDATA its counter add, is answered. A burst counts from its first lookup until its last row is answered.
-  A counter add counts from its lookup until its answer. A core store to a scratchpad region counts from its
-  lookup until its answer.
+- The point of the wait is the cycle in which an unlock removes the active entry, or the cycle after a
+  lock's start. When writes left by a walk aborted in its wait are still unanswered, the unlock's removal
+  and the lock's point move to the first cycle in which none is (an abort meanwhile makes the unlock
+  remove its entry at once). Lookups up to and including the cycle of the removal use the old entry, and
+  later ones fault as usual.
+- The walk issues its first line op only once every write whose lookup was made up to and including the
+  cycle of the point has been answered by its bank (written or refused). A packet counts from its lookup
+  until its last row, and for an RDATA its counter add, is answered. A burst counts from its first lookup
+  until its last row is answered. A counter add counts from its lookup until its answer. A core store to a
+  scratchpad region counts from its lookup until its answer.
 - Writes looked up after the point are not waited for.
-- The wait also covers writes left unanswered by an earlier walk that was aborted in its wait.
 
 The wait lasts as long as those writes take: a burst waits on its memory for its remaining beats, a packet
 on the network for its remaining data flits (and a WRITE head on a job entry, which the replies of the
@@ -1671,9 +1672,9 @@ scratchpad, or breaks the size, alignment or window rules of a scratchpad entry 
 rules). While one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high. Writing ``RECONF_CONTROL.ABORT``
 while a walk waits for looked-up writes or issues its line ops ends it: no new or retried op is sent, the
 ops in flight are answered, and then BUSY falls with ABORTED set and DONE clear. An abort in the wait sends
-no line op, and the writes it left are waited for by the next walk. The entry is left as the abort found it: a lock commits
-nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay locked; an unlock leaves its
-entry removed and its remaining lines locked. The allocation block ends with BUSY, which is safe because lines
+no line op, and the next walk waits for the writes it left. The entry is left as the abort found it: a lock
+commits nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay locked; an unlock
+leaves its entry removed and its remaining lines locked. The allocation block ends with BUSY, which is safe because lines
 already locked are never victims. Software recovers by committing the entry and unlocking it: the unlock walk
 makes the locked lines INVALID and leaves the cache lines that the lock had not reached, DIRTY ones included,
 as they are. An abort at any other time does nothing, and a start clears ABORTED.

@@ -636,6 +636,23 @@ Miss unit and reconfiguration (cache build)
        memory after a clean
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``UnlockAfterAbort``
+   * - RC-11
+     - writes looked up before an unlock's removal or a lock's start, answered up to 900 cycles later, with
+       random writes before and after: no line op before the last of them is answered, BUSY high, the
+       entry removed during the wait; an abort in the wait sends no op, and the next walk still waits for
+       the writes left behind
+     - directed, random
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``walk_waits_for_looked_up_writes``,
+       ``abort_while_writes_pending``
+   * - RC-12
+     - a WRITE and an RDATA whose data flits are held after their heads, a direct burst whose beats trickle
+       in, and a core store whose write data comes late, across an epoch change: each is reported in the
+       epoch of its lookup until its last row and counter add are answered, and writes looked up after the
+       change in the new epoch
+     - directed
+     - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_writes_by_epoch``;
+       ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_direct_unlanded_by_epoch``;
+       ``dv/unit/core_port/tb_core_port.py`` ``unlanded_stores_by_epoch``
 
 
 Top-level tests

@@ -108,7 +108,11 @@ module core_port_tb
     output logic [           ErrSourceW-1:0] err_source,
     // INCARNATION TABLE, entry t at bits 8t+7:8t, answered the next cycle
     input  logic [         IncarnationW-1:0] incarnation_i,
-    input  logic [NumTiles*IncarnationW-1:0] inc_table_i
+    input  logic [NumTiles*IncarnationW-1:0] inc_table_i,
+
+    // WRITE FENCE
+    input  logic       lookup_epoch,
+    output logic [1:0] lookup_unlanded
 );
 
   localparam int unsigned Entries = 8;
@@ -121,7 +125,8 @@ module core_port_tb
 
   scn_art_lookup_if lookup ();
 
-  assign lookup.epoch = 1'b0;
+  assign lookup.epoch = lookup_epoch;
+  assign lookup_unlanded = lookup.unlanded;
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_remote_if remote ();

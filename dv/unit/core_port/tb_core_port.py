@@ -162,6 +162,7 @@ class Env:
         dut.miss_error.value = 0
         dut.miss_data.value = 0
         dut.table_write.value = 0
+        dut.lookup_epoch.value = 0
         dut.incarnation_i.value = INCARNATION
         dut.inc_table_i.value = inc_table()
         for name in ("arvalid", "awvalid", "wvalid", "rready", "bready"):
@@ -1141,3 +1142,58 @@ async def miss_answers_bounded(dut):
         for addr, (_, resp, last, data) in zip(addrs, beats):
             assert resp == 0 and last == 1, f"ID {ident} load {addr:#x}: RRESP {resp}, RLAST {last}"
             assert data == ref.read(addr, 32), f"ID {ident} load {addr:#x}: wrong data"
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def unlanded_stores_by_epoch(dut):
+    """A scratchpad store looked up before an epoch change stays unlanded in its epoch while it waits for its
+    write data and its bank answer; a store looked up after the change counts in the new epoch."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(SEED + 31)
+    raw = RawAxi(dut, rng)
+
+    def unlanded():
+        value = int(dut.lookup_unlanded.value)
+        return value & 1, value >> 1
+
+    # Address only: the beat is looked up in epoch 0 and waits for its data
+    raw.aw.append((1, SPM + 0x40, 0, 5, INCR, user(DOMAIN), 0))
+    await env.cycles(8)
+    assert raw.aw_fired and not env.ops, "store issued without its data"
+    dut.lookup_epoch.value = 1
+    for _ in range(40):
+        await env.cycles(1)
+        assert unlanded() == (1, 0), f"flags {unlanded()} while the store waits for its data"
+
+    # Its data arrives while the banks are held: still epoch 0 until the bank answers
+    env.ready_prob = 0.0
+    data, strb = beat_data(rng, range(32))
+    raw.w.append((data, strb, 1))
+    await env.cycles(20)
+    assert unlanded() == (1, 0), f"flags {unlanded()} while the store waits for its bank"
+
+    # A second store waits behind it for the lookup stage, and is looked up in epoch 1 once the first
+    # issues
+    raw.write(2, SPM + 0x80, 0, 5, INCR, [beat_data(rng, range(32))])
+    await env.cycles(20)
+    assert unlanded() == (1, 0), f"flags {unlanded()} with the second store not yet looked up"
+    env.ready_prob = 1.0
+    seen_new = False
+    for _ in range(200):
+        await env.cycles(1)
+        seen_new |= unlanded()[1] == 1
+        if len(raw.b) >= 2:
+            break
+    assert seen_new, "the store looked up after the change never showed in epoch 1"
+    await env.cycles(4)
+    assert unlanded() == (0, 0), f"flags {unlanded()} after both stores answered"
+    assert all(resp == OKAY for _, resp in raw.b)
+    assert len(env.ops) == 2
+
+    # A store to a cacheable region is left to the miss unit and the walk's allocation block
+    dut.lookup_epoch.value = 0
+    raw.write(3, 0x0010_0040, 0, 5, INCR, [beat_data(rng, range(32))])
+    await raw.wait_idle(0, 3)
+    await env.cycles(4)
+    assert unlanded() == (0, 0)
