@@ -66,7 +66,7 @@ module scn_core_port_checker
     input logic       watch_answered,
     input logic       beat_epoch_q,
     input logic       answered_epoch,
-    input logic [5:0] watch_open_q  [2]
+    input logic [6:0] watch_open_q  [2]
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag

@@ -51,7 +51,7 @@ module scn_ni_out_checker
     input logic       add_answered,
     input logic       add_sent_epoch,
     input logic       add_answered_epoch,
-    input logic [5:0] adds_open         [2]
+    input logic [6:0] adds_open         [2]
 );
 
   localparam int unsigned CountW = $clog2(NumXferSlots + 1);

@@ -78,7 +78,7 @@ module scn_core_port
   localparam int unsigned WriteBit = ReqTagW - 1;
   localparam int unsigned EpochBit = IndexW;  // region table epoch of a scratchpad write
   localparam int unsigned WatchBit = IndexW + 1;  // the write counts until its bank answers
-  localparam int unsigned UnlandedW = 6;
+  localparam int unsigned UnlandedW = 7;  // ops in flight through every bank queue and pipeline
   localparam int unsigned GuardLsb = WriteBit - GuardW;
 
   // BURST QUEUES

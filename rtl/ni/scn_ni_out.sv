@@ -534,7 +534,7 @@ module scn_ni_out
 
   // UNLANDED COUNTER ADDS
   // Adds carry the epoch of their lookup in bit 0 of the return tag and count until answered.
-  localparam int unsigned AddsW = 6;
+  localparam int unsigned AddsW = 7;  // ops in flight through every bank queue and pipeline
 
   logic             add_sent;
   logic             add_answered;
