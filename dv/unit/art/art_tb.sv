@@ -17,7 +17,17 @@ module art_tb
     input  logic        [RegionIdxW-1:0] commit_index,
     input  logic        [RegionIdxW-1:0] read_index,
     output region_t                      read_shadow,
-    output region_t                      read_active
+    output region_t                      read_active,
+
+    // WRITE FENCE
+    input  logic       fence,
+    output logic       fence_busy,
+    input  logic [1:0] core_unlanded,
+    input  logic [1:0] ni_in_unlanded,
+    input  logic [1:0] ni_out_unlanded,
+    output logic       core_epoch,
+    output logic       ni_in_epoch,
+    output logic       ni_out_epoch
 );
 
   scn_art_lookup_if core_lookup ();
@@ -40,10 +50,14 @@ module art_tb
   assign art_config.read_index   = read_index;
   assign read_shadow             = art_config.read_shadow;
   assign read_active             = art_config.read_active;
-  assign art_config.fence        = 1'b0;
-  assign core_lookup.unlanded    = '0;
-  assign ni_in_lookup.unlanded   = '0;
-  assign ni_out_lookup.unlanded  = '0;
+  assign art_config.fence        = fence;
+  assign fence_busy              = art_config.fence_busy;
+  assign core_lookup.unlanded    = core_unlanded;
+  assign ni_in_lookup.unlanded   = ni_in_unlanded;
+  assign ni_out_lookup.unlanded  = ni_out_unlanded;
+  assign core_epoch              = core_lookup.epoch;
+  assign ni_in_epoch             = ni_in_lookup.epoch;
+  assign ni_out_epoch            = ni_out_lookup.epoch;
 
   scn_art u_art (
       .clk_i        (clk_i),

@@ -67,6 +67,8 @@ class Bench:
         dut.read_index.value = 0
         for port in PORTS:
             getattr(dut, f"{port}_addr").value = 0
+            getattr(dut, f"{port}_unlanded").value = 0
+        dut.fence.value = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_NS, unit="ns").start())
@@ -201,3 +203,39 @@ async def reset_mid_traffic(dut):
             await bench.cycle(commit=5 if index == 0 else None, read_index=index)
         addr = region.base << REGION_MIN_LOG2
         await bench.cycle(addrs=[addr, addr | 0xFFF, addr ^ 0x1000], read_index=5)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def fence_epochs(dut):
+    """Every port takes the table's epoch, a fence flips it for the next cycle, and the table is busy while
+    any port reports an unlanded write of the epoch before the current one; reset returns to epoch 0."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    rng = bench.rng
+    epoch = 0
+    flips = 0
+    busy_cycles = 0
+    for step in range(3000):
+        if step == 1500:
+            dut.rst_ni.value = 0
+            dut.fence.value = 1
+            for _ in range(2):
+                await RisingEdge(dut.clk_i)
+            dut.rst_ni.value = 1
+            epoch = 0
+        fence = int(rng.random() < 0.05)
+        unlanded = {port: rng.getrandbits(2) if rng.random() < 0.3 else 0 for port in PORTS}
+        dut.fence.value = fence
+        for port in PORTS:
+            getattr(dut, f"{port}_unlanded").value = unlanded[port]
+        await ReadOnly()
+        for port in PORTS:
+            assert int(getattr(dut, f"{port}_epoch").value) == epoch, f"{port} epoch at step {step}"
+        busy = any(value >> (1 - epoch) & 1 for value in unlanded.values())
+        assert int(dut.fence_busy.value) == int(busy), f"fence_busy at step {step}"
+        busy_cycles += busy
+        await RisingEdge(dut.clk_i)
+        if fence:
+            epoch ^= 1
+            flips += 1
+    assert flips > 50 and busy_cycles > 100
