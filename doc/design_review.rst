@@ -458,5 +458,5 @@ contain.
        specification states the rule and its bound.
      - reconfiguration ``walk_waits_for_looked_up_writes``, ``abort_while_writes_pending``; NI-in
        ``unlanded_writes_by_epoch``; NI-out ``test_dram_direct_unlanded_by_epoch``; core port
-       ``unlanded_stores_by_epoch``, all of which failed before the fix; reconfiguration checker
-       ``a_no_op_over_pending_write``; cache top tests not yet written
+       ``unlanded_stores_by_epoch``, all of which failed before the fix; region table ``fence_epochs``;
+       reconfiguration checker ``a_no_op_over_pending_write``; cache top tests not yet written

@@ -652,7 +652,8 @@ Miss unit and reconfiguration (cache build)
      - directed
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_writes_by_epoch``;
        ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_direct_unlanded_by_epoch``;
-       ``dv/unit/core_port/tb_core_port.py`` ``unlanded_stores_by_epoch``
+       ``dv/unit/core_port/tb_core_port.py`` ``unlanded_stores_by_epoch``; the table's epoch and busy flag,
+       ``dv/unit/art/tb_art.py`` ``fence_epochs``
 
 
 Top-level tests
