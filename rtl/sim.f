@@ -3,6 +3,7 @@ ram/model/fakeram7_256x256.sv
 ram/model/fakeram7_256x32.sv
 ram/model/fakeregfile_64x64.sv
 check/scn_art_checker.sv
+check/scn_epoch_count_checker.sv
 check/scn_csr_checker.sv
 check/scn_err_log_checker.sv
 check/scn_core_port_checker.sv

@@ -23,6 +23,7 @@ ecc/scn_secded_decode.sv
 ram/scn_ram_1p.sv
 ram/scn_ram_1r1w.sv
 art/scn_art.sv
+art/scn_epoch_count.sv
 csr/scn_err_log.sv
 csr/scn_scrub_regs.sv
 csr/scn_csr.sv

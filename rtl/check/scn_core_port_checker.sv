@@ -59,14 +59,7 @@ module scn_core_port_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [PaddrW-1:0] beat_addr_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [       2:0] beat_size_q,
-
-    // UNLANDED WRITES
-    input logic       watch_sent,
-    input logic       watch_answered,
-    input logic       beat_epoch_q,
-    input logic       answered_epoch,
-    input logic [6:0] watch_open_q  [2]
+    input logic [       2:0] beat_size_q
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -352,19 +345,6 @@ module scn_core_port_checker
     end else begin
       read_lanes_q <= read_lanes_q | beat_position;
     end
-  end
-
-  // UNLANDED WRITES
-  // A watched write is answered once, so neither epoch's count wraps.
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_unlanded
-    a_unlanded_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!live)
-        watch_answered && (answered_epoch == 1'(epoch)) && !(watch_sent && (beat_epoch_q == 1'(epoch)))
-        |-> watch_open_q[epoch] != '0);
-    a_unlanded_no_overflow :
-    assert property (@(posedge clk_i) disable iff (!live)
-        watch_sent && (beat_epoch_q == 1'(epoch)) && !(watch_answered && (answered_epoch == 1'(epoch)))
-        |-> watch_open_q[epoch] != '1);
   end
 
   c_read_narrow_lanes :

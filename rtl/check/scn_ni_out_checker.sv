@@ -44,14 +44,7 @@ module scn_ni_out_checker
     input logic [AxiStrbW-1:0] w_strb,
     input logic                w_last,
     input logic                b_valid,
-    input logic [ DmaTagW-1:0] b_tag,
-
-    // UNLANDED COUNTER ADDS
-    input logic       add_sent,
-    input logic       add_answered,
-    input logic       add_sent_epoch,
-    input logic       add_answered_epoch,
-    input logic [6:0] adds_open         [2]
+    input logic [ DmaTagW-1:0] b_tag
 );
 
   localparam int unsigned CountW = $clog2(NumXferSlots + 1);
@@ -305,19 +298,6 @@ module scn_ni_out_checker
   no_aw_inside_burst :
   assert property (@(posedge clk_i) disable iff (!checks_on) aw_valid |-> !w_open_q);
 
-  // UNLANDED COUNTER ADDS
-  // An answer never comes for an add not sent, and the count never wraps.
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_adds_open
-    a_adds_open_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!checks_on)
-        add_answered && (add_answered_epoch == 1'(epoch))
-        && !(add_sent && (add_sent_epoch == 1'(epoch))) |-> adds_open[epoch] != '0);
-    a_adds_open_no_overflow :
-    assert property (@(posedge clk_i) disable iff (!checks_on)
-        add_sent && (add_sent_epoch == 1'(epoch)) && !(add_answered && (add_answered_epoch == 1'(epoch)))
-        |-> adds_open[epoch] != '1);
-  end
-
   // COVER POINTS
   // Requests sent, by opcode and core flag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -344,50 +324,45 @@ module scn_ni_out_checker
 endmodule
 
 bind scn_ni_out scn_ni_out_checker u_ni_out_checker (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .out_valid         (request_out.valid),
-    .out_ready         (request_out.ready),
-    .out_flit          (request_out.flit),
-    .bank_valid        (bank_req.valid),
-    .bank_ready        (bank_req.ready),
-    .bank              (bank_req.bank),
-    .bank_req          (bank_req.req),
-    .command_valid     (command.command_valid),
-    .xfer_available    (command.xfer_available),
-    .xfer_released     (command.xfer_released),
-    .notify_valid      (command.notify_valid),
-    .notify_ready      (command.notify_ready),
-    .notify_done       (command.notify_done),
-    .remote_valid      (remote.req_valid),
-    .remote_ready      (remote.req_ready),
-    .remote_req        (remote.req),
-    .rsp_valid         (remote.rsp_valid),
-    .rsp               (remote.rsp),
-    .err_valid         (err.valid),
-    .err_report        (err.report),
-    .ar_valid          (dma.ar_valid),
-    .ar_ready          (dma.ar_ready),
-    .ar_addr           (dma.ar_addr),
-    .ar_len            (dma.ar_len),
-    .ar_tag            (dma.ar_tag),
-    .r_valid           (dma.r_valid),
-    .r_tag             (dma.r_tag),
-    .r_last            (dma.r_last),
-    .aw_valid          (dma.aw_valid),
-    .aw_ready          (dma.aw_ready),
-    .aw_addr           (dma.aw_addr),
-    .aw_len            (dma.aw_len),
-    .aw_tag            (dma.aw_tag),
-    .w_valid           (dma.w_valid),
-    .w_ready           (dma.w_ready),
-    .w_strb            (dma.w_strb),
-    .w_last            (dma.w_last),
-    .b_valid           (dma.b_valid),
-    .b_tag             (dma.b_tag),
-    .add_sent          (add_sent),
-    .add_answered      (add_answered),
-    .add_sent_epoch    (bank_req.req.rtag[0]),
-    .add_answered_epoch(bank_rsp.rsp.rtag[0]),
-    .adds_open         (adds_open_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .out_valid     (request_out.valid),
+    .out_ready     (request_out.ready),
+    .out_flit      (request_out.flit),
+    .bank_valid    (bank_req.valid),
+    .bank_ready    (bank_req.ready),
+    .bank          (bank_req.bank),
+    .bank_req      (bank_req.req),
+    .command_valid (command.command_valid),
+    .xfer_available(command.xfer_available),
+    .xfer_released (command.xfer_released),
+    .notify_valid  (command.notify_valid),
+    .notify_ready  (command.notify_ready),
+    .notify_done   (command.notify_done),
+    .remote_valid  (remote.req_valid),
+    .remote_ready  (remote.req_ready),
+    .remote_req    (remote.req),
+    .rsp_valid     (remote.rsp_valid),
+    .rsp           (remote.rsp),
+    .err_valid     (err.valid),
+    .err_report    (err.report),
+    .ar_valid      (dma.ar_valid),
+    .ar_ready      (dma.ar_ready),
+    .ar_addr       (dma.ar_addr),
+    .ar_len        (dma.ar_len),
+    .ar_tag        (dma.ar_tag),
+    .r_valid       (dma.r_valid),
+    .r_tag         (dma.r_tag),
+    .r_last        (dma.r_last),
+    .aw_valid      (dma.aw_valid),
+    .aw_ready      (dma.aw_ready),
+    .aw_addr       (dma.aw_addr),
+    .aw_len        (dma.aw_len),
+    .aw_tag        (dma.aw_tag),
+    .w_valid       (dma.w_valid),
+    .w_ready       (dma.w_ready),
+    .w_strb        (dma.w_strb),
+    .w_last        (dma.w_last),
+    .b_valid       (dma.b_valid),
+    .b_tag         (dma.b_tag)
 );

@@ -36,10 +36,6 @@ module scn_ni_out_dma_checker
     input logic      [             2:0] direct_queue_count,
     input logic                         direct_queue_pop,
     input logic                         direct_bank_valid,
-    input logic                         unlanded_add,
-    input logic                         unlanded_remove,
-    input logic                         unlanded_epoch,
-    input logic                         remove_epoch,
     input logic      [       DmaTagW:0] unlanded_count    [           2],
     input logic                         direct_bank_ready,
     input logic      [       BankW-1:0] direct_bank,
@@ -135,17 +131,6 @@ module scn_ni_out_dma_checker
 
   // UNLANDED BURSTS
   // Each epoch counts the bursts looked up in it and not yet answered, at most one per segment.
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_unlanded
-    direct_unlanded_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!checks_on)
-      unlanded_remove && (remove_epoch == 1'(epoch)) && !(unlanded_add && (unlanded_epoch == 1'(epoch)))
-        |-> unlanded_count[epoch] != '0);
-
-    direct_unlanded_no_overflow :
-    assert property (@(posedge clk_i) disable iff (!checks_on)
-      unlanded_count[epoch] <= (DmaTagW + 1)'(NumDmaBursts));
-  end
-
   direct_unlanded_within_segments :
   assert property (@(posedge clk_i) disable iff (!checks_on)
     (DmaTagW + 2)'(unlanded_count[0]) + (DmaTagW + 2)'(unlanded_count[1])
@@ -187,11 +172,7 @@ bind scn_ni_out_dma_read scn_ni_out_dma_checker #(
     .direct_queue_count(u_direct.queue_count_q),
     .direct_queue_pop  (u_direct.queue_pop),
     .direct_bank_valid (u_direct.bank_valid_o),
-    .unlanded_add      (u_direct.unlanded_add),
-    .unlanded_remove   (u_direct.unlanded_remove),
-    .unlanded_epoch    (u_direct.lookup_epoch_i),
-    .remove_epoch      (u_direct.remove_epoch),
-    .unlanded_count    (u_direct.unlanded_count_q),
+    .unlanded_count    (u_direct.u_unlanded.count_q),
     .direct_bank_ready (u_direct.bank_ready_i),
     .direct_bank       (u_direct.bank_o),
     .direct_bank_req   (u_direct.bank_req_o),

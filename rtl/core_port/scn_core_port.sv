@@ -476,36 +476,31 @@ module scn_core_port
 
   assign bank_req.valid = go && local_op && !exclusive;
 
+  assign bank_req.bank = op_bank;
+
   // UNLANDED WRITES
   // A write that matched a scratchpad entry counts from its lookup, while it waits in the lookup
   // stage for its data, and then in flight until its bank answers.
-  logic                 beat_watch;
-  logic                 watch_sent;
-  logic                 watch_answered;
-  logic                 answered_epoch;
-  logic [UnlandedW-1:0] watch_open_q   [2];
+  logic       beat_watch;
+  logic [1:0] sent_unlanded;
 
   assign beat_watch = beat_valid_q && beat_write_q && beat_region_q.hit
       && (beat_region_q.region.kind == KindScratchpad);
-  assign watch_sent = bank_req.valid && bank_req.ready && beat_watch;
-  assign watch_answered = bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit] && bank_rsp.rsp.rtag[WatchBit];
-  assign answered_epoch = bank_rsp.rsp.rtag[EpochBit];
 
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_unlanded
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        watch_open_q[epoch] <= '0;
-      end else begin
-        watch_open_q[epoch] <= watch_open_q[epoch]
-            + UnlandedW'(watch_sent && (beat_epoch_q == 1'(epoch)))
-            - UnlandedW'(watch_answered && (answered_epoch == 1'(epoch)));
-      end
-    end
+  scn_epoch_count #(
+      .CountW(UnlandedW)
+  ) u_unlanded (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .add_i         (bank_req.valid && bank_req.ready && beat_watch),
+      .add_epoch_i   (beat_epoch_q),
+      .remove_i      (bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit] && bank_rsp.rsp.rtag[WatchBit]),
+      .remove_epoch_i(bank_rsp.rsp.rtag[EpochBit]),
+      .unlanded_o    (sent_unlanded)
+  );
 
-    assign lookup.unlanded[epoch] = (watch_open_q[epoch] != '0)
-        || (beat_watch && (beat_epoch_q == 1'(epoch)));
-  end
-  assign bank_req.bank = op_bank;
+  assign lookup.unlanded[0] = sent_unlanded[0] || (beat_watch && !beat_epoch_q);
+  assign lookup.unlanded[1] = sent_unlanded[1] || (beat_watch && beat_epoch_q);
 
   always_comb begin
     bank_req.req = op_req;

@@ -536,29 +536,28 @@ module scn_ni_out
   // Adds carry the epoch of their lookup in bit 0 of the return tag and count until answered.
   localparam int unsigned AddsW = 7;  // ops in flight through every bank queue and pipeline
 
-  logic             add_sent;
-  logic             add_answered;
-  logic [AddsW-1:0] adds_open_q  [2];
+  logic       add_sent;
+  logic       add_answered;
+  logic [1:0] adds_unlanded;
 
   assign add_sent = bank_req.valid && bank_req.ready && !bank_req.req.rtag[NotifyBit]
       && bank_req.req.rtag[DmaBit] && !bank_req.req.rtag[DirectBit];
   assign add_answered = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && bank_rsp.rsp.rtag[DmaBit]
       && !bank_rsp.rsp.rtag[DirectBit];
 
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_adds_open
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        adds_open_q[epoch] <= '0;
-      end else begin
-        adds_open_q[epoch] <= adds_open_q[epoch]
-            + AddsW'(add_sent && (bank_req.req.rtag[0] == 1'(epoch)))
-            - AddsW'(add_answered && (bank_rsp.rsp.rtag[0] == 1'(epoch)));
-      end
-    end
+  scn_epoch_count #(
+      .CountW(AddsW)
+  ) u_adds_unlanded (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .add_i         (add_sent),
+      .add_epoch_i   (bank_req.req.rtag[0]),
+      .remove_i      (add_answered),
+      .remove_epoch_i(bank_rsp.rsp.rtag[0]),
+      .unlanded_o    (adds_unlanded)
+  );
 
-    assign lookup.unlanded[epoch] = direct_unlanded[epoch] || add_unlanded[epoch]
-        || (adds_open_q[epoch] != '0);
-  end
+  assign lookup.unlanded = direct_unlanded | add_unlanded | adds_unlanded;
 
   // REQUEST OUTPUT
   // Rotating priority between packets; a packet keeps the output from its head to its tail.

@@ -510,17 +510,11 @@ module scn_ni_out_dma_direct
   // UNLANDED BURSTS
   // A burst counts in the epoch of its first lookup until its last write is answered. A fence
   // between its two lookups leaves it in the earlier epoch, which the walk waits for.
-  localparam int unsigned UnlandedW = DmaTagW + 1;
-
   logic [NumDmaBursts-1:0] epoch_q;
-  logic [   UnlandedW-1:0] unlanded_count_q[2];
   logic                    unlanded_add;
-  logic                    unlanded_remove;
-  logic                    remove_epoch;
+  logic [             1:0] burst_unlanded;
 
   assign unlanded_add = check_grant && (check_state_q == CheckFirst);
-  assign unlanded_remove = done_push;
-  assign remove_epoch = epoch_q[done_push_tag];
 
   always_ff @(posedge clk_i) begin
     if (unlanded_add) begin
@@ -528,19 +522,19 @@ module scn_ni_out_dma_direct
     end
   end
 
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_unlanded
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        unlanded_count_q[epoch] <= '0;
-      end else begin
-        unlanded_count_q[epoch] <= unlanded_count_q[epoch]
-            + UnlandedW'(unlanded_add && (lookup_epoch_i == 1'(epoch)))
-            - UnlandedW'(unlanded_remove && (remove_epoch == 1'(epoch)));
-      end
-    end
+  scn_epoch_count #(
+      .CountW(DmaTagW + 1)
+  ) u_unlanded (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .add_i         (unlanded_add),
+      .add_epoch_i   (lookup_epoch_i),
+      .remove_i      (done_push),
+      .remove_epoch_i(epoch_q[done_push_tag]),
+      .unlanded_o    (burst_unlanded)
+  );
 
-    assign unlanded_o[epoch] = (unlanded_count_q[epoch] != '0) || add_unlanded[epoch];
-  end
+  assign unlanded_o = burst_unlanded | add_unlanded;
 
   // The add goes first; a lookup of the checker waits behind it.
   assign lookup_o = add_lookup || (check_state_q != CheckIdle);

@@ -9,13 +9,15 @@ HERE = Path(__file__).resolve().parent
 
 def test_core_port():
     sources = rtl_files(
-        "core_port/*.sv", "check/scn_core_port_checker.sv", "check/scn_core_rob_checker.sv"
+        "core_port/*.sv", "art/scn_epoch_count.sv", "check/scn_core_port_checker.sv",
+        "check/scn_core_rob_checker.sv", "check/scn_epoch_count_checker.sv"
     ) + [HERE / "core_port_tb.sv"]
     check("core_port_tb", sources, "tb_core_port", HERE, "core_port", seed=1)
 
 
 def test_core_port_spm():
     sources = rtl_files(
-        "core_port/*.sv", "check/scn_core_port_checker.sv", "check/scn_core_rob_checker.sv"
+        "core_port/*.sv", "art/scn_epoch_count.sv", "check/scn_core_port_checker.sv",
+        "check/scn_core_rob_checker.sv", "check/scn_epoch_count_checker.sv"
     ) + [HERE / "core_port_tb.sv"]
     check("core_port_tb", sources, "tb_core_port_spm", HERE, "core_port_spm", seed=1, defines={"SCN_SPM_BUILD": 1})

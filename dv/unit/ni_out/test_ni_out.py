@@ -7,8 +7,8 @@ from dv.common.sim import check, rtl_files
 HERE = Path(__file__).resolve().parent
 
 
-SOURCES = ["ram/scn_ram_1r1w.sv", "ram/model/*.sv", "ni/scn_ni_out*.sv", "check/scn_ni_out_checker.sv",
-           "check/scn_ni_out_dma_checker.sv"]
+SOURCES = ["ram/scn_ram_1r1w.sv", "ram/model/*.sv", "art/scn_epoch_count.sv", "ni/scn_ni_out*.sv",
+           "check/scn_ni_out_checker.sv", "check/scn_ni_out_dma_checker.sv", "check/scn_epoch_count_checker.sv"]
 
 
 def test_ni_out():
