@@ -570,11 +570,12 @@ lookup takes. Each lookup port reports, per epoch, whether a write it looked up 
   and both add units report an add from its lookup until the crossbar takes it, then count it in flight
   with the epoch in bit 0 of the return tag until it is answered.
 
-The walk flips the epoch with the removal of an unlock, in the cycle its commit applies, or at the start of
-a lock, and waits until the earlier epoch is empty before its first line op. It flips only when the epoch it
-would reuse is empty, so after an abort in the wait the next walk first waits out the writes left behind.
-The table ORs three pairs of flags, so neither the table nor the walk searches anything, and the lookups
-and the bank paths keep their timing.
+The counts are instances of one small module (``scn_epoch_count``), whose bound checker asserts that no
+count underflows or wraps. The walk flips the epoch with the removal of an unlock, in the cycle its commit
+applies, or at the start of a lock, and waits until the earlier epoch is empty before its first line op.
+It flips only when the epoch it would reuse is empty, so after an abort in the wait the next walk first
+waits out the writes left behind. The table ORs three pairs of flags, so neither the table nor the walk
+searches anything, and the lookups and the bank paths keep their timing.
 
 
 Region table and error log
