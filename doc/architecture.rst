@@ -575,7 +575,8 @@ count underflows or wraps. The walk flips the epoch with the removal of an unloc
 applies, or at the start of a lock, and waits until the earlier epoch is empty before its first line op.
 It flips only when the epoch it would reuse is empty, so after an abort in the wait the next walk first
 waits out the writes left behind. The table ORs three pairs of flags, so neither the table nor the walk
-searches anything, and the lookups and the bank paths keep their timing.
+searches anything. A lookup's registered result gains one bit, and no stage of the lookup or bank paths
+gains logic in series. The change has not been synthesized.
 
 
 Region table and error log
