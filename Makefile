@@ -48,11 +48,8 @@ coverage:
 	$(PYTHON) scripts/coverage.py --data $(BUILD_DIR)/coverage
 
 # FORMAL
-# The second proof shows a known fault, the lock or unlock of a poisoned way under refill. Its sby file
-# expects a failure, so the line fails once the fault is fixed and the proof passes.
 formal:
 	$(PYTHON) scripts/formal.py --out $(BUILD_DIR)/formal
-	cd dv/formal/known && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/miss_ownership_poison miss_ownership_poison.sby
 
 # PROTOCOL MODELS (outside CI)
 include model/model.mk

@@ -1605,6 +1605,12 @@ it touches. A packet of several rows is not atomic against other ops: each of it
    * - an unlock op and a line of its way that is not locked
      - the line is left as it is (INVALID, CLEAN, DIRTY or EVICTING) and the op answers okay, so no dirty
        data is lost by an unlock after an aborted lock
+   * - a lock or unlock op and an uncorrectable tag entry of a way that an MSHR of the bank holds for its
+       refill, or that the bank's write-back line holds
+     - the op is refused and retried until the MSHR is free and the write-back line has let the way go. Only
+       then does it rewrite the entry (SCRATCHPAD for a lock, INVALID for an unlock), and whatever line the
+       fill left in the way is dropped with it. So no fill or copy-out meets a rewritten way, and no second
+       miss takes the way while a fill into it is still due
 
 
 Reconfiguration and maintenance
@@ -1725,7 +1731,8 @@ Outcomes
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
-       reconfiguration walk, which locks or unlocks the line, or a reset rewrites the entry. A clean or invalidate
+       reconfiguration walk, which locks or unlocks the line, or a reset rewrites the entry. The walk waits
+       while a refill or a write-back holds the way (see Where requests meet). A clean or invalidate
        command leaves it alone
      - ECC_UNCORRECTED
    * - data word or tag entry with one flipped bit found by the scrubber

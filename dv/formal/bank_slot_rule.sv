@@ -26,6 +26,7 @@ module bank_slot_rule
     input logic                          wb_free_i,
     input logic       [        TagW-1:0] wb_tag_i,
     input logic       [    BankSetW-1:0] wb_set_i,
+    input logic       [        WayW-1:0] wb_way_i,
     input logic       [     NumWays-1:0] blocked_ways_i,
 
     // Scrub control
@@ -61,6 +62,7 @@ module bank_slot_rule
   assign miss.wb_free              = wb_free_i;
   assign miss.wb_tag               = wb_tag_i;
   assign miss.wb_set               = wb_set_i;
+  assign miss.wb_way               = wb_way_i;
   assign miss.blocked_ways         = blocked_ways_i;
   assign scrub.enable              = scrub_enable_i;
   assign scrub.interval            = scrub_interval_i;

@@ -1,3 +1,7 @@
+[tasks]
+plain
+poison
+
 [options]
 mode bmc
 depth 5
@@ -6,7 +10,8 @@ depth 5
 abc bmc3
 
 [script]
-read_slang scn_pkg.sv scn_miss_bank_if.sv scn_miss_replace.sv scn_queue_rule.sv scn_tag_decode.sv scn_miss_slice.sv miss_ownership.sv --top miss_ownership -D SCN_SETS=16
+plain: read_slang scn_pkg.sv scn_miss_bank_if.sv scn_miss_replace.sv scn_queue_rule.sv scn_tag_decode.sv scn_miss_slice.sv miss_ownership.sv --top miss_ownership -D SCN_SETS=16
+poison: read_slang scn_pkg.sv scn_miss_bank_if.sv scn_miss_replace.sv scn_queue_rule.sv scn_tag_decode.sv scn_miss_slice.sv miss_ownership.sv --top miss_ownership -D SCN_SETS=16 -G Poison=1
 prep -top miss_ownership
 memory_map
 

@@ -133,6 +133,7 @@ module miss_ownership
       .wb_free_i          (pipe.wb_free),
       .wb_tag_i           (pipe.wb_tag),
       .wb_set_i           (pipe.wb_set),
+      .wb_way_i           (pipe.wb_way),
       .blocked_i          (pipe.blocked_ways),
       .plru_i             (plru_q),
       .slot_claim_o       (),

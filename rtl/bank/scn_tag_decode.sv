@@ -33,6 +33,7 @@ module scn_tag_decode
     input logic                          wb_free_i,
     input logic       [        TagW-1:0] wb_tag_i,
     input logic       [    BankSetW-1:0] wb_set_i,
+    input logic       [        WayW-1:0] wb_way_i,
     input logic       [     NumWays-1:0] blocked_i,
     input logic       [       PlruW-1:0] plru_i,
 
@@ -161,6 +162,25 @@ module scn_tag_decode
   logic wb_match;
 
   assign wb_match = !wb_free_i && (wb_tag_i == req_i.tag) && (wb_set_i == req_i.bank_set);
+
+  // Named way held by a refill or a copy-out
+  logic way_held;
+
+  if (Spm) begin : g_no_hold
+    assign way_held = 1'b0;
+    logic unused_hold;
+    assign unused_hold = ^wb_way_i;
+  end else begin : g_hold
+    always_comb begin
+      way_held = !wb_free_i && (wb_set_i == req_i.bank_set) && (wb_way_i == req_i.way);
+      for (int m = 0; m < MshrsPerBank; m++) begin
+        if (mshr_i[m].valid && !mshr_i[m].uncached && (mshr_i[m].bank_set == req_i.bank_set)
+            && (mshr_i[m].way == req_i.way)) begin
+          way_held = 1'b1;
+        end
+      end
+    end
+  end
 
   assign way = req_i.uncached ? '0 : req_i.cached ? (allocate ? victim_way : hit_way) : req_i.way;
   assign touch_way = way;
@@ -380,6 +400,11 @@ module scn_tag_decode
           touch = 1'b1;
         end
       end
+
+    end else if ((req_i.op == BopMaint) && named_poison && way_held) begin
+      // A walk must not rewrite an unreadable entry that a refill or copy-out will still write, or the
+      // way would have two owners. The retry finds it once the miss unit lets the way go.
+      resp = BrspError;
 
     end else if (req_i.op == BopMaint) begin
       // Region walk by set and way: never nacked, a refused line is retried by the walk

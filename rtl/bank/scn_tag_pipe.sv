@@ -325,6 +325,7 @@ module scn_tag_pipe
       .wb_free_i          (miss.wb_free),
       .wb_tag_i           (miss.wb_tag),
       .wb_set_i           (miss.wb_set),
+      .wb_way_i           (miss.wb_way),
       .blocked_i          (miss.blocked_ways),
       .plru_i             (plru_q[SetIndexW'(t2_req.bank_set)]),
       .claim_o            (miss.claim),

@@ -7,6 +7,7 @@ interface scn_miss_bank_if;
   logic                           wb_free;  // the bank's write-back line can take a dirty victim
   logic        [        TagW-1:0] wb_tag;  // line in the write-back line while it is not free
   logic        [    BankSetW-1:0] wb_set;
+  logic        [        WayW-1:0] wb_way;
   logic        [     NumWays-1:0] blocked_ways;  // reconfiguration, for the set in T2, registered
   logic        [    BankSetW-1:0] blocked_set;  // set in T1, for the block decode
   logic                           claim;
@@ -17,6 +18,7 @@ interface scn_miss_bank_if;
       input wb_free,
       input wb_tag,
       input wb_set,
+      input wb_way,
       input blocked_ways,
       output blocked_set,
       output claim,
@@ -27,6 +29,7 @@ interface scn_miss_bank_if;
       output wb_free,
       output wb_tag,
       output wb_set,
+      output wb_way,
       output blocked_ways,
       input blocked_set,
       input claim,

@@ -138,6 +138,7 @@ module scn_miss_slice
       pipe.view[m].loads    = loads_q[m];
       pipe.view[m].tag      = tag_q[m];
       pipe.view[m].bank_set = set_q[m];
+      pipe.view[m].way      = way_q[m];
     end
   end
 
@@ -698,6 +699,7 @@ module scn_miss_slice
   // WRITE-BACK LINE FOR MAINTENANCE
   assign pipe.wb_tag = wb_tag_q;
   assign pipe.wb_set = wb_set_q;
+  assign pipe.wb_way = wb_way_q;
 
   logic unused_rsp;
   assign unused_rsp = ^{op_rsp_i.requester, op_rsp_i.rtag[ReqTagW-1:7],

@@ -312,6 +312,7 @@ package scn_pkg;
     logic                loads;     // a load waits, so younger stores are nacked
     logic [TagW-1:0]     tag;
     logic [BankSetW-1:0] bank_set;
+    logic [WayW-1:0]     way;       // victim way reserved for the refill
   } mshr_view_t;
 
   // Claim of a core op at T2: a new MSHR, a merge into one, or a load waiting on one

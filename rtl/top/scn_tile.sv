@@ -488,6 +488,7 @@ module scn_tile
       assign miss_bank[bank].wb_free = 1'b0;
       assign miss_bank[bank].wb_tag = '0;
       assign miss_bank[bank].wb_set = '0;
+      assign miss_bank[bank].wb_way = '0;
       assign miss_bank[bank].blocked_ways = '0;
 
       logic unused_claim;

@@ -81,14 +81,14 @@ class MeetBench(Bench):
             else:
                 resp = int(dut.walk_rsp_resp.value)
                 self.walk_answers.append((op, resp, self.cycle))
-                if op[4] and resp != OKAY:
+                if resp != OKAY:
                     self.walk_delayed.append((self.cycle + WALK_RETRY_DELAY, op))
         if int(dut.walk_valid.value) and int(dut.walk_ready.value):
             op = self.walk_queue.pop(0)
             self.walk_waiting[op[0]] = op
 
     async def drain(self, limit=150000):
-        # a refused lock waits out its retry delay outside the walk queue
+        # a refused walk op waits out its retry delay outside the walk queue
         for _ in range(limit):
             await super().drain(limit)
             if not self.walk_delayed:
@@ -106,6 +106,15 @@ class MeetBench(Bench):
                 return self.answer_cycle[id(op)]
             await RisingEdge(self.dut.clk_i)
         raise AssertionError(f"{'store' if op.write else 'load'} {op.addr:#x} not answered after {limit} cycles")
+
+    async def walk_done(self, rtag, limit=5000):
+        """Cycle of the OKAY answer of the walk op with this rtag."""
+        for _ in range(limit):
+            for op, resp, cycle in self.walk_answers:
+                if op[0] == rtag and resp == OKAY:
+                    return cycle
+            await RisingEdge(self.dut.clk_i)
+        raise AssertionError(f"walk op {rtag} not answered OKAY after {limit} cycles")
 
     async def address_seen(self, log, line, after, limit=5000):
         for _ in range(limit):
@@ -422,3 +431,39 @@ class PoisonedWriteBack(MeetTest):
             bench._fail(f"the good bytes did not reach memory: {memory.hex()}, expected "
                         f"{bench.image_line(line).hex()}")
         bench.read_back([line])
+
+
+@pyuvm.test()
+class PoisonedWayUnderRefill(MeetTest):
+    """A load misses into way 0 of an empty set, and way 0's tag entry turns uncorrectable while the refill
+    is out. An unlock of way 0 is refused until the MSHR has let the way go, and only then rewrites the
+    entry. A second line of the set missing after that takes way 0 alone, and both lines read back."""
+
+    seed_offset = 7
+
+    async def body(self):
+        bench = self.bench
+        bank, bank_set, way, rtag = 3, 6, 0, 20
+        first = line_of(bank, bank_set, 21)
+        second = line_of(bank, bank_set, 22)
+        for line in (first, second):
+            bench.fill(line, LINE_BYTES)
+        start = bench.cycle
+        load = Op(first, False)
+        bench.push(load)
+        await bench.address_seen(bench.ar_log, first, start)
+        RamInjector(Hierarchy(bench.dut), SETS).flip_entry(bank, bank_set, way, [1, 6])
+        await ClockCycles(bench.dut.clk_i, 2)
+        bench.walk_queue.append((rtag, bank, bank_set, way, False))
+        done = await bench.walk_done(rtag)
+        # the second line misses at once, as a core beat would after the walk has passed
+        bench.push(random_store(bench.rng, second))
+        bench.push(Op(second, False))
+        bench.push(Op(first + ROW_BYTES, False))
+        await bench.drain()
+        refused = [cycle for op, resp, cycle in bench.walk_answers if op[0] == rtag and resp != OKAY]
+        assert refused, "the unlock rewrote the entry of a way under refill at once"
+        loaded = bench.answer_cycle[id(load)]
+        assert done > loaded, (f"the unlock rewrote the entry at cycle {done - start}, before the refill "
+                               f"answered at {loaded - start}")
+        bench.read_back([first, second])

@@ -9,7 +9,7 @@ from dv.unit.miss.test_miss import run_case
 HERE = Path(__file__).resolve().parent
 
 TESTS = ["MergeAroundClose", "LoadAroundFill", "MaintenanceMeetsMiss", "LockWhileStoring", "UnlockAfterAbort",
-         "RetryHoldsBank", "PoisonedWriteBack"]
+         "RetryHoldsBank", "PoisonedWriteBack", "PoisonedWayUnderRefill"]
 
 
 @pytest.mark.parametrize("name", TESTS)

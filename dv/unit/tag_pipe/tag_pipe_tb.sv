@@ -95,7 +95,11 @@ module tag_pipe_tb
   scn_scrub_if scrub ();
   scn_miss_bank_if miss ();
 
-  // Every MSHR busy, open to no line: a cached core op that misses is nacked
+  // Every MSHR busy, open to no line: a cached core op that misses is nacked. MSHR m holds way
+  // HeldWay + m of the last set, and the write-back line way WriteBackWay of set 0.
+  localparam int unsigned HeldWay = 4;
+  localparam int unsigned WriteBackWay = 9;
+
   always_comb begin
     for (int m = 0; m < MshrsPerBank; m++) begin
       miss.view[m] = '{
@@ -105,13 +109,15 @@ module tag_pipe_tb
           write: 1'b0,
           loads: 1'b0,
           tag: '1,
-          bank_set: '1
+          bank_set: '1,
+          way: WayW'(HeldWay + m)
       };
     end
   end
   assign miss.wb_free = 1'b0;
   assign miss.wb_tag = '0;
   assign miss.wb_set = '0;
+  assign miss.wb_way = WayW'(WriteBackWay);
   assign miss.blocked_ways = '0;
 
   scn_tag_pipe #(

@@ -52,6 +52,12 @@ STRB_DATA_OPS = (D_MERGE, D_WRITE, D_ADD, D_COMMAND)
 
 SPM = os.environ.get("TAG_PIPE_SPM") == "1"
 
+# Ways the bench's miss unit holds: MSHR m refills way HELD_WAY + m of the last set, the write-back line
+# holds way WRITE_BACK_WAY of set 0
+HELD_WAY = 4
+MSHRS = 2
+WRITE_BACK_WAY = 9
+
 # QUEUE, as the specification's Queue section gives it
 REPLY_TAG_BIT = 7  # NI-in reply class and follow-on ops
 QUEUE_TAG_BIT = 3  # NI-in request write holding a follow-on entry
@@ -265,6 +271,7 @@ class TagModel:
         new = None
         full = op.strb == FULL_ROW
         heal = False
+        unreadable = False  # the data op carries the entry as the uncorrectable word decodes
 
         if op.op == B_MAINT and requester == MISS and (op.data & 7) in (2, 3, 4):
             # Clean (2), invalidate (3) or both (4) by set and way; this bench's write-back line is busy
@@ -289,8 +296,15 @@ class TagModel:
             busy = state == COUNTER and (answer.busy or slot in pending_adds)
             busy = busy or (state == QUEUE and (queue_fields(meta)[1] < 0 or answer.follow_pending))
             code = op.data & 7
+            held = (op.bank_set == SETS_PER_BANK - 1 and way - HELD_WAY in range(MSHRS)) or (
+                op.bank_set == 0 and way == WRITE_BACK_WAY
+            )
             if code not in (0, 1):
                 exp.resp = ERROR
+            elif poison[way] and held and not SPM:
+                # The refill or copy-out still writes the way, so its entry waits for the walk's retry
+                exp.resp = ERROR
+                unreadable = True
             elif poison[way]:
                 heal = True
                 new = (SCRATCHPAD, 0) if code == 0 else (INVALID, 0)
@@ -463,7 +477,7 @@ class TagModel:
         reserved = requester == NI_IN and not (op.rtag >> REPLY_TAG_BIT) & 1 and (op.rtag >> QUEUE_TAG_BIT) & 1
         exp.follow_release = bool(reserved and exp.follow is None)
 
-        if exp.way is not None:
+        if exp.way is not None and not unreadable:
             exp.meta = new if new is not None else lines[exp.way]
 
         if not exp.nack:
@@ -1410,6 +1424,37 @@ async def tag_ecc_cached(dut):
     await bench.drain()
     assert bench.stats.reports[-1] == (ERR_UNCORRECTED, want)
     assert len(bench.stats.reports) == 3
+
+
+@cocotb.test()
+async def walk_meets_held_way(dut):
+    """Unlock, then lock, of uncorrectable entries. In the cache build a way that an MSHR refills or the
+    write-back line holds is refused and stays uncorrectable; every other way is rewritten."""
+    bench = await setup(dut, 27)
+    last = SETS_PER_BANK - 1
+    lines = [(INVALID, 0)] * NUM_WAYS
+    lines[HELD_WAY] = (EVICTING, 0x123456)
+    lines[HELD_WAY + 1] = (EVICTING, 0x654321)
+    lines[2] = (CLEAN, 0x0ABCDE)
+    bench.preload(last, lines)
+    lines = [(INVALID, 0)] * NUM_WAYS
+    lines[WRITE_BACK_WAY] = (EVICTING, 0x0F0F0F)
+    bench.preload(0, lines)
+    await bench.cycle()
+    held = [(last, HELD_WAY), (last, HELD_WAY + 1), (0, WRITE_BACK_WAY)]
+    free = [(last, 2), (0, 3)]
+    # Each flip reads the set back, so it waits for the one before to land
+    for bank_set, way in held + free:
+        bench.inject(bank_set, way, [1, 6])
+        await bench.cycle()
+    for code in (1, 0):
+        for bank_set, way in held + free:
+            bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=code))
+        await bench.drain()
+    for bank_set, way in held + free:
+        refused = not SPM and (bank_set, way) in held
+        assert entry_of(bench, bank_set, way)[2] == refused, f"entry ({bank_set}, {way}) poisoned {not refused}"
+    assert bench.stats.resps.get(ERROR, 0) == (0 if SPM else 2 * len(held))
 
 
 @cocotb.test()
