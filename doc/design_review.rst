@@ -443,3 +443,16 @@ contain.
      - The REMOTE_ACCESS class captures reports from NI-out, with the source {NI-out, own tile, owner domain}
        that NI-out gives. REPLY_DROPPED, which NI-out raises for a denied counter add, captures them too.
      - cache top ``DirectDeniedDestination``, ``DirectQueueDescriptorRow``, which failed before the fix
+   * - R51
+     - A load misses into way 0 of a set, which the miss reserves as EVICTING. While the refill is out,
+       way 0's tag entry turns uncorrectable, and a reconfiguration walk unlocks way 0. The decode rewrites
+       any uncorrectable entry a walk op meets, so way 0 becomes INVALID (a lock would make it SCRATCHPAD).
+       A second miss in the set then takes way 0 as its empty victim, two MSHRs own one way, and each fill
+       writes its line over the other's.
+     - data corruption
+     - The MSHR view and the write-back line tell T2 which way of which set they hold. A lock or unlock op
+       that finds an uncorrectable entry on such a way is refused and retried, and rewrites the entry only
+       once the miss unit has let the way go. The interface specification states it under Where requests
+       meet.
+     - miss unit ``PoisonedWayUnderRefill``, which failed before the fix; tag pipe ``walk_meets_held_way``;
+       ``miss_ownership`` proof with uncorrectable tag entries

@@ -250,6 +250,12 @@ Bank pipeline (tag pipe and data bank)
        a core remote dequeue with an ack address is refused
      - directed
      - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``queue_dequeues_stamped_here``
+   * - BP-16
+     - lock and unlock ops on uncorrectable tag entries: in the cache build a way that an MSHR or the
+       write-back line holds in its set is refused and stays uncorrectable, every other way is rewritten
+       (SCRATCHPAD or INVALID); in the spm build every way is rewritten
+     - directed
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``walk_meets_held_way``
 
 Event unit
 ----------
@@ -636,6 +642,13 @@ Miss unit and reconfiguration (cache build)
        memory after a clean
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``UnlockAfterAbort``
+   * - RC-11
+     - a load misses into way 0 of an empty set and way 0's tag entry turns uncorrectable while the refill is
+       out; an unlock of way 0 is refused and retried until the MSHR has let the way go, then rewrites the
+       entry; a second line of the set missing right after takes way 0 alone, and both lines read back
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``PoisonedWayUnderRefill``; it failed before the fix
+       (tag pipe checker ``a_refill_way_reserved``)
 
 
 Top-level tests
@@ -1429,8 +1442,9 @@ from reset. An undecided proof, a time-out or a failure fails the target.
      - unbounded
      - tag pipe ``a_victim_found``, ``a_victim_usable``, ``a_victim_empty_first``; miss unit
        ``a_victim_unlocked``
-   * - ``miss_ownership``
-     - T2 decode and one bank's miss slice, 2 MSHRs, one set of 16 ways, 16 sets a tile, 8 tags
+   * - ``miss_ownership``, tasks ``plain`` and ``poison``
+     - T2 decode and one bank's miss slice, 2 MSHRs, one set of 16 ways, 16 sets a tile, 8 tags;
+       ``poison`` adds a free uncorrectable flag per way
      - at most one MSHR holds a line and one refill a way; a way under refill or copy-out stays EVICTING,
        so it is never a victim nor converted; fills and copy-out reads meet that way; a fill follows the
        copy-out of its victim
@@ -1494,12 +1508,10 @@ close, such as the slot table's ownership vector equalling the claims and releas
 slot-rule wrappers read the package with 16 sets a tile, so that the tag walk after reset ends in two
 cycles. The miss wrapper starts from any tag set without EVICTING ways or duplicate lines, so dirty
 victims are reached within the bound. Its data bank answers a slice op one cycle after T2, and it takes
-maintenance ops only as the miss unit and the reconfiguration walk issue them. Its tag
-entries never turn uncorrectable in CI. With a free error bit per way (``dv/formal/known``) the proof fails
-in three cycles. A miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a region walk's
-unlock makes it INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it. The
-decode heals a poisoned entry without asking whether an MSHR owns the way. ``make formal`` runs that
-proof too and passes only while it fails, so the fix will be noticed. The case is in the known issues.
+maintenance ops only as the miss unit and the reconfiguration walk issue them. In its ``poison`` task
+every tag entry may be uncorrectable in any cycle. Before the fix of review row R51 that task failed in
+three cycles: a miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a walk's unlock makes it
+INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it.
 
 One run of ``make formal`` with all of the proofs above took 346 CPU seconds, on a machine shared with
 other jobs.
