@@ -1513,8 +1513,8 @@ every tag entry may be uncorrectable in any cycle. Before the fix of review row 
 three cycles: a miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a walk's unlock makes it
 INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it.
 
-One run of ``make formal`` with all of the proofs above took 346 CPU seconds, on a machine shared with
-other jobs.
+One run of ``scripts/formal.py`` with all of the proofs above, two at a time, took 177 seconds and 237 CPU
+seconds on a machine shared with other jobs (a load of about 40).
 
 Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,
 which its checker asserts in simulation.
