@@ -1513,6 +1513,15 @@ every tag entry may be uncorrectable in any cycle. Before the fix of review row 
 three cycles: a miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a walk's unlock makes it
 INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it.
 
+The miss proof stays bounded. abc bmc3 proved 6 cycles of the ``poison`` task in 490 seconds (364 CPU
+seconds) at a load of about 40, past what CI allows it. abc pdr ran 20 minutes on that task without
+deciding it, and smtbmc with yices reached 5 cycles in about a minute but not 6 in ten. We also tried
+k-induction in yices and bitwuzla on a trial copy of the wrapper with about 30 invariants added (every MSHR
+and the write-back line on set 0, the copy-out owner and its way, the fill and bank response stages,
+distinct tags of valid ways). Each counterexample to induction found in the first rounds was unreachable
+and was closed by one of them, but with the full set neither solver decided a one-step induction in 15
+minutes, so the invariants were not kept.
+
 One run of ``scripts/formal.py`` with all of the proofs above, two at a time, took 177 seconds and 237 CPU
 seconds on a machine shared with other jobs (a load of about 40).
 
