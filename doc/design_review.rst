@@ -455,4 +455,4 @@ contain.
        once the miss unit has let the way go. The interface specification states it under Where requests
        meet.
      - miss unit ``PoisonedWayUnderRefill``, which failed before the fix; tag pipe ``walk_meets_held_way``;
-       ``miss_ownership`` proof with uncorrectable tag entries
+       ``miss_ownership`` proof, task ``poison`` (5 cycles), which failed before the fix

@@ -1450,7 +1450,14 @@ from reset. An undecided proof, a time-out or a failure fails the target.
        copy-out of its victim
      - 5 cycles (32 before the miss unit registered its load claims and store captures; cycle 6 now takes
        the solver more than ten minutes)
-     - miss unit ``a_one_mshr_a_line``, ``a_fill_closed``; tag pipe ``a_refill_way_reserved``
+     - miss unit ``a_one_mshr_a_line``, ``a_fill_closed``; miss slice ``a_fill_after_copy``; tag pipe
+       ``a_refill_way_reserved``
+   * - ``miss_ownership``, task ``induction``
+     - as ``poison``
+     - at most one MSHR holds a line; a fill follows the copy-out of its victim
+     - unbounded
+     - miss unit ``a_one_mshr_a_line``; miss slice ``a_fill_after_copy``, with the invariants
+       ``a_copy_while_open``, ``a_fill_when_closed``, ``a_filled_after_fill``
    * - ``counter_slots_owned``
      - counter slot table, 64 slots, 8 banks
      - a slot is owned exactly after a claim of it and until its release, a claim takes a free slot, and
@@ -1513,16 +1520,18 @@ every tag entry may be uncorrectable in any cycle. Before the fix of review row 
 three cycles: a miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a walk's unlock makes it
 INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it.
 
-The miss proof stays bounded. abc bmc3 proved 6 cycles of the ``poison`` task in 490 seconds (364 CPU
-seconds) at a load of about 40, past what CI allows it. abc pdr ran 20 minutes on that task without
-deciding it, and smtbmc with yices reached 5 cycles in about a minute but not 6 in ten. We also tried
-k-induction in yices and bitwuzla on a trial copy of the wrapper with about 30 invariants added (every MSHR
-and the write-back line on set 0, the copy-out owner and its way, the fill and bank response stages,
-distinct tags of valid ways). Each counterexample to induction found in the first rounds was unreachable
-and was closed by one of them, but with the full set neither solver decided a one-step induction in 15
-minutes, so the invariants were not kept.
+Two of the miss wrapper's properties, one MSHR a line and a fill after its copy-out, close by 1-induction
+in yices with three invariants of the miss slice and one of the wrapper's own bank answer (the
+``induction`` task, about 20 seconds). The ownership of ways stays bounded. abc bmc3 proved 6 cycles of
+the ``poison`` task in 490 seconds (364 CPU seconds) at a load of about 40, past what CI allows it. abc pdr
+ran 20 minutes on that task without deciding it, and smtbmc with yices reached 5 cycles in about a minute
+but not 6 in ten. We also tried k-induction of every property in yices and bitwuzla on a trial copy of the
+wrapper with about 30 invariants added (every MSHR and the write-back line on set 0, the copy-out owner and
+its way, the fill and bank response stages, distinct tags of valid ways). Each counterexample to induction
+found in the first rounds was unreachable and was closed by one of them, but once the tags of the ways
+were among them neither solver decided an induction step in 15 minutes, so those invariants were not kept.
 
-One run of ``scripts/formal.py`` with all of the proofs above, two at a time, took 177 seconds and 237 CPU
+One run of ``scripts/formal.py`` with all of the proofs above, two at a time, took 271 seconds and 275 CPU
 seconds on a machine shared with other jobs (a load of about 40).
 
 Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,

@@ -2,7 +2,8 @@
 module miss_ownership
   import scn_pkg::*;
 #(
-    parameter bit Poison = 1'b0  // tag entries may turn uncorrectable
+    parameter bit Poison = 1'b0,  // tag entries may turn uncorrectable
+    parameter bit Induction = 1'b0  // only the properties that close by induction
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -189,7 +190,7 @@ module miss_ownership
   logic                     aw_line;
   logic      [  PaddrW-1:0] aw_addr;
   logic      [    RowW-1:0] wb_row           [RowsPerLine];
-  logic     [RowBytes-1:0]  wb_strb          [RowsPerLine];
+  logic      [RowBytes-1:0] wb_strb          [RowsPerLine];
   logic      [    RowW-1:0] store_data       [RowsPerLine];
   logic      [RowBytes-1:0] store_strb       [RowsPerLine];
   logic      [   Mshrs-1:0] answerable;
@@ -348,8 +349,11 @@ module miss_ownership
   end
 
   // PROPERTIES
-  // A bounded proof: every trace of 32 cycles from reset.
-  logic [Mshrs-1:0] refilling;
+  // One MSHR a line and a fill after its copy-out close by induction with the invariants below. The
+  // ownership of ways is proved to a bound, by the tasks without Induction.
+  logic [   Mshrs-1:0] refilling;
+  logic                fill_answer;
+  logic [MshrSelW-1:0] fill_answer_mshr;
 
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
@@ -357,29 +361,59 @@ module miss_ownership
     end
   end
 
+  // Op tags as the slice sets them: the end of a clean, else an MSHR and a kind
+  localparam int unsigned FinishTagBit = 6;
+  localparam logic [1:0] KindFill1 = 2'd3;
+
+  assign fill_answer = rsp_valid_q && !rsp_q.rtag[FinishTagBit] && (rsp_q.rtag[1:0] == KindFill1);
+  assign fill_answer_mshr = rsp_q.rtag[2+:MshrSelW];
+
   always_comb begin
     if (started_q && rst_ni) begin
-      // One MSHR a line, and one a way
+      // One MSHR a line
       assert (!(u_slice.valid_q[0] && u_slice.valid_q[1] && (u_slice.tag_q[0] == u_slice.tag_q[1])
                 && (u_slice.set_q[0] == u_slice.set_q[1])));
-      assert (!(refilling[0] && refilling[1] && (u_slice.way_q[0] == u_slice.way_q[1])));
 
-      // A way under refill or copy-out stays EVICTING, so it is never a victim nor converted
-      for (int m = 0; m < Mshrs; m++) begin
-        if (refilling[m]) begin
-          assert (payload_q[u_slice.way_q[m]].state == StEvicting);
-        end
-      end
-      if (u_slice.wb_valid_q && !(&u_slice.wb_read_q)) begin
-        assert (payload_q[u_slice.wb_way_q].state == StEvicting);
-      end
-
-      // Fills and copy-out reads meet their reserved way, and a fill follows the copy-out
-      if (op_take) begin
-        assert (payload_q[op_req.way].state == StEvicting);
-      end
+      // A fill follows the copy-out of its victim
       if (op_take && (op_req.op == BopFill) && !op_req.owner[FillStateBit]) begin
         assert (!u_slice.copy_q[op_req.rtag[2+:MshrSelW]]);
+      end
+
+      // Invariants, as the miss slice checker asserts them, and the answer of a row 1 fill
+      for (int m = 0; m < Mshrs; m++) begin
+        if (u_slice.copy_q[m]) begin
+          assert (u_slice.valid_q[m] && u_slice.open_q[m] && !u_slice.uncached_q[m]);
+        end
+        if (u_slice.valid_q[m] && !u_slice.uncached_q[m] && (u_slice.fill0_q[m] || u_slice.fill1_q[m])) begin
+          assert (!u_slice.open_q[m]);
+        end
+        if (u_slice.valid_q[m] && u_slice.filled_q[m]) begin
+          assert (u_slice.fill1_q[m]);
+        end
+        if (fill_answer && (fill_answer_mshr == MshrSelW'(m))) begin
+          assert (u_slice.valid_q[m] && !u_slice.uncached_q[m] && u_slice.fill1_q[m]
+                  && !u_slice.filled_q[m]);
+        end
+      end
+
+      if (!Induction) begin
+        // One refill a way
+        assert (!(refilling[0] && refilling[1] && (u_slice.way_q[0] == u_slice.way_q[1])));
+
+        // A way under refill or copy-out stays EVICTING, so it is never a victim nor converted
+        for (int m = 0; m < Mshrs; m++) begin
+          if (refilling[m]) begin
+            assert (payload_q[u_slice.way_q[m]].state == StEvicting);
+          end
+        end
+        if (u_slice.wb_valid_q && !(&u_slice.wb_read_q)) begin
+          assert (payload_q[u_slice.wb_way_q].state == StEvicting);
+        end
+
+        // Fills and copy-out reads meet their reserved way
+        if (op_take) begin
+          assert (payload_q[op_req.way].state == StEvicting);
+        end
       end
     end
   end

@@ -24,6 +24,7 @@ def sources():
         "bank/*.sv",
         "miss/*.sv",
         "check/scn_miss_checker.sv",
+        "check/scn_miss_slice_checker.sv",
         "check/scn_tag_pipe_checker.sv",
     ) + [HERE / "miss_tb.sv"]
 
