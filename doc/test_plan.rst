@@ -250,6 +250,12 @@ Bank pipeline (tag pipe and data bank)
        a core remote dequeue with an ack address is refused
      - directed
      - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``queue_dequeues_stamped_here``
+   * - BP-16
+     - lock and unlock ops on uncorrectable tag entries: in the cache build a way that an MSHR or the
+       write-back line holds in its set is refused and stays uncorrectable, every other way is rewritten
+       (SCRATCHPAD or INVALID); in the spm build every way is rewritten
+     - directed
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``walk_meets_held_way``
 
 Event unit
 ----------
@@ -654,6 +660,13 @@ Miss unit and reconfiguration (cache build)
        ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_direct_unlanded_by_epoch``;
        ``dv/unit/core_port/tb_core_port.py`` ``unlanded_stores_by_epoch``; the table's epoch and busy flag,
        ``dv/unit/art/tb_art.py`` ``fence_epochs``
+   * - RC-13
+     - a load misses into way 0 of an empty set and way 0's tag entry turns uncorrectable while the refill is
+       out; an unlock of way 0 is refused and retried until the MSHR has let the way go, then rewrites the
+       entry; a second line of the set missing right after takes way 0 alone, and both lines read back
+     - directed
+     - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``PoisonedWayUnderRefill``; it failed before the fix
+       (tag pipe checker ``a_refill_way_reserved``)
 
 
 Top-level tests
@@ -1447,14 +1460,22 @@ from reset. An undecided proof, a time-out or a failure fails the target.
      - unbounded
      - tag pipe ``a_victim_found``, ``a_victim_usable``, ``a_victim_empty_first``; miss unit
        ``a_victim_unlocked``
-   * - ``miss_ownership``
-     - T2 decode and one bank's miss slice, 2 MSHRs, one set of 16 ways, 16 sets a tile, 8 tags
+   * - ``miss_ownership``, tasks ``plain`` and ``poison``
+     - T2 decode and one bank's miss slice, 2 MSHRs, one set of 16 ways, 16 sets a tile, 8 tags;
+       ``poison`` adds a free uncorrectable flag per way
      - at most one MSHR holds a line and one refill a way; a way under refill or copy-out stays EVICTING,
        so it is never a victim nor converted; fills and copy-out reads meet that way; a fill follows the
        copy-out of its victim
      - 5 cycles (32 before the miss unit registered its load claims and store captures; cycle 6 now takes
        the solver more than ten minutes)
-     - miss unit ``a_one_mshr_a_line``, ``a_fill_closed``; tag pipe ``a_refill_way_reserved``
+     - miss unit ``a_one_mshr_a_line``, ``a_fill_closed``; miss slice ``a_fill_after_copy``; tag pipe
+       ``a_refill_way_reserved``
+   * - ``miss_ownership``, task ``induction``
+     - as ``poison``
+     - at most one MSHR holds a line; a fill follows the copy-out of its victim
+     - unbounded
+     - miss unit ``a_one_mshr_a_line``; miss slice ``a_fill_after_copy``, with the invariants
+       ``a_copy_while_open``, ``a_fill_when_closed``, ``a_filled_after_fill``
    * - ``counter_slots_owned``
      - counter slot table, 64 slots, 8 banks
      - a slot is owned exactly after a claim of it and until its release, a claim takes a free slot, and
@@ -1512,15 +1533,24 @@ close, such as the slot table's ownership vector equalling the claims and releas
 slot-rule wrappers read the package with 16 sets a tile, so that the tag walk after reset ends in two
 cycles. The miss wrapper starts from any tag set without EVICTING ways or duplicate lines, so dirty
 victims are reached within the bound. Its data bank answers a slice op one cycle after T2, and it takes
-maintenance ops only as the miss unit and the reconfiguration walk issue them. Its tag
-entries never turn uncorrectable in CI. With a free error bit per way (``dv/formal/known``) the proof fails
-in three cycles. A miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a region walk's
-unlock makes it INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it. The
-decode heals a poisoned entry without asking whether an MSHR owns the way. ``make formal`` runs that
-proof too and passes only while it fails, so the fix will be noticed. The case is in the known issues.
+maintenance ops only as the miss unit and the reconfiguration walk issue them. In its ``poison`` task
+every tag entry may be uncorrectable in any cycle. Before the fix of review row R51 that task failed in
+three cycles: a miss reserves way 0 as EVICTING, the entry turns uncorrectable, and a walk's unlock makes it
+INVALID (a lock would make it SCRATCHPAD) while the refill is still due to write it.
 
-One run of ``make formal`` with all of the proofs above took 346 CPU seconds, on a machine shared with
-other jobs.
+Two of the miss wrapper's properties, one MSHR a line and a fill after its copy-out, close by 1-induction
+in yices with three invariants of the miss slice and one of the wrapper's own bank answer (the
+``induction`` task, about 20 seconds). The ownership of ways stays bounded. abc bmc3 proved 6 cycles of
+the ``poison`` task in 490 seconds (364 CPU seconds) at a load of about 40, past what CI allows it. abc pdr
+ran 20 minutes on that task without deciding it, and smtbmc with yices reached 5 cycles in about a minute
+but not 6 in ten. We also tried k-induction of every property in yices and bitwuzla on a trial copy of the
+wrapper with about 30 invariants added (every MSHR and the write-back line on set 0, the copy-out owner and
+its way, the fill and bank response stages, distinct tags of valid ways). Each counterexample to induction
+found in the first rounds was unreachable and was closed by one of them, but once the tags of the ways
+were among them neither solver decided an induction step in 15 minutes, so those invariants were not kept.
+
+One run of ``scripts/formal.py`` with all of the proofs above, two at a time, took 271 seconds and 275 CPU
+seconds on a machine shared with other jobs (a load of about 40).
 
 Not proved yet: the starvation bound of the crossbar beyond these depths and at more than two requesters,
 which its checker asserts in simulation.
