@@ -291,14 +291,16 @@ class Registers:
         if not tile.release.reconfig or tile.spm:
             self.reconf_status = COMMAND_REFUSED
             return
-        shadow = tile.regions.shadow[index]
         unlock = (value >> 1) & 1
-        if unlock:
-            raise NotImplementedError("scratchpad-to-cache walks come with the reconfiguration unit")
-        if not (shadow.valid and shadow.kind == 1 and shadow.way != 0 and tile.scratchpad_entry_legal(shadow)):
+        # a lock is checked against the shadow entry, an unlock against the active one
+        entry = tile.regions.active[index] if unlock else tile.regions.shadow[index]
+        if not (entry.valid and entry.kind == 1 and entry.way != 0 and tile.scratchpad_entry_legal(entry)):
             self.reconf_status = COMMAND_REFUSED
             return
-        tile.lock_region(index)
+        if unlock:
+            tile.unlock_region(index)
+        else:
+            tile.lock_region(index)
         self.reconf_status = COMMAND_DONE
 
     def _start_maintenance(self, value):

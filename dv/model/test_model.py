@@ -241,6 +241,36 @@ def test_reconfiguration_refused_when_not_built():
     assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_REFUSED
 
 
+def test_unlock_removes_entry_then_invalidates_locked_lines():
+    tile = TileModel(TILE, 128, Release(reconfig=True))
+    registers = Registers(tile)
+    region = region_for(WINDOW + 0x400, 10, 6, 2, 1, 1)
+    tile.regions.shadow[4] = region
+    registers.write(reg.RECONF_CONTROL, 4 << 8 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_DONE
+    assert tile.write_beat(WINDOW + 0x440, row(b"old"), 7, domain=2) == OKAY
+    assert tile.write_beat(WINDOW + 0x440 | ALIAS, row((ST_COUNTER).to_bytes(8, "little")), 0xFF, domain=2) == OKAY
+    assert len(tile.slots_used) == 1
+    registers.write(reg.RECONF_CONTROL, 4 << 8 | 1 << 1 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_DONE
+    assert not tile.regions.active[4].valid and not tile.regions.shadow[4].valid
+    assert tile.state_of(WINDOW + 0x440, 6) == ST_INVALID and not tile.slots_used
+    assert tile.read_beat(WINDOW + 0x440, 8, domain=2).resp == SLVERR
+    # locked again for another owner: zeroed
+    tile.regions.shadow[4] = region_for(WINDOW + 0x400, 10, 6, 9, 1, 1)
+    registers.write(reg.RECONF_CONTROL, 4 << 8 | 1)
+    assert tile.read_beat(WINDOW + 0x440, 8, domain=9).data == bytes(8)
+
+
+def test_unlock_checks_the_active_entry():
+    tile = TileModel(TILE, 128, Release(reconfig=True))
+    registers = Registers(tile)
+    tile.regions.shadow[4] = region_for(WINDOW + 0x400, 10, 6, 2)
+    registers.write(reg.RECONF_CONTROL, 4 << 8 | 1 << 1 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_REFUSED
+    assert tile.regions.shadow[4].valid
+
+
 def test_error_log_first_and_clear():
     tile = TileModel(TILE, 128)
     registers = Registers(tile)

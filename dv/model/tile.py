@@ -240,6 +240,22 @@ class TileModel:
             line.tag_poison = False
         self.regions.active[index] = region
 
+    def unlock_region(self, index):
+        """Scratchpad-to-cache reconfiguration of the active entry at index, run to completion. The entry is
+        removed first, then every locked line of its way in its sets becomes INVALID; other lines stay."""
+        region = self.regions.active[index]
+        self.regions.active[index] = Region()
+        self.regions.shadow[index] = Region()
+        for addr in range(region.base, region.limit, LINE_BYTES):
+            line = self.line(addr, region.way)
+            if line.state < ST_SCRATCHPAD:
+                continue
+            self._leave(line)
+            line.state = 0
+            line.meta = 0
+            line.poison.clear()
+            line.tag_poison = False
+
     # ECC
     # Single flipped bits change no answer and are not modelled. Uncorrectable words and entries are.
 
