@@ -71,6 +71,16 @@ class Hold:
         return True
 
 
+class Pause:
+    """Delivery of a matching packet stopped after its first flits until resume()."""
+
+    def __init__(self, predicate, after):
+        self.predicate = predicate
+        self.after = after
+        self.packet = None
+        self.active = True
+
+
 class TileLink:
     """Network side of one tile's two links."""
 
@@ -123,6 +133,7 @@ class Network:
         self.cycle = 0
         self._idents = 0
         self.holds = []
+        self.pauses = []
         self._first_live = 0
 
     # ATTACHMENT
@@ -227,6 +238,12 @@ class Network:
     def _route(self, packet):
         dest = packet.header.dest_tile if packet.forced_dest is None else packet.forced_dest
         packet.dest = dest
+        for pause in self.pauses:
+            if pause.packet is None and pause.predicate(packet.header):
+                pause.packet = packet
+                packet.pause = pause
+                self.pauses.remove(pause)
+                break
         for hold in self.holds:
             if hold.active and hold.matches(packet):
                 hold.packets.append(packet)
@@ -315,6 +332,17 @@ class Network:
             self.holds.remove(hold)
         return packets
 
+    def pause(self, predicate, after):
+        """Stop the next packet whose header matches after its first after flits have been delivered, until
+        resume(). The rest of its class waits behind it, as on a link whose sender stalls mid-packet."""
+        pause = Pause(predicate, after)
+        self.pauses.append(pause)
+        return pause
+
+    @staticmethod
+    def resume(pause):
+        pause.active = False
+
     def _route_now(self, packet):
         saved, self.holds = self.holds, []
         try:
@@ -356,6 +384,8 @@ class Network:
 
     def _eligible(self, packet, index):
         if index >= len(packet.flits) or packet.ready[index] is None:
+            return False
+        if packet.pause is not None and packet.pause.active and index >= packet.pause.after:
             return False
         ready = packet.ready[index]
         return self.cycle >= max(ready, packet.sent_cycles[index] + self.latency + packet.jitter)

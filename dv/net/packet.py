@@ -157,6 +157,7 @@ class Packet:
     held: bool = False  # kept back by the testbench
     forced_dest: int = None  # link a testbench packet is delivered on, whatever its header says
     released: int = None  # cycle a hold let it go
+    pause: object = None  # a testbench stall of its delivery partway through
 
     @property
     def header(self):

@@ -475,3 +475,20 @@ def test_blocked_input_returns_no_credit():
     network.links[0].blocked = False
     run(network, stubs, 200, end)
     assert len(stubs[1].packets(REQUEST)) == 4 and stubs[0].credits == [4, 4]
+
+
+def test_pause_stops_a_packet_partway_and_its_class_behind_it():
+    network, stubs, rng = system(seed=9)
+    end = bring_up(network, stubs)
+    pause = network.pause(lambda header: header.opcode == OP_WRITE and header.dest_tile == 1, after=3)
+    stubs[0].send(write(0, 1, 0x100, 256, rng))
+    stubs[2].send(write(2, 1, 0x400, 32, rng))
+    stubs[2].send(ack(2, 1, 64, 8))
+    end = run(network, stubs, 200, end)
+    paused = pause.packet
+    assert paused is not None and len(paused.delivered_cycles) == 3 and not paused.delivered
+    assert len(stubs[1].packets(REQUEST)) == 0 and len(stubs[1].packets(REPLY)) == 1
+    network.resume(pause)
+    run(network, stubs, 100, end)
+    assert paused.delivered and len(stubs[1].packets(REQUEST)) == 2
+    assert not network.violations and network.leftovers() == []
