@@ -52,6 +52,17 @@ class FailedTransaction:
     resp: int
 
 
+@dataclass
+class ReadStall:
+    """The R channel stopped after the first beats of a matching read burst, until resume_reads()."""
+
+    predicate: object
+    after: int
+    burst: Burst = None
+    rest: list = field(default_factory=list)
+    active: bool = True
+
+
 def _oldest_per_id(bursts):
     """Responses keep their order within one ID."""
     seen = set()
@@ -113,6 +124,7 @@ class MemorySide:
         self.data = deque()  # write beats not yet matched to an address
         self.responses = []  # write bursts waiting for their B
         self.write_data_held = False
+        self.read_stall = None
         self.busy = 0.0
         self.set_busy(busy)
         cocotb.start_soon(self._run())
@@ -135,6 +147,16 @@ class MemorySide:
     def hold_write_data(self, held):
         """WREADY low while held, so the tile's write beats back up behind the port."""
         self.write_data_held = held
+
+    def stall_reads(self, predicate, after):
+        """The next read burst that predicate accepts sends its first after beats, then the R channel stays
+        idle until resume_reads(), as a memory that stalls mid-burst."""
+        self.read_stall = ReadStall(predicate, after)
+        return self.read_stall
+
+    def resume_reads(self):
+        if self.read_stall is not None:
+            self.read_stall.active = False
 
     # STATISTICS OF THE LAST TILE RESETS, from the port monitor
 
@@ -260,6 +282,14 @@ class MemorySide:
             self.b.send_nowait(b)
 
     def _answer_reads(self):
+        stall = self.read_stall
+        if stall is not None and stall.burst is not None:
+            if stall.active:
+                return
+            for r in stall.rest:
+                self.r.send_nowait(r)
+            self.read_stall = None
+            return
         # one burst at a time goes to the R channel, so bursts of several IDs come back in any order
         if self.r.count() > 1:
             return
@@ -270,6 +300,7 @@ class MemorySide:
         self.reads.remove(burst)
         size = 1 << burst.size
         addr = burst.addr
+        beats = []
         for index in range(burst.length + 1):
             row = addr - addr % BUS_BYTES
             r = self.r._transaction_obj()
@@ -277,12 +308,18 @@ class MemorySide:
             r.rdata = int.from_bytes(self.mem.read(row, BUS_BYTES), "little")
             r.rresp = burst.beat_resps[index]
             r.rlast = int(index == burst.length)
-            self.r.send_nowait(r)
+            beats.append(r)
             addr = addr - addr % size + size
+        if stall is not None and stall.predicate(burst):
+            stall.burst = burst
+            beats, stall.rest = beats[: stall.after], beats[stall.after :]
+        for r in beats:
+            self.r.send_nowait(r)
 
     def idle(self):
+        stalled = self.read_stall is not None and self.read_stall.burst is not None
         return (not self.reads and not self.writes and not self.responses and not self.data and self.r.empty()
-                and self.b.empty())
+                and self.b.empty() and not stalled)
 
 
 # PROTOCOL MONITOR
