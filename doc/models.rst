@@ -272,6 +272,5 @@ implement it as a directed test.
        ``REMOTE_TIMEOUT`` cycles and the timeout is logged. With ``REMOTE_TIMEOUT`` at 0 it never
        completes (the model deadlocked while it had no timeout)
 
-The last case has no directed test of its own yet. The four-tile tests hold a reply past the timeout, and
-their random runs reset tiles under queue traffic, but no test aims a reset at a remote core dequeue that
-waits in the queue's tile.
+The last case is the four-tile test ``QueueDequeueLostToReset``, which holds the dequeue in the queue tile's
+request input behind a READ whose reply cannot leave, and resets that tile.

@@ -5,8 +5,9 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, gather
 
 from dv.model.link_tile import QueueOrder, QueueTileModel, queue_fields, queue_meta
-from dv.model.params import ERR_REPLY_DROPPED, ERR_STALE_REPLY, ST_COMMAND, ST_QUEUE
-from dv.net.packet import OP_ACK, OP_RDATA, tile_of, window
+from dv.model import registers as reg
+from dv.model.params import ERR_REPLY_DROPPED, ERR_STALE_REPLY, ERR_TIMEOUT, REQ_CORE, ST_COMMAND, ST_QUEUE
+from dv.net.packet import OP_ACK, OP_RDATA, OP_READ, OP_WRITE, Header, make_packet, tile_of, window
 
 from .env import ALIAS, SETS, SPM_TILES, WAY_BYTES, WAY_LOG2, FourTileTest, WatchdogExpired
 from .software import (
@@ -25,13 +26,16 @@ from .software import (
     fill,
     line_state,
     make_state,
+    publish_incarnations,
+    read_back,
     reset_tile,
     set_incarnation,
     set_table,
+    source_word,
     tile_regions,
 )
 from .tb_mixed import INCARNATIONS, mixed_setup
-from .tb_network_paths import settle
+from .tb_network_paths import random_bytes, settle, system_setup
 
 QUEUE_INDEX = 2
 QUEUE_WAY = 3
@@ -731,3 +735,123 @@ class QueueRepliesMisdirected(QueueSystemTest):
         status, logged = await error_log(env.tiles[3])
         assert status == 1 << ERR_REPLY_DROPPED and logged[ERR_REPLY_DROPPED].count == 1, f"tile 3 log {logged}"
         assert await agents.meta() == reference.state()
+
+
+# REMOTE CORE DEQUEUE LOST TO A RESET OF THE QUEUE'S TILE
+
+
+@pyuvm.test()
+class QueueDequeueLostToReset(QueueSystemTest):
+    """The message model's counterexample: tile 2's core dequeues from tile 1's queue, and tile 1 is reset while
+    the dequeue waits in its request input behind a READ that cannot get its reply out. The reset discards
+    the dequeue, so no ACK comes, and the core's store completes with SLVERR through REMOTE_TIMEOUT, which is
+    logged. Tile 1 then comes back at a new incarnation, and the same dequeue parks and is answered."""
+
+    queue_tile = 1
+    jitter = 0
+    timeout = 2000
+
+    def inputs_held(self):
+        """Request-class flits the network has delivered to the queue tile that it has not taken yet."""
+        return 8 - self.env.network.links[self.queue_tile].dest_credits[0]
+
+    async def body(self):
+        env = self.env
+        clock = env.dut.clk_i
+        rng = random.Random(env.seed + 95)
+        queue_tile, requester, reader = self.queue_tile, 2, 3
+        await system_setup(env)
+        await publish_incarnations(env, INCARNATIONS)
+        await env.tiles[requester].write_reg(reg.REMOTE_TIMEOUT, self.timeout)
+        agents = QueueAgents(env, queue_tile)
+        await agents.setup(1)
+        queue = agents.queue
+
+        # The queue tile's replies cannot leave, so READs of 256 bytes fill its reply space until one waits at
+        # the head of its request input
+        link = env.network.links[queue_tile]
+        link.blocked = True
+        waiting = False
+        for index in range(32):
+            header = Header(dest_tile=queue_tile, source_tile=reader, opcode=OP_READ, length=255, domain=DOMAIN,
+                            target=window(queue_tile) + 0x100 * (index % 16),
+                            return_addr=window(reader) + 0x1000 + 0x100 * (index % 16),
+                            incarnation=INCARNATIONS[reader])
+            packet = env.network.inject(make_packet(header))
+            for _ in range(200):
+                if packet.delivered:
+                    break
+                await RisingEdge(clock)
+            assert packet.delivered, "an injected READ never reached the queue tile"
+            await ClockCycles(clock, 100)
+            if self.inputs_held():
+                waiting = True
+                break
+        assert waiting, "the queue tile took every READ though its replies could not leave"
+
+        # The remote core dequeue reaches the input and waits there
+        first = response_slot(requester, 1)
+        start = env.cycle
+        dequeue = cocotb.start_soon(agents.remote_core(requester, 1, first))
+
+        def sent():
+            return [packet for packet in env.network.packets if packet.source == requester and packet.dest == queue_tile
+                    and packet.header.opcode == OP_WRITE and packet.header.core]
+
+        for _ in range(500):
+            if sent() and sent()[0].delivered:
+                break
+            await RisingEdge(clock)
+        assert sent() and sent()[0].delivered, "the dequeue did not reach the queue tile"
+        await ClockCycles(clock, 200)
+        held = self.inputs_held()
+        assert not dequeue.done() and held >= 3, (
+            f"the dequeue did not wait in the input: {held} request flits held, store done {dequeue.done()}")
+
+        # Reset of the queue tile; the network takes its output again once the reset has begun
+        agent = env.tiles[queue_tile]
+        agent.pin("rst_ni").value = 0
+        await ClockCycles(clock, 5)
+        link.blocked = False
+        agent.pin("rst_ni").value = 1
+        agent.reference.reset()
+        await env.wait_open([queue_tile])
+
+        resp = await dequeue
+        waited = env.cycle - start
+        assert resp == SLVERR, f"the lost dequeue answered {resp}, not SLVERR"
+        assert self.timeout <= waited <= self.timeout + 300, (
+            f"the lost dequeue completed after {waited} cycles, REMOTE_TIMEOUT {self.timeout}")
+        status, logged = await error_log(env.tiles[requester])
+        assert status == 1 << ERR_TIMEOUT, f"tile {requester} ERR_STATUS {status:#x}"
+        entry = logged[ERR_TIMEOUT]
+        assert entry.count == 1 and entry.addr == queue + 8, f"timeout logged {entry.count} times at {entry.addr:#x}"
+        # the specification leaves the requester field of a timeout open
+        assert entry.source & 0x7FF == source_word(REQ_CORE, requester, DOMAIN), f"timeout source {entry.source:#x}"
+        # the lost dequeue's request has no reply on purpose
+        env.acks.clear()
+
+        # Software brings the queue tile back at a new incarnation and sets the queue up again
+        incarnations = dict(INCARNATIONS)
+        incarnations[queue_tile] = 0x31
+        await tile_regions(agent)
+        await publish_incarnations(env, incarnations, tiles=[queue_tile])
+        await agents.setup(1)
+        reference = QueueReference(queue_tile, 1, FAILURE_VALUE)
+        run = KnownOrder(agents, reference)
+        await run.op("remote", requester, 1, response_slot(requester, 2))
+        await run.op("local", queue_tile, 0, 0xD0_0001)
+        await run.op("remote", requester, 1, first)
+        await run.op("remote", requester, 0, 0xD0_0002)
+        await run.flush()
+        await settle(env)
+        assert await agents.meta() == reference.state()
+        problems = await agents.check(reference) + await agents.landed(reference)
+        assert not problems, "\n".join(problems[:8])
+
+        # plain remote ops to the queue tile work again
+        data = random_bytes(rng, 32)
+        addr = window(queue_tile) + 0x40
+        assert await env.tiles[requester].write(addr, data) == OKAY
+        assert await read_back(env.tiles[requester], addr, 32) == data
+        agent.reference.write(addr, data)

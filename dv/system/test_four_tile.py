@@ -126,3 +126,7 @@ def test_four_tile_rdma_throughput():
 
 def test_four_tile_remote_write_latency():
     run(["RemoteWriteLatency"])
+
+
+def test_four_tile_dequeue_lost_to_reset():
+    run(["QueueDequeueLostToReset"], module=QUEUE_MODULE)
