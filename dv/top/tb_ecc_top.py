@@ -27,16 +27,17 @@ from dv.model.params import (
     ST_COMMAND,
     ST_COUNTER,
     ST_DIRTY,
+    ST_EVICTING,
     WORD_BYTES,
 )
-from dv.model.tile import BeatResult, region_for
+from dv.model.tile import BeatResult, Region, region_for
 
 from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, Header, tile_of
 from dv.net.packet import window as tile_window
 
-from .env import CLOCK_NS, SETS, TILE_ID, release_from_env, window
+from .env import CLOCK_NS, MEMORY_LATENCY, SETS, TILE_ID, release_from_env, window
 from .link_env import LinkTopEnv
-from .tb_cache_memory import CacheTest, MemoryEnv, cached_line
+from .tb_cache_memory import CACHED_INDEX, CacheTest, MemoryEnv, cached_line
 from .tb_cache_top import ALIAS, DOMAIN, WAY_BYTES, WAY_LOG2, CoreTest
 from .tb_queue_top import PEER_OWN, QUEUE_BASE, SLOT_BASE, QueueTest
 
@@ -724,6 +725,97 @@ class EccCachedLines(EccCacheTest):
             f"bad entry: ECC_UNCORRECTED count {count}, first at {first:#x} by {source:#x}")
         assert self.ram.judge_entry(bank, bank_set, way) == "uncorrectable"
         await env.settle()
+
+
+@pyuvm.test()
+class EccLockOverPoisonedRefill(EccCacheTest):
+    """A store miss takes the last INVALID way of a set as victim, and its tag entry is made uncorrectable while
+    the refill is open. A lock walk over that way starts at once, and further misses to the set follow. The
+    walk may lock the line only once the refill no longer owns the way, so the locked line reads zero and
+    keeps what its owner writes, no later miss takes the way, and the store's bytes are not lost."""
+
+    refill_latency = 600
+
+    async def body(self):
+        env = self.env
+        await self.setup()
+        rng = random.Random(env.seed + 47)
+        set_index = 20
+        way = NUM_WAYS - 1
+        region = region_for(window() + (set_index & ~15) * LINE_BYTES, 10, way, DOMAIN)
+        spm_line = region.base + (set_index % 16) * LINE_BYTES
+        env.model.volatile.add(spm_line)
+        # every way but the last holds a clean line, so the next miss takes the last one
+        resident = [cached_line(set_index, tag) for tag in range(1, NUM_WAYS)]
+        victim = cached_line(set_index, NUM_WAYS)
+        later = [cached_line(set_index, tag) for tag in range(NUM_WAYS + 1, 2 * NUM_WAYS + 2)]
+        self.fill_lines(resident + [victim] + later, rng)
+        for index, line in enumerate(resident):
+            self.issue_read(line, 64, ident=index % 8)
+        await self.installed()
+
+        env.memory.latency = self.refill_latency
+        bank, bank_set, _ = self.ram.line_place(victim)
+        tag = (victim >> (6 + self.ram.set_bits)) & ((1 << self.ram.tag_bits) - 1)
+        stored = rng.randbytes(8)
+        store = self.issue_write(victim + 8, stored, size=3)
+        for _ in range(200):
+            entry = self.ram.read_entry(bank, bank_set, way)
+            if entry >> self.ram.tag_bits & 7 == ST_EVICTING and entry & ((1 << self.ram.tag_bits) - 1) == tag:
+                break
+            await RisingEdge(env.dut.clk_i)
+        assert self.ram.read_entry(bank, bank_set, way) >> self.ram.tag_bits & 7 == ST_EVICTING, (
+            f"the store miss did not take way {way}")
+        self.ram.flip_entry(bank, bank_set, way, [3, 11])
+        await self.planted()
+        assert self.ram.judge_entry(bank, bank_set, way) == "uncorrectable"
+
+        # the lock walk and a second miss to the set while the refill is open
+        await env.regs.program(9, region)
+        await env.regs.write(reg.RECONF_CONTROL, 9 << 8 | 1)
+        # until the walk rewrites the bad entry, a miss to its set may meet it, fail and change nothing
+        failing = list(env.model.regions.active)
+        failing[CACHED_INDEX] = Region()
+        env.scoreboard.open_window(failing)
+        second = self.issue_write(later[0] + 16, rng.randbytes(8), ident=1, size=3)
+        open_refills = [item for item in env.port.refills_of(victim) if not item.data_cycles]
+        assert open_refills, "the refill was in before the walk started"
+        for _ in range(10000):
+            if not await env.regs.read(reg.RECONF_STATUS, check=False) & reg.COMMAND_BUSY:
+                break
+        await env.regs.read(reg.RECONF_STATUS)
+        await env.wait_for(store, "store miss")
+        await env.wait_for(second, "second store miss")
+        env.scoreboard.close_window()
+        await self.installed()
+        env.memory.latency = MEMORY_LATENCY
+
+        # the locked line, then misses that cycle through every unlocked way of the set
+        problems = []
+        answer = await self.read(spm_line, 64)
+        if answer.resp != OKAY or answer.data != bytes(64):
+            problems.append(f"locked line after the walk: resp {answer.resp}, data {bytes(answer.data or b'').hex()}")
+        pattern = rng.randbytes(64)
+        answer = await self.write(spm_line, pattern)
+        if answer.resp != OKAY:
+            problems.append(f"store to the locked line answered {answer.resp}")
+        for index, line in enumerate(later[1:]):
+            self.issue_write(line + 24, rng.randbytes(8), ident=index % 8, size=3)
+        await self.installed()
+        answer = await self.read(spm_line, 64)
+        if answer.resp != OKAY or answer.data != pattern:
+            problems.append(f"locked line after the misses: resp {answer.resp}, data {bytes(answer.data or b'').hex()}")
+        entry = self.ram.read_entry(bank, bank_set, way)
+        if entry >> self.ram.tag_bits & 7 < 4:
+            problems.append(f"way {way} holds a cache line in state {entry >> self.ram.tag_bits & 7} after the lock")
+        assert not problems, "\n".join(problems)
+
+        # no stored byte is lost
+        for line in [victim] + later:
+            await self.read(line, 64)
+        await env.settle()
+        await self.flush_sets([set_index])
+        self.check_memory_image()
 
 
 @pyuvm.test()

@@ -17,6 +17,7 @@ TESTS = {
     "EccCachedLines": "reconfig,network,miss",
     "EccCachedScrub": "reconfig,network,miss",
     "EccBadWordWriteBack": "reconfig,network,miss",
+    "EccLockOverPoisonedRefill": "reconfig,network,miss",
     "EccQueueLines": "reconfig,network,queues",
     "EccPacketWrite": "reconfig,network,queues",
 }
