@@ -716,6 +716,17 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        tile, and the destination region given to another domain while the reads are open
      - directed
      - exists, ``dv/top/tb_direct_dram.py``; the known issues are listed in ``dv/top/test_direct_dram.py``
+   * - TOP-RELOCK
+     - a write looked up under its region's owner and then stalled: an own-tile DRAM burst of 16 rows whose
+       memory holds back its R beats after the fifth, and a peer's 256-byte WRITE whose link holds back its
+       flits after the second data flit, each for 3,000 cycles. Inside the stall the region is unlocked, and
+       once the walk ends it is locked again for another domain. ``RECONF_STATUS.BUSY`` must stay high through
+       the stall and fall only after the write's last beat or flit has arrived, the new owner reads zero,
+       and the write ends whole or refused (the ack counter at zero, or unchanged with its sticky error set;
+       one ACK of the packet's length to the peer)
+     - directed
+     - exists, ``dv/top/tb_relock.py`` ``RelockMidDramBurst``, ``RelockMidNetworkWrite``; the known issues are
+       listed in ``dv/top/test_relock.py``
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
@@ -828,6 +839,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        serves the next packet
      - directed
      - exists, ``dv/system/tb_network_paths.py`` ``SenderResetMidPacket``
+   * - TOP-DEQUEUE-RESET
+     - tile 2's core dequeues from a queue on tile 1 while tile 1's output gets no credit, so the dequeue
+       waits in tile 1's request input behind a 256-byte READ. Tile 1 is reset: the store completes with
+       SLVERR between ``REMOTE_TIMEOUT`` and 300 cycles after it, one TIMEOUT is logged at the dequeue word
+       with the core's source, and after tile 1 is brought back at a new incarnation the same dequeue parks
+       and receives its item, and remote stores and loads to tile 1 work
+     - directed
+     - exists, ``dv/system/tb_queue_system.py`` ``QueueDequeueLostToReset``, on four cache tiles
    * - TOP-RESET-TRAFFIC
      - reset of one tile in mid-traffic among four, with remote loads, parked reads and ACKs outstanding; the
        other tiles keep running; stale replies dropped once the incarnation advances
@@ -866,6 +885,15 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        with state and metadata kept; a double flip fails the line's accesses and stays
      - directed
      - exists, ``dv/top/tb_ecc_top.py`` ``EccTagEntries``
+   * - TOP-ECC-LOCK
+     - a store miss takes the last INVALID way of a set, and that way's tag entry is made uncorrectable while
+       its refill is open (memory answering after 600 cycles). A lock walk over the way starts at once and a
+       second store miss to the set follows. After the walk the locked line reads zero and keeps a store of
+       its owner through 16 more misses to the set, the way stays locked in the tag RAM, and after a flush
+       memory holds every stored byte
+     - directed
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccLockOverPoisonedRefill``; the known issue is listed in
+       ``dv/top/test_ecc_top.py``
    * - TOP-ECC-CACHED
      - single and double flips in the data rows and tag entries of clean and dirty cached lines: corrected
        hits without a refill, a clean writing back the corrected bytes, SLVERR for a row with an
@@ -1369,6 +1397,8 @@ Each counterexample of the protocol models note is a directed test. The cases ar
        ``queue_replies_and_plain_words``; TOP-REPLY-QUEUE
    * - follow-on space
      - NI-in ``queue_follow_space``; event ``test_follow_entries``; four tiles planned
+   * - remote core dequeue lost to a reset
+     - TOP-DEQUEUE-RESET
 
 The design review table names the tests that cover each of its rows.
 
