@@ -819,6 +819,7 @@ class QueueDequeueLostToReset(QueueSystemTest):
 
         resp = await dequeue
         waited = env.cycle - start
+        env.log.info("dequeue held behind READ %d, answered %d after %d cycles", index + 1, resp, waited)
         assert resp == SLVERR, f"the lost dequeue answered {resp}, not SLVERR"
         assert self.timeout <= waited <= self.timeout + 300, (
             f"the lost dequeue completed after {waited} cycles, REMOTE_TIMEOUT {self.timeout}")
