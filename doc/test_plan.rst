@@ -720,13 +720,15 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - a write looked up under its region's owner and then stalled: an own-tile DRAM burst of 16 rows whose
        memory holds back its R beats after the fifth, and a peer's 256-byte WRITE whose link holds back its
        flits after the second data flit, each for 3,000 cycles. Inside the stall the region is unlocked, and
-       once the walk ends it is locked again for another domain. ``RECONF_STATUS.BUSY`` must stay high through
-       the stall and fall only after the write's last beat or flit has arrived, the new owner reads zero,
-       and the write ends whole or refused (the ack counter at zero, or unchanged with its sticky error set;
-       one ACK of the packet's length to the peer)
+       once the walk ends it is locked again for another domain; in a second pair of runs the entry is
+       removed by a commit and the lock for the other domain starts at once. ``RECONF_STATUS.BUSY`` must stay
+       high through the stall and fall only after the write's last beat or flit has arrived, the new owner
+       reads zero, and the write ends whole or refused (the ack counter at zero, or unchanged with its sticky
+       error set; one ACK of the packet's length to the peer)
      - directed
-     - exists, ``dv/top/tb_relock.py`` ``RelockMidDramBurst``, ``RelockMidNetworkWrite``; the known issues are
-       listed in ``dv/top/test_relock.py``
+     - exists, ``dv/top/tb_relock.py`` ``RelockMidDramBurst``, ``RelockMidNetworkWrite``,
+       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``; the known issues are listed in
+       ``dv/top/test_relock.py``
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random

@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from dv.model import registers as reg
 from dv.model.cached import line_of
 from dv.model.params import OKAY, ST_SCRATCHPAD
-from dv.model.tile import region_for
+from dv.model.tile import Region, region_for
 from dv.net.packet import OP_ACK, OP_WRITE, Header
 
 from .env import SETS, TILE_ID, window
@@ -31,7 +31,11 @@ class RelockTest(DirectTest):
     the rest of a DRAM burst, or the link the rest of a WRITE packet. Meanwhile software unlocks the region
     and locks its way and sets again for another domain. The walk must not issue its first line op before
     the write has reached its bank, so RECONF_STATUS.BUSY stays high through the stall, and no byte of the
-    write may appear in the region of the new owner, whose lines were zeroed by the lock."""
+    write may appear in the region of the new owner, whose lines were zeroed by the lock. In the by_commit
+    variants software removes the entry with a commit instead, and the lock walk that follows must wait the
+    same way before its first line op."""
+
+    by_commit = False
 
     async def destination(self):
         region = await self.open_remote_scratchpad(REGION_INDEX, REGION_OFFSET, REGION_WAY, size_log2=REGION_LOG2)
@@ -54,27 +58,36 @@ class RelockTest(DirectTest):
         raise AssertionError(f"walk still busy after {limit} cycles")
 
     async def relock(self, region, resume, last_arrival):
-        """Unlock during the stall and lock again for OTHER_DOMAIN. Returns (BUSY fell inside the stall,
-        cycle BUSY was seen low after the unlock, cycle the write's last part arrived)."""
+        """During the stall, unlock and lock again for OTHER_DOMAIN, or remove the entry by a commit and lock
+        at once. Returns (BUSY fell inside the stall, cycle BUSY was seen low after the first walk, cycle the
+        write's last part arrived)."""
         env = self.env
-        await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_UNLOCK | RECONF_START)
+        other = region_for(region.base, REGION_LOG2, REGION_WAY, OTHER_DOMAIN, 1, 1, 1, 1)
+        if self.by_commit:
+            await env.regs.program(REGION_INDEX, Region())
+            await env.regs.commit(REGION_INDEX)
+            await env.regs.program(REGION_INDEX, other)
+            await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_START)
+        else:
+            await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_UNLOCK | RECONF_START)
         stall_end = env.port.cycle + STALL_CYCLES
         fell = None
         while env.port.cycle < stall_end:
             if not await self.walk_status() & reg.COMMAND_BUSY:
                 fell = env.port.cycle
                 break
-        other = region_for(region.base, REGION_LOG2, REGION_WAY, OTHER_DOMAIN, 1, 1, 1, 1)
         if fell is not None:
             # the walk did not wait: relock at once, so a late row meets the new owner's lines
-            await env.make_scratchpad(REGION_INDEX, other)
+            if not self.by_commit:
+                await env.make_scratchpad(REGION_INDEX, other)
             await ClockCycles(env.dut.clk_i, 100)
             resume()
             return True, fell, await last_arrival()
         resume()
         fell = await self.wait_walk()
         arrival = await last_arrival()
-        await env.make_scratchpad(REGION_INDEX, other)
+        if not self.by_commit:
+            await env.make_scratchpad(REGION_INDEX, other)
         return False, fell, arrival
 
     async def new_owner_bytes(self, region):
@@ -195,3 +208,13 @@ class RelockMidNetworkWrite(RelockTest):
         problems = self.verdict(early, fell, arrival, data, outcome)
         assert not problems, "\n".join(problems)
         await env.settle()
+
+
+@pyuvm.test()
+class RelockByCommitMidDramBurst(RelockMidDramBurst):
+    by_commit = True
+
+
+@pyuvm.test()
+class RelockByCommitMidNetworkWrite(RelockMidNetworkWrite):
+    by_commit = True

@@ -8,6 +8,8 @@ RELEASE = "reconfig,network,miss"
 TESTS = [
     "RelockMidDramBurst",
     "RelockMidNetworkWrite",
+    "RelockByCommitMidDramBurst",
+    "RelockByCommitMidNetworkWrite",
 ]
 
 # Known issues of the RTL under test, one reason each
