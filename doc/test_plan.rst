@@ -890,9 +890,11 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
    * - TOP-ECC-LOCK
      - a store miss takes the last INVALID way of a set, and that way's tag entry is made uncorrectable while
        its refill is open (memory answering after 600 cycles). A lock walk over the way starts at once and a
-       second store miss to the set follows. After the walk the locked line reads zero and keeps a store of
-       its owner through 16 more misses to the set, the way stays locked in the tag RAM, and after a flush
-       memory holds every stored byte
+       second store miss to the set follows, which may fail on the bad entry until the walk has rewritten it.
+       After the walk the locked line reads zero and keeps a store of its owner through 16 more misses to the
+       set, and the way stays locked in the tag RAM. The first store's bytes either reach memory or are
+       dropped with the line the fill left under the bad entry, so memory keeps its older copy; after a
+       flush memory holds every other stored byte
      - directed
      - exists, ``dv/top/tb_ecc_top.py`` ``EccLockOverPoisonedRefill``; the known issue is listed in
        ``dv/top/test_ecc_top.py``

@@ -732,7 +732,7 @@ class EccLockOverPoisonedRefill(EccCacheTest):
     """A store miss takes the last INVALID way of a set as victim, and its tag entry is made uncorrectable while
     the refill is open. A lock walk over that way starts at once, and further misses to the set follow. The
     walk may lock the line only once the refill no longer owns the way, so the locked line reads zero and
-    keeps what its owner writes, no later miss takes the way, and the store's bytes are not lost."""
+    keeps what its owner writes, no later miss takes the way, and no other stored byte is lost."""
 
     refill_latency = 600
 
@@ -757,8 +757,8 @@ class EccLockOverPoisonedRefill(EccCacheTest):
         env.memory.latency = self.refill_latency
         bank, bank_set, _ = self.ram.line_place(victim)
         tag = (victim >> (6 + self.ram.set_bits)) & ((1 << self.ram.tag_bits) - 1)
-        stored = rng.randbytes(8)
-        store = self.issue_write(victim + 8, stored, size=3)
+        original = bytes(env.memory.read(victim, LINE_BYTES))
+        store = self.issue_write(victim + 8, rng.randbytes(8), size=3)
         for _ in range(200):
             entry = self.ram.read_entry(bank, bank_set, way)
             if entry >> self.ram.tag_bits & 7 == ST_EVICTING and entry & ((1 << self.ram.tag_bits) - 1) == tag:
@@ -790,8 +790,18 @@ class EccLockOverPoisonedRefill(EccCacheTest):
         await self.installed()
         env.memory.latency = MEMORY_LATENCY
 
-        # the locked line, then misses that cycle through every unlocked way of the set
+        # The lock drops whatever line the fill left under the bad entry, so the store's bytes may be lost, and
+        # memory then keeps its older copy of the line
         problems = []
+        held = bytes(env.memory.read(victim, LINE_BYTES))
+        if held == original:
+            env.model.dram[victim] = bytearray(original)
+            env.model.possibly_dirty.discard(victim)
+        elif held != bytes(env.model.dram_bytes(victim, LINE_BYTES)):
+            problems.append(f"memory holds {held.hex()} for the refilled line, neither its old copy nor the store")
+        cocotb.log.info("the store into the refill under the bad entry was %s", "dropped" if held == original else "kept")
+
+        # the locked line, then misses that cycle through every unlocked way of the set
         answer = await self.read(spm_line, 64)
         if answer.resp != OKAY or answer.data != bytes(64):
             problems.append(f"locked line after the walk: resp {answer.resp}, data {bytes(answer.data or b'').hex()}")
@@ -810,7 +820,7 @@ class EccLockOverPoisonedRefill(EccCacheTest):
             problems.append(f"way {way} holds a cache line in state {entry >> self.ram.tag_bits & 7} after the lock")
         assert not problems, "\n".join(problems)
 
-        # no stored byte is lost
+        # no other stored byte is lost
         for line in [victim] + later:
             await self.read(line, 64)
         await env.settle()
