@@ -1,5 +1,6 @@
 import random
 
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -99,6 +100,7 @@ class RelockTest(DirectTest):
 
     @staticmethod
     def verdict(early, fell, arrival, data, outcome):
+        cocotb.log.info("BUSY seen low at cycle %d, the write's last part arrived at cycle %d", fell, arrival)
         problems = []
         if early:
             problems.append(f"RECONF_STATUS.BUSY fell at cycle {fell}, inside the stall, before the write's last "
