@@ -40,9 +40,19 @@ synth-cache:
 synth-spm:
 	$(call SYNTH_RUN,spm)
 
-# Unit by unit at 128 KiB behind the flat-port tops in wrappers/, every net routed, both corners
-PNR_UNITS ?= scn_art_pnr scn_csr_pnr scn_bank_pnr
+# LAYOUT
+# Unit by unit at 128 KiB behind the flat-port tops in wrappers/, each in a flow folder of its own named
+# UNIT-BUILD, where the top is scn_UNIT_pnr. Units that are the same in both builds run once, in the cache
+# build. The crossbar is laid out as its queue, bank arbiter and return arbiter, because the whole unit is
+# about three times the 40,000-cell limit. Smallest first; a failed unit does not stop the others.
+PNR_UNITS ?= xbar_return-cache xbar_queue-cache art-cache xbar_arbiter-spm xbar_arbiter-cache noc_if-cache \
+	reconfig-cache csr-spm csr-cache event-cache core_port-spm core_port-cache ni_in-cache bank-spm \
+	bank-cache ni_out-spm ni_out-cache miss-cache
+
 pnr:
-	@for unit in $(PNR_UNITS); do \
-	  $(call FLOW,$$unit) DESIGN_NAME=$$unit SCN_BUILD=cache SCN_SETS=128 || exit 1; \
-	done
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(call FLOW,$$unit) DESIGN_NAME=scn_$${unit%-*}_pnr SCN_BUILD=$${unit##*-} SCN_SETS=128 \
+	    || failed="$$failed $$unit"; \
+	done; \
+	python3 $(SCN_ROOT)/syn/pnr_summary.py --work $(WORK) $(PNR_UNITS) || failed="$$failed summary"; \
+	test -z "$$failed" || { echo "make pnr failed:$$failed"; exit 1; }

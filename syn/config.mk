@@ -11,7 +11,7 @@ export SCN_SETS ?= 128
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e 's:^:$(SCN_ROOT)/rtl/:' $(SCN_ROOT)/rtl/$(SCN_BUILD).f) \
                        $(wildcard $(SCN_ROOT)/syn/wrappers/*.sv)
-export VERILOG_DEFINES = -D SCN_SETS=$(SCN_SETS)
+export VERILOG_DEFINES = -D SCN_SETS=$(SCN_SETS) -D SCN_PNR_SPM=$(if $(filter spm,$(SCN_BUILD)),1,0)
 export SDC_FILE = $(SCN_ROOT)/syn/constraint.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
@@ -35,3 +35,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(SCN_ROOT)/syn/pnr_report.tcl

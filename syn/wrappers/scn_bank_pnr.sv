@@ -1,7 +1,9 @@
 // One bank, tag pipeline and data bank, with its interfaces as flat ports, a layout top.
 module scn_bank_pnr
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'(`SCN_PNR_SPM)
+) (
     input logic             clk_i,
     input logic             rst_ni,
     input logic [TileW-1:0] tile_id_i,
@@ -36,6 +38,9 @@ module scn_bank_pnr
     output logic                             follow_push_o,
     output queue_follow_t                    follow_record_o,
     output logic                             follow_release_o,
+    output logic          [        WayW-1:0] follow_query_way_o,
+    output logic          [    BankSetW-1:0] follow_query_set_o,
+    input  logic                             follow_pending_i,
 
     // EVENT UNIT, DATA SIDE
     output logic                        add_d1_o,
@@ -128,6 +133,9 @@ module scn_bank_pnr
   assign follow_push_o             = event_port.follow_push;
   assign follow_record_o           = event_port.follow_record;
   assign follow_release_o          = event_port.follow_release;
+  assign follow_query_way_o        = event_port.follow_query_way;
+  assign follow_query_set_o        = event_port.follow_query_set;
+  assign event_port.follow_pending = follow_pending_i;
 
   assign add_d1_o                  = bank_events.add_d1;
   assign add_d1_slot_o             = bank_events.add_d1_slot;
@@ -156,7 +164,7 @@ module scn_bank_pnr
   assign data_err_report_o         = data_err.report;
 
   scn_tag_pipe #(
-      .Spm (1'b0),
+      .Spm (Spm),
       .Bank(0)
   ) u_tag_pipe (
       .clk_i       (clk_i),
@@ -172,7 +180,7 @@ module scn_bank_pnr
   );
 
   scn_data_bank #(
-      .Spm (1'b0),
+      .Spm (Spm),
       .Bank(0)
   ) u_data_bank (
       .clk_i    (clk_i),

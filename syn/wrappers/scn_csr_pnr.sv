@@ -1,7 +1,9 @@
 // Register block with its region table and error interfaces as flat ports, a layout top.
 module scn_csr_pnr
   import scn_pkg::*;
-(
+#(
+    parameter bit Spm = 1'(`SCN_PNR_SPM)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -115,9 +117,9 @@ module scn_csr_pnr
   end
 
   scn_csr #(
-      .Spm          (1'b0),
-      .ReconfPresent(1'b1),
-      .MaintPresent (1'b1)
+      .Spm          (Spm),
+      .ReconfPresent(!Spm),
+      .MaintPresent (!Spm)
   ) u_csr (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
