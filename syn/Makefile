@@ -45,13 +45,16 @@ synth-spm:
 # UNIT-BUILD, where the top is scn_UNIT_pnr. Units that are the same in both builds run once, in the cache
 # build. The crossbar is laid out as its queue, bank arbiter and return arbiter, because the whole unit is
 # about three times the 40,000-cell limit. Smallest first; a failed unit does not stop the others.
+# PNR_STEP=synth stops every unit after synthesis, for its size.
 PNR_UNITS ?= xbar_return-cache xbar_queue-cache art-cache xbar_arbiter-spm xbar_arbiter-cache noc_if-cache \
 	reconfig-cache csr-spm csr-cache event-cache core_port-spm core_port-cache ni_in-cache bank-spm \
 	bank-cache ni_out-spm ni_out-cache miss-cache
 
+PNR_STEP ?= finish
+
 pnr:
 	@failed=; for unit in $(PNR_UNITS); do \
-	  $(call FLOW,$$unit) DESIGN_NAME=scn_$${unit%-*}_pnr SCN_BUILD=$${unit##*-} SCN_SETS=128 \
+	  $(call FLOW,$$unit) DESIGN_NAME=scn_$${unit%-*}_pnr SCN_BUILD=$${unit##*-} SCN_SETS=128 $(PNR_STEP) \
 	    || failed="$$failed $$unit"; \
 	done; \
 	python3 $(SCN_ROOT)/syn/pnr_summary.py --work $(WORK) $(PNR_UNITS) || failed="$$failed summary"; \
