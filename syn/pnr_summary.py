@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""One line per laid-out unit from the flow's reports: cells, area, slack per corner, DRC and unrouted nets."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+CELL_LIMIT = 40000
+NUMBER = r"-?\d+(?:\.\d+)?"
+
+# Flow results in step order, for the step a unit stopped after
+STEPS = (
+    ("1_synth.odb", "synth"),
+    ("2_floorplan.odb", "floorplan"),
+    ("3_place.odb", "place"),
+    ("4_cts.odb", "cts"),
+    ("5_1_grt.odb", "global route"),
+    ("5_route.odb", "detailed route"),
+    ("6_final.odb", "finish"),
+)
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    try:
+        return path.read_text()
+    except OSError as error:
+        raise Missing(f"cannot read {path}") from error
+
+
+def search(pattern, text, what):
+    matches = re.findall(pattern, text, re.M)
+    if not matches:
+        raise Missing(f"no {what}")
+    return matches[-1]
+
+
+def folders(work, unit):
+    design = "scn_" + unit.rpartition("-")[0] + "_pnr"
+    return {kind: work / unit / kind / PLATFORM / design / unit for kind in ("reports", "results", "logs")}
+
+
+def last_step(results):
+    reached = "nothing"
+    for name, step in STEPS:
+        if (results / name).exists():
+            reached = step
+    return reached
+
+
+def synth_cells(reports):
+    text = read(reports["reports"] / "synth_stat.txt")
+    return int(search(rf"^\s*(\d+)\s+{NUMBER}\s+cells$", text, "cell count in synth_stat.txt"))
+
+
+def layout(paths):
+    summary = read(paths["reports"] / "6_pnr_summary.rpt")
+    values = {}
+    for corner in CORNERS:
+        for check in CHECKS:
+            values[corner, check] = float(
+                search(rf"^slack {corner} {check} ({NUMBER})$", summary, f"{corner} {check} slack")
+            )
+    for key in ("cells", "macros", "unrouted"):
+        values[key] = int(search(rf"^{key} (\d+)$", summary, f"{key} line"))
+    values["area"] = float(search(rf"^area ({NUMBER})$", summary, "area line"))
+    route_log = read(paths["logs"] / "5_2_route.log")
+    values["drc"] = int(search(r"Number of violations = (\d+)", route_log, "violation count in 5_2_route.log"))
+    return values
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", type=Path, required=True, help="folder that holds one flow folder per unit")
+    parser.add_argument("units", nargs="+", help="UNIT-BUILD, as in PNR_UNITS")
+    args = parser.parse_args()
+
+    header = ["unit", "synth cells", "cells", "macros", "area um2"]
+    header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
+    header += ["DRC", "unrouted", "result"]
+    print(" | ".join(header))
+
+    failed = []
+    for unit in args.units:
+        paths = folders(args.work, unit)
+        try:
+            cells = synth_cells(paths)
+        except Missing as error:
+            print(f"{unit} | {error}")
+            failed.append(unit)
+            continue
+        try:
+            values = layout(paths)
+        except Missing as error:
+            print(f"{unit} | {cells} | stopped after {last_step(paths['results'])}: {error}")
+            failed.append(unit)
+            continue
+
+        slacks = [values[corner, check] for corner in CORNERS for check in CHECKS]
+        passed = values["drc"] == 0 and values["unrouted"] == 0 and min(slacks) >= 0
+        over = f" (over {CELL_LIMIT:,})" if cells > CELL_LIMIT else ""
+        fields = [unit, f"{cells}{over}", str(values["cells"]), str(values["macros"]), f"{values['area']:.0f}"]
+        fields += [f"{slack:.1f}" for slack in slacks]
+        fields += [str(values["drc"]), str(values["unrouted"]), "pass" if passed else "fail"]
+        print(" | ".join(fields))
+        if not passed:
+            failed.append(unit)
+
+    if failed:
+        sys.exit(f"pnr summary: not passed: {' '.join(failed)}")
+
+
+if __name__ == "__main__":
+    main()
