@@ -57,7 +57,7 @@ def last_step(results):
 
 def synth_cells(reports):
     text = read(reports["reports"] / "synth_stat.txt")
-    return int(search(rf"^\s*(\d+)\s+{NUMBER}\s+cells$", text, "cell count in synth_stat.txt"))
+    return int(search(rf"^\s*(\d+)\s+{NUMBER}(?:E[+-]\d+)?\s+cells$", text, "cell count in synth_stat.txt"))
 
 
 def layout(paths):
