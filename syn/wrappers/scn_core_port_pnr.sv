@@ -2,7 +2,8 @@
 module scn_core_port_pnr
   import scn_pkg::*;
 #(
-    parameter bit Spm = 1'(`SCN_PNR_SPM)
+    parameter bit Spm = 1'(`SCN_PNR_SPM),
+    parameter int unsigned RobSlots = 8  // half the tile's, for the layout cell limit
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -116,6 +117,7 @@ module scn_core_port_pnr
 
   scn_core_port #(
       .Spm(Spm),
+      .RobSlots(RobSlots),
       .MissPresent(!Spm)
   ) u_core_port (
       .clk_i(clk_i),
