@@ -41,20 +41,22 @@ synth-spm:
 	$(call SYNTH_RUN,spm)
 
 # LAYOUT
-# Unit by unit at 128 KiB behind the flat-port tops in wrappers/, each in a flow folder of its own named
-# UNIT-BUILD, where the top is scn_UNIT_pnr. Units that are the same in both builds run once, in the cache
-# build. The crossbar is laid out as its queue, bank arbiter and return arbiter, because the whole unit is
-# about three times the 40,000-cell limit. Smallest first; a failed unit does not stop the others.
+# Unit by unit at 128 KiB, each in a flow folder of its own named UNIT-BUILD. The top is the flat-port
+# wrapper scn_UNIT_pnr in wrappers/ where the unit has interfaces or parameters that differ from the tile's,
+# and scn_UNIT itself otherwise. Units that are the same in both builds run once, in the cache build.
+# The crossbar and the network output are about three times the 40,000-cell limit, so they are laid out as
+# their submodules. Smallest first; a failed unit does not stop the others.
 # PNR_STEP=synth stops every unit after synthesis, for its size.
-PNR_UNITS ?= xbar_return-cache xbar_queue-cache art-cache xbar_arbiter-spm xbar_arbiter-cache noc_if-cache \
-	reconfig-cache csr-spm csr-cache event-cache core_port-spm core_port-cache ni_in-cache bank-spm \
-	bank-cache ni_out-spm ni_out-cache miss-cache
-
+PNR_UNITS ?= xbar_queue-cache xbar_arbiter-spm xbar_arbiter-cache xbar_return-cache reconfig-cache \
+	ni_out_packetizer-cache ni_out_notifier-cache ni_out_core-cache ni_out_source-cache \
+	ni_out_dma_write-cache ni_out_dma_read-cache ni_out_table-spm ni_out_table-cache csr-spm csr-cache \
+	noc_if-cache art-cache event-cache core_port-spm core_port-cache ni_in-cache bank-spm bank-cache miss-cache
 PNR_STEP ?= finish
 
 pnr:
 	@failed=; for unit in $(PNR_UNITS); do \
-	  $(call FLOW,$$unit) DESIGN_NAME=scn_$${unit%-*}_pnr SCN_BUILD=$${unit##*-} SCN_SETS=128 $(PNR_STEP) \
+	  top=scn_$${unit%-*}; test -f wrappers/$${top}_pnr.sv && top=$${top}_pnr; \
+	  $(call FLOW,$$unit) DESIGN_NAME=$$top SCN_BUILD=$${unit##*-} SCN_SETS=128 $(PNR_STEP) \
 	    || failed="$$failed $$unit"; \
 	done; \
 	python3 $(SCN_ROOT)/syn/pnr_summary.py --work $(WORK) $(PNR_UNITS) || failed="$$failed summary"; \

@@ -43,7 +43,9 @@ def search(pattern, text, what):
 
 
 def folders(work, unit):
-    design = "scn_" + unit.rpartition("-")[0] + "_pnr"
+    """The flow's folders of a unit; its top is its wrapper or the unit's own module."""
+    name = "scn_" + unit.rpartition("-")[0]
+    design = next((top for top in (name + "_pnr", name) if (work / unit / "logs" / PLATFORM / top).is_dir()), name)
     return {kind: work / unit / kind / PLATFORM / design / unit for kind in ("reports", "results", "logs")}
 
 

@@ -1,0 +1,93 @@
+// DRAM read side of the network output with the tags it has in the tile, a layout top.
+module scn_ni_out_dma_read_pnr
+  import scn_pkg::*;
+#(
+    localparam int unsigned DmaBit = ReqTagW - 2,
+    localparam int unsigned DirectBit = ReqTagW - 3
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic        [    TileW-1:0] tile_id_i,
+    input  logic                        job_valid_i,
+    output logic                        job_ready_o,
+    input  dma_job_t                    job_i,
+    output logic                        ar_valid_o,
+    input  logic                        ar_ready_i,
+    output logic        [   PaddrW-1:0] ar_addr_o,
+    output logic        [  AxiLenW-1:0] ar_len_o,
+    output logic        [  DmaTagW-1:0] ar_tag_o,
+    input  logic                        r_valid_i,
+    input  logic        [ AxiDataW-1:0] r_data_i,
+    input  logic        [  DmaTagW-1:0] r_tag_i,
+    input  logic                        r_error_i,
+    output logic                        flit_valid_o,
+    input  logic                        flit_ready_i,
+    output flit_t                       flit_o,
+    output logic                        release_valid_o,
+    output logic        [XferSlotW-1:0] release_slot_o,
+    input  logic                        release_ready_i,
+    output logic                        err_valid_o,
+    input  logic                        err_ready_i,
+    output err_report_t                 err_report_o,
+    output logic                        direct_lookup_o,
+    output logic        [   PaddrW-1:0] direct_lookup_addr_o,
+    input  logic                        direct_lookup_grant_i,
+    input  region_hit_t                 direct_lookup_result_i,
+    output logic                        direct_bank_valid_o,
+    input  logic                        direct_bank_ready_i,
+    output logic        [    BankW-1:0] direct_bank_o,
+    output bank_req_t                   direct_bank_req_o,
+    input  logic                        direct_rsp_valid_i,
+    input  logic        [  DmaTagW-1:0] direct_rsp_tag_i,
+    input  bank_resp_e                  direct_rsp_resp_i,
+    output logic                        direct_err_valid_o,
+    input  logic                        direct_err_ready_i,
+    output err_report_t                 direct_err_report_o
+);
+
+
+  scn_ni_out_dma_read #(
+      .WriteTag((ReqTagW'(1) << DmaBit) | (ReqTagW'(1) << DirectBit)),
+      .AddTag  (ReqTagW'(1) << DmaBit)
+  ) u_ni_out_dma_read (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tile_id_i(tile_id_i),
+      .job_valid_i(job_valid_i),
+      .job_ready_o(job_ready_o),
+      .job_i(job_i),
+      .ar_valid_o(ar_valid_o),
+      .ar_ready_i(ar_ready_i),
+      .ar_addr_o(ar_addr_o),
+      .ar_len_o(ar_len_o),
+      .ar_tag_o(ar_tag_o),
+      .r_valid_i(r_valid_i),
+      .r_data_i(r_data_i),
+      .r_tag_i(r_tag_i),
+      .r_error_i(r_error_i),
+      .flit_valid_o(flit_valid_o),
+      .flit_ready_i(flit_ready_i),
+      .flit_o(flit_o),
+      .release_valid_o(release_valid_o),
+      .release_slot_o(release_slot_o),
+      .release_ready_i(release_ready_i),
+      .err_valid_o(err_valid_o),
+      .err_ready_i(err_ready_i),
+      .err_report_o(err_report_o),
+      .direct_lookup_o(direct_lookup_o),
+      .direct_lookup_addr_o(direct_lookup_addr_o),
+      .direct_lookup_grant_i(direct_lookup_grant_i),
+      .direct_lookup_result_i(direct_lookup_result_i),
+      .direct_bank_valid_o(direct_bank_valid_o),
+      .direct_bank_ready_i(direct_bank_ready_i),
+      .direct_bank_o(direct_bank_o),
+      .direct_bank_req_o(direct_bank_req_o),
+      .direct_rsp_valid_i(direct_rsp_valid_i),
+      .direct_rsp_tag_i(direct_rsp_tag_i),
+      .direct_rsp_resp_i(direct_rsp_resp_i),
+      .direct_err_valid_o(direct_err_valid_o),
+      .direct_err_ready_i(direct_err_ready_i),
+      .direct_err_report_o(direct_err_report_o)
+  );
+
+endmodule
