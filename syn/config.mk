@@ -33,8 +33,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The crossbar's arbiters have about 1.5 ports per cell, so their die is sized by the pin slots on its edge.
-ifneq ($(filter scn_xbar_arbiter_pnr scn_xbar_return_pnr,$(DESIGN_NAME)),)
+# These units have more ports than a die at the usual utilization has pin slots on its edge.
+ifneq ($(filter scn_xbar_arbiter_pnr scn_xbar_return_pnr scn_ni_out_notifier,$(DESIGN_NAME)),)
 export CORE_UTILIZATION ?= 5
 endif
 export CORE_UTILIZATION ?= 35
