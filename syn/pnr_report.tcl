@@ -3,11 +3,7 @@ set report [open $::env(REPORTS_DIR)/6_pnr_summary.rpt w]
 
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set text [with_output_to_variable line { report_worst_slack -$delay -corner $corner -digits 1 }]
-    if {![regexp {worst slack \S+ (-?[0-9.]+)} $text -> slack]} {
-      error "no worst $check slack at corner $corner: $text"
-    }
-    puts $report "slack $corner $check $slack"
+    puts $report "slack $corner $check [format %.1f [worst_slack -corner $corner -$delay]]"
   }
 }
 
