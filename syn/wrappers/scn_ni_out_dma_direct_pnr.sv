@@ -1,0 +1,91 @@
+// Direct DRAM-to-scratchpad path of the network output with the tags it has in the tile, a layout top.
+module scn_ni_out_dma_direct_pnr
+  import scn_pkg::*;
+#(
+    localparam int unsigned BurstRows = 16,
+    localparam int unsigned DmaBit = ReqTagW - 2,
+    localparam int unsigned DirectBit = ReqTagW - 3
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic        [                         TileW-1:0] tile_id_i,
+    input  logic                                             start_i,
+    input  logic        [                       DmaTagW-1:0] start_tag_i,
+    input  logic        [             PaddrW-RowOffsetW-1:0] start_row_i,
+    input  logic        [               $clog2(BurstRows):0] start_rows_i,
+    input  logic        [                    RowOffsetW-1:0] start_first_lane_i,
+    input  logic        [                    RowOffsetW-1:0] start_last_lane_i,
+    input  logic        [                        PaddrW-1:0] start_delta_i,
+    input  logic        [                       DomainW-1:0] start_owner_i,
+    input  logic        [                        PaddrW-1:0] start_ack_i,
+    input  logic                                             r_valid_i,
+    input  logic        [                       DmaTagW-1:0] r_tag_i,
+    input  logic                                             r_error_i,
+    output logic                                             read_o,
+    output logic        [$clog2(NumDmaBursts*BurstRows)-1:0] read_row_o,
+    input  logic                                             read_grant_i,
+    input  logic        [                          RowW-1:0] read_data_i,
+    input  logic                                             read_poison_i,
+    output logic                                             free_o,
+    output logic        [                       DmaTagW-1:0] free_tag_o,
+    output logic                                             lookup_o,
+    output logic        [                        PaddrW-1:0] lookup_addr_o,
+    input  logic                                             lookup_grant_i,
+    input  region_hit_t                                      lookup_result_i,
+    output logic                                             bank_valid_o,
+    input  logic                                             bank_ready_i,
+    output logic        [                         BankW-1:0] bank_o,
+    output bank_req_t                                        bank_req_o,
+    input  logic                                             rsp_valid_i,
+    input  logic        [                       DmaTagW-1:0] rsp_tag_i,
+    input  bank_resp_e                                       rsp_resp_i,
+    output logic                                             err_valid_o,
+    input  logic                                             err_ready_i,
+    output err_report_t                                      err_report_o
+);
+
+
+  scn_ni_out_dma_direct #(
+      .BurstRows(BurstRows),
+      .WriteTag((ReqTagW'(1) << DmaBit) | (ReqTagW'(1) << DirectBit)),
+      .AddTag(ReqTagW'(1) << DmaBit)
+  ) u_direct (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tile_id_i(tile_id_i),
+      .start_i(start_i),
+      .start_tag_i(start_tag_i),
+      .start_row_i(start_row_i),
+      .start_rows_i(start_rows_i),
+      .start_first_lane_i(start_first_lane_i),
+      .start_last_lane_i(start_last_lane_i),
+      .start_delta_i(start_delta_i),
+      .start_owner_i(start_owner_i),
+      .start_ack_i(start_ack_i),
+      .r_valid_i(r_valid_i),
+      .r_tag_i(r_tag_i),
+      .r_error_i(r_error_i),
+      .read_o(read_o),
+      .read_row_o(read_row_o),
+      .read_grant_i(read_grant_i),
+      .read_data_i(read_data_i),
+      .read_poison_i(read_poison_i),
+      .free_o(free_o),
+      .free_tag_o(free_tag_o),
+      .lookup_o(lookup_o),
+      .lookup_addr_o(lookup_addr_o),
+      .lookup_grant_i(lookup_grant_i),
+      .lookup_result_i(lookup_result_i),
+      .bank_valid_o(bank_valid_o),
+      .bank_ready_i(bank_ready_i),
+      .bank_o(bank_o),
+      .bank_req_o(bank_req_o),
+      .rsp_valid_i(rsp_valid_i),
+      .rsp_tag_i(rsp_tag_i),
+      .rsp_resp_i(rsp_resp_i),
+      .err_valid_o(err_valid_o),
+      .err_ready_i(err_ready_i),
+      .err_report_o(err_report_o)
+  );
+
+endmodule
