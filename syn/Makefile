@@ -44,14 +44,14 @@ synth-spm:
 # Unit by unit at 128 KiB, each in a flow folder of its own named UNIT-BUILD. The top is the flat-port
 # wrapper scn_UNIT_pnr in wrappers/ where the unit has interfaces or parameters that differ from the tile's,
 # and scn_UNIT itself otherwise. Units that are the same in both builds run once, in the cache build.
-# The crossbar, the network output, the network input and the event unit are past the 40,000-cell limit,
-# so they are laid out as their submodules. Smallest first; a failed unit does not stop the others.
+# The crossbar, the network output, the network input, the event unit and the miss unit are past the
+# 40,000-cell limit, so they are laid out as their submodules. Smallest first; a failed unit does not stop the others.
 # PNR_STEP=synth stops every unit after synthesis, for its size.
 PNR_UNITS ?= xbar_queue-cache xbar_arbiter-spm xbar_arbiter-cache xbar_return-cache reconfig-cache \
 	ni_out_packetizer-cache ni_out_notifier-cache ni_out_core-cache ni_out_source-cache \
-	ni_out_dma_write-cache ni_out_dma_direct-cache ni_out_dma_read-cache ni_out_table-spm ni_out_table-cache csr-spm csr-cache \
+	ni_out_dma_write-cache ni_out_dma_direct-cache ni_out_table-spm ni_out_table-cache csr-spm csr-cache \
 	counter_slots-cache queue_follow-cache ni_in_follow-cache ni_in_request-cache ni_in_reply-cache noc_if-cache \
-	art-cache core_port-spm core_port-cache bank-spm bank-cache miss-cache
+	art-cache core_port-spm core_port-cache bank-spm bank-cache miss_maint-cache miss_axi-cache miss_slice-cache
 PNR_STEP ?= finish
 
 pnr:
