@@ -45,7 +45,8 @@ synth-spm:
 # wrapper scn_UNIT_pnr in wrappers/ where the unit has interfaces or parameters that differ from the tile's,
 # and scn_UNIT itself otherwise. Units that are the same in both builds run once, in the cache build.
 # The crossbar, the network output, the network input, the event unit and the miss unit are past the
-# 40,000-cell limit, so they are laid out as their submodules. Smallest first; a failed unit does not stop the others.
+# 40,000-cell limit, so they are laid out as their submodules. Smallest first; a failed unit does not stop
+# the others.
 # PNR_STEP=synth stops every unit after synthesis, for its size.
 PNR_UNITS ?= xbar_queue-cache xbar_arbiter-spm xbar_arbiter-cache xbar_return-cache reconfig-cache \
 	ni_out_packetizer-cache ni_out_notifier-cache ni_out_core-cache ni_out_source-cache \
