@@ -34,12 +34,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # These units have more ports than a die at the usual utilization has pin slots on its edge.
-PIN_BOUND_UNITS = scn_xbar_arbiter_pnr scn_xbar_return_pnr scn_ni_out_notifier scn_ni_in_follow scn_miss_axi_pnr \
-                  scn_miss_maint
-ifneq ($(filter $(PIN_BOUND_UNITS),$(DESIGN_NAME)),)
-export CORE_UTILIZATION ?= 5
-endif
-export CORE_UTILIZATION ?= 35
+UTILIZATION_scn_xbar_arbiter_pnr = 5
+UTILIZATION_scn_xbar_return_pnr = 5
+UTILIZATION_scn_ni_out_notifier = 5
+UTILIZATION_scn_ni_in_follow = 5
+UTILIZATION_scn_miss_axi_pnr = 5
+UTILIZATION_scn_miss_maint = 5
+UTILIZATION_scn_miss_slice_pnr = 15
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
 
 # REPORTS
