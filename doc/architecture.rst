@@ -675,16 +675,103 @@ read-modify-write to the captured command 7; transfer start, header, two source 
 link 12; network 4; input buffer, decode, region check, two bank writes and the ACK built 7; ACK onto the link
 2; network 4; decode and counter add landed 8. That is 44, and only the sum is the budget.
 
-Layout runs unit by unit at 128 KiB from one config and SDC, because a whole tile at that size is still far
-past what one run takes: a bank slice (tag pipe and data bank), the crossbar, the region table, the network
-output, the network input with ``scn_noc_if``, the event unit, the miss unit, the core port, and the
-registers with the reconfiguration unit. Both builds are synthesized at full size and timed whole
-(``make synth``, which prints the cells and the worst slack of each unit of each build), with every
-unit kept as a block of its own so that ABC maps one unit at a time. Flattened, the tile reaches ABC as a
-single network of about 475,000 gates, and that run had not finished after half an hour. Two timing
-exceptions apply, each with its reason beside it in the constraints: a false path from ``tile_id_i``,
-a strap held constant while the tile runs, and, before placement only, from ``rst_ni``, whose fan-out is
-not buffered until placement.
+
+Synthesis and layout
+====================
+
+Both builds are synthesized at full size and timed whole (``make synth``, which prints the cells and the
+worst slack of each unit of each build), with every unit kept as a block of its own so that ABC maps one
+unit at a time. Flattened, the tile reaches ABC as a single network of about 475,000 gates, and that run had
+not finished after half an hour.
+
+``make pnr`` lays the units out one at a time at 128 KiB through the OpenROAD flow on ASAP7, all from
+``syn/config.mk`` and ``syn/constraint.sdc``, because a whole tile at that size is far past what one run
+takes. A unit with interfaces, unpacked array ports or parameters other than the tile's runs behind a top in
+``syn/wrappers`` that brings them out as flat ports, and any other unit runs as its own module. RAM wrappers
+are laid out with their macros. Each unit has a flow folder of its own under ``build/syn``, named after the
+unit and the build, and ``syn/pnr_summary.py`` prints one line per unit from the flow's reports. A unit
+that does not depend on the build runs once, in the cache build.
+
+A unit past 40,000 cells is laid out as its submodules, or at a smaller parameter where it has one. The
+cells below are counted after the flow's synthesis at 128 KiB (``make pnr PNR_STEP=synth``), in the cache
+build and then the spm build where they differ. The crossbar's figure is for ``scn_xbar_pnr``, the whole
+unit behind flat ports. The core port has 44,476 cells with its 16 reorder slots, in a synthesis made before
+the clock period reached ABC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 16 54
+
+   * - Unit
+     - Builds
+     - Cells, whole
+     - Laid out as (cells)
+   * - region table
+     - both
+     - 35,758
+     - whole, with its two 64x64 register files
+   * - registers
+     - cache, spm
+     - 22,813; 22,762
+     - whole
+   * - reconfiguration
+     - cache
+     - 4,919
+     - whole
+   * - core port
+     - cache, spm
+     - 28,524; 28,105
+     - whole, with 8 reorder slots instead of 16
+   * - crossbar
+     - cache, spm
+     - about 123,000 (cache)
+     - the core requester's queue, which has replay (3,265), one bank arbiter (1,221 for four requesters, 706
+       for three) and the core requester's return arbiter (2,529)
+   * - bank slice, tag pipe and data bank
+     - cache, spm
+     - 39,079; 35,670
+     - whole, one bank with its 13 macros
+   * - event unit
+     - both
+     - 41,175
+     - counter slots (27,569) and queue follow-on buffer (10,973)
+   * - network link
+     - both
+     - 27,762
+     - whole
+   * - network input
+     - both
+     - 50,663
+     - request class (35,207), reply class (10,051) and queue follow-on engine (1,992)
+   * - network output
+     - cache, spm
+     - 117,485 (cache)
+     - transfer table (22,741; 22,969 in the spm build), source buffer with four 64x64 register files
+       (12,114), packetizer (8,554), notifier (2,757), core remote ops (4,587), and in the cache build the DRAM
+       writes (9,495) and the direct DRAM path (35,032)
+   * - miss unit
+     - cache
+     - 144,282
+     - one bank slice (13,059), AXI master (2,200) and maintenance walker (484)
+
+The split leaves the parents' own logic out of the layout: the crossbar's push decode and the queues of the
+other requesters (the same module without replay), the network output's lookup, flit and bank arbitration
+and the read-burst logic of its DRAM path, the network input's lookup arbitration, two-entry bank port,
+reply-output selection and error arbiter, the event unit's two eight-way arbiters and its transfer-slot
+count, and the miss unit's request and answer arbiters and its other seven slices (the same module with
+another bank number). The DRAM read path of the
+network output is 62,907 cells with its direct path and packetizer, and it has no size parameter, so only
+those two submodules are laid out.
+
+Every data port has a maximum delay of 30% of the cycle and a minimum of 20 ps, in and out. They count from
+the clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid out alone has
+a clock tree of its own, and its neighbours in the tile launch and capture at about the same insertion
+delay. Counted from ``clk_i``, every input that reaches a flop would need the whole tree delay in hold
+buffers, which overran the resizer's buffer limit on the crossbar queue. Two timing exceptions apply, each
+with its reason beside it in the constraints: a false path from ``tile_id_i``, a strap held constant while
+the tile runs, and, in ``make synth`` before placement only, from ``rst_ni``, whose fan-out is not buffered
+until placement. The crossbar's arbiters and the network output's notifier have more ports than a die at
+35% utilization has pin slots, so they are placed at 5%.
 
 
 Protocol models
