@@ -44,5 +44,10 @@ UTILIZATION_scn_miss_slice_pnr = 15
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
 
+# TIMING REPAIR
+# Hold is repaired to 10 ps above zero, because the extracted parasitics after routing took the crossbar
+# queue 1.2 ps below zero at the fast corner where the estimate before routing had been met.
+export HOLD_SLACK_MARGIN ?= 10
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SCN_ROOT)/syn/pnr_report.tcl
