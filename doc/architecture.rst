@@ -724,7 +724,7 @@ the clock period reached ABC.
      - whole, with 8 reorder slots instead of 16
    * - crossbar
      - cache, spm
-     - about 123,000 (cache)
+     - 122,565 (cache)
      - the core requester's queue, which has replay (3,265), one bank arbiter (1,221 for four requesters, 706
        for three) and the core requester's return arbiter (2,529)
    * - bank slice, tag pipe and data bank
