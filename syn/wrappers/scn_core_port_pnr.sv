@@ -47,34 +47,34 @@ module scn_core_port_pnr
     output logic                s_axi_rvalid,
     input  logic                s_axi_rready,
 
-    // LOOKUP
+    // REGION LOOKUP
     output logic [PaddrW-1:0] lookup_addr_o,
     input region_hit_t lookup_result_i,
 
-    // BANK REQ
+    // BANK REQUESTS
     output logic bank_req_valid_o,
     output logic [BankW-1:0] bank_req_bank_o,
     output bank_req_t bank_req_req_o,
     input logic bank_req_ready_i,
 
-    // BANK RSP
+    // BANK RESPONSES
     input logic bank_rsp_valid_i,
     input bank_rsp_t bank_rsp_rsp_i,
     output logic bank_rsp_ready_o,
 
-    // REMOTE
+    // REMOTE OPS
     output logic remote_req_valid_o,
     output remote_req_t remote_req_o,
     input logic remote_req_ready_i,
     input logic remote_rsp_valid_i,
     input remote_rsp_t remote_rsp_i,
 
-    // MISS RSP
+    // MISS ANSWERS
     input logic miss_rsp_valid_i,
     input remote_rsp_t miss_rsp_rsp_i,
     output logic miss_rsp_ready_o,
 
-    // ERR
+    // ERROR REPORTS
     output logic                           err_valid_o,
     output err_report_t                    err_report_o,
     input  logic        [IncarnationW-1:0] incarnation_i,

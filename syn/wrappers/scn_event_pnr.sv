@@ -5,7 +5,7 @@ module scn_event_pnr
     input logic clk_i,
     input logic rst_ni,
 
-    // PIPES
+    // TAG PIPES
     input logic [NumBanks-1:0] pipes_slot_claim_i,
     output logic [NumBanks-1:0] pipes_slot_grant_o,
     output logic [NumBanks-1:0][CounterSlotW-1:0] pipes_slot_granted_o,
@@ -26,7 +26,7 @@ module scn_event_pnr
     input logic [NumBanks-1:0][BankSetW-1:0] pipes_follow_query_set_i,
     output logic [NumBanks-1:0] pipes_follow_pending_o,
 
-    // BANKS
+    // DATA BANKS
     input logic [NumBanks-1:0] banks_add_d1_i,
     input logic [NumBanks-1:0][CounterSlotW-1:0] banks_add_d1_slot_i,
     input logic [NumBanks-1:0] banks_add_d2_i,
@@ -37,7 +37,7 @@ module scn_event_pnr
     input logic [NumBanks-1:0] banks_command_poison_i,
     input command_t [NumBanks-1:0] banks_command_i,
 
-    // NI
+    // NETWORK OUTPUT
     output logic ni_command_valid_o,
     output command_t ni_command_o,
     input logic ni_xfer_available_i,
@@ -49,7 +49,7 @@ module scn_event_pnr
     input logic ni_notify_done_i,
     input logic [CounterSlotW-1:0] ni_notify_done_slot_i,
 
-    // FOLLOW
+    // QUEUE FOLLOW-ON
     input logic follow_reserve_i,
     input logic [BankW-1:0] follow_reserve_bank_i,
     output logic follow_reserve_ready_o,
@@ -60,7 +60,7 @@ module scn_event_pnr
     input logic [WayW-1:0] follow_engine_way_i,
     input logic [SetW-1:0] follow_engine_set_i,
 
-    // ERR
+    // ERROR REPORTS
     output logic err_valid_o,
     output err_report_t err_report_o
 );

@@ -30,7 +30,7 @@ module scn_miss_axi_pnr
     output logic [   MshrW-1:0] miss_b_id_o,
     output logic                miss_b_error_o,
 
-    // DMA
+    // DRAM BURSTS
     input  logic                dma_ar_valid_i,
     output logic                dma_ar_ready_o,
     input  logic [  PaddrW-1:0] dma_ar_addr_i,

@@ -6,7 +6,7 @@ module scn_miss_pnr
     input logic             rst_ni,
     input logic [TileW-1:0] tile_id_i,
 
-    // PIPES
+    // TAG PIPES
     output mshr_view_t [NumBanks-1:0][MshrsPerBank-1:0] pipes_view_o,
     output logic [NumBanks-1:0] pipes_wb_free_o,
     output logic [NumBanks-1:0][TagW-1:0] pipes_wb_tag_o,
@@ -16,24 +16,24 @@ module scn_miss_pnr
     input logic [NumBanks-1:0] pipes_claim_i,
     input miss_claim_t [NumBanks-1:0] pipes_claim_info_i,
 
-    // BANK REQ
+    // BANK REQUESTS
     output logic bank_req_valid_o,
     output logic [BankW-1:0] bank_req_bank_o,
     output bank_req_t bank_req_req_o,
     input logic bank_req_ready_i,
 
-    // BANK RSP
+    // BANK RESPONSES
     input logic bank_rsp_valid_i,
     input bank_rsp_t bank_rsp_rsp_i,
     output logic bank_rsp_ready_o,
 
-    // WALK REQ
+    // WALK REQUESTS
     input logic walk_req_valid_i,
     input logic [BankW-1:0] walk_req_bank_i,
     input bank_req_t walk_req_req_i,
     output logic walk_req_ready_o,
 
-    // WALK RSP
+    // WALK RESPONSES
     output logic                   walk_rsp_valid_o,
     output bank_rsp_t              walk_rsp_rsp_o,
     input  logic                   walk_rsp_ready_i,
@@ -51,12 +51,12 @@ module scn_miss_pnr
     output logic                   maint_done_o,
     output logic                   maint_refused_o,
 
-    // CORE RSP
+    // CORE ANSWERS
     output logic core_rsp_valid_o,
     output remote_rsp_t core_rsp_rsp_o,
     input logic core_rsp_ready_i,
 
-    // DMA
+    // DRAM BURSTS
     input logic dma_ar_valid_i,
     output logic dma_ar_ready_o,
     input logic [PaddrW-1:0] dma_ar_addr_i,
@@ -81,11 +81,11 @@ module scn_miss_pnr
     output logic [DmaTagW-1:0] dma_b_tag_o,
     output logic dma_b_error_o,
 
-    // READ ERR
+    // READ ERRORS
     output logic read_err_valid_o,
     output err_report_t read_err_report_o,
 
-    // WRITE ERR
+    // WRITE ERRORS
     output logic                       write_err_valid_o,
     output err_report_t                write_err_report_o,
     output logic        [  MemIdW-1:0] m_axi_awid,

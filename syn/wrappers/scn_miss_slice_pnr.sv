@@ -5,7 +5,7 @@ module scn_miss_slice_pnr
     input logic clk_i,
     input logic rst_ni,
 
-    // PIPE
+    // TAG PIPE
     output mshr_view_t  [MshrsPerBank-1:0]                            pipe_view_o,
     output logic                                                      pipe_wb_free_o,
     output logic        [        TagW-1:0]                            pipe_wb_tag_o,

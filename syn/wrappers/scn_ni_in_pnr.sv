@@ -7,33 +7,33 @@ module scn_ni_in_pnr
     input logic [TileW-1:0] tile_id_i,
     input csr_config_t config_i,
 
-    // REQUEST IN
+    // REQUEST FLITS IN
     input  logic  request_in_valid_i,
     input  flit_t request_in_flit_i,
     output logic  request_in_ready_o,
 
-    // REPLY IN
+    // REPLY FLITS IN
     input  logic  reply_in_valid_i,
     input  flit_t reply_in_flit_i,
     output logic  reply_in_ready_o,
 
-    // REPLY OUT
+    // REPLY FLITS OUT
     output logic  reply_out_valid_o,
     output flit_t reply_out_flit_o,
     input  logic  reply_out_ready_i,
 
-    // BANK REQ
+    // BANK REQUESTS
     output logic bank_req_valid_o,
     output logic [BankW-1:0] bank_req_bank_o,
     output bank_req_t bank_req_req_o,
     input logic bank_req_ready_i,
 
-    // BANK RSP
+    // BANK RESPONSES
     input logic bank_rsp_valid_i,
     input bank_rsp_t bank_rsp_rsp_i,
     output logic bank_rsp_ready_o,
 
-    // ART LOOKUP
+    // REGION LOOKUP
     output logic [PaddrW-1:0] art_lookup_addr_o,
     input region_hit_t art_lookup_result_i,
 
@@ -43,7 +43,7 @@ module scn_ni_in_pnr
     output logic [CoreTagW-1:0] core_reply_tag_o,
     output logic [RowW-1:0] core_reply_data_o,
 
-    // FOLLOW
+    // QUEUE FOLLOW-ON
     output logic follow_reserve_o,
     output logic [BankW-1:0] follow_reserve_bank_o,
     input logic follow_reserve_ready_i,
@@ -54,7 +54,7 @@ module scn_ni_in_pnr
     output logic [WayW-1:0] follow_engine_way_o,
     output logic [SetW-1:0] follow_engine_set_o,
 
-    // ERR
+    // ERROR REPORTS
     output logic                           err_valid_o,
     output err_report_t                    err_report_o,
     output logic                           inc_read_o,

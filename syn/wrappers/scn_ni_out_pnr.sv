@@ -9,7 +9,7 @@ module scn_ni_out_pnr
     input logic        [TileW-1:0] tile_id_i,
     input csr_config_t             config_i,
 
-    // COMMAND
+    // COMMANDS
     input logic command_command_valid_i,
     input command_t command_command_i,
     output logic command_xfer_available_o,
@@ -21,7 +21,7 @@ module scn_ni_out_pnr
     output logic command_notify_done_o,
     output logic [CounterSlotW-1:0] command_notify_done_slot_o,
 
-    // REMOTE
+    // REMOTE OPS
     input logic remote_req_valid_i,
     input remote_req_t remote_req_i,
     output logic remote_req_ready_o,
@@ -34,17 +34,17 @@ module scn_ni_out_pnr
     input logic [CoreTagW-1:0] core_reply_tag_i,
     input logic [RowW-1:0] core_reply_data_i,
 
-    // LOOKUP
+    // REGION LOOKUP
     output logic [PaddrW-1:0] lookup_addr_o,
     input region_hit_t lookup_result_i,
 
-    // BANK REQ
+    // BANK REQUESTS
     output logic bank_req_valid_o,
     output logic [BankW-1:0] bank_req_bank_o,
     output bank_req_t bank_req_req_o,
     input logic bank_req_ready_i,
 
-    // BANK RSP
+    // BANK RESPONSES
     input  logic                         bank_rsp_valid_i,
     input  bank_rsp_t                    bank_rsp_rsp_i,
     output logic                         bank_rsp_ready_o,
@@ -52,12 +52,12 @@ module scn_ni_out_pnr
     output logic                         inc_read_o,
     input  logic      [IncarnationW-1:0] inc_read_data_i,
 
-    // REQUEST OUT
+    // REQUEST FLITS OUT
     output logic  request_out_valid_o,
     output flit_t request_out_flit_o,
     input  logic  request_out_ready_i,
 
-    // DMA
+    // DRAM BURSTS
     output logic dma_ar_valid_o,
     input logic dma_ar_ready_i,
     output logic [PaddrW-1:0] dma_ar_addr_o,
@@ -82,7 +82,7 @@ module scn_ni_out_pnr
     input logic [DmaTagW-1:0] dma_b_tag_i,
     input logic dma_b_error_i,
 
-    // ERR
+    // ERROR REPORTS
     output logic err_valid_o,
     output err_report_t err_report_o
 );

@@ -21,22 +21,22 @@ module scn_noc_if_pnr
     input  logic [     FlitW-1:0] noc_in_data,
     output logic [NumClasses-1:0] noc_in_credit,
 
-    // REQUEST OUT
+    // REQUEST FLITS OUT
     input  logic  request_out_valid_i,
     input  flit_t request_out_flit_i,
     output logic  request_out_ready_o,
 
-    // REPLY OUT
+    // REPLY FLITS OUT
     input  logic  reply_out_valid_i,
     input  flit_t reply_out_flit_i,
     output logic  reply_out_ready_o,
 
-    // REQUEST IN
+    // REQUEST FLITS IN
     output logic  request_in_valid_o,
     output flit_t request_in_flit_o,
     input  logic  request_in_ready_i,
 
-    // REPLY IN
+    // REPLY FLITS IN
     output logic  reply_in_valid_o,
     output flit_t reply_in_flit_o,
     input  logic  reply_in_ready_i

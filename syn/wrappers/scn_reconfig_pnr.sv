@@ -14,7 +14,7 @@ module scn_reconfig_pnr
     output logic                  done_o,
     output logic                  refused_o,
 
-    // CSR CONFIG
+    // REGISTERS
     input logic csr_config_shadow_write_i,
     input logic [RegionIdxW-1:0] csr_config_shadow_index_i,
     input region_t csr_config_shadow_entry_i,
@@ -24,7 +24,7 @@ module scn_reconfig_pnr
     output region_t csr_config_read_shadow_o,
     output region_t csr_config_read_active_o,
 
-    // ART CONFIG
+    // REGION TABLE
     output logic art_config_shadow_write_o,
     output logic [RegionIdxW-1:0] art_config_shadow_index_o,
     output region_t art_config_shadow_entry_o,
@@ -34,13 +34,13 @@ module scn_reconfig_pnr
     input region_t art_config_read_shadow_i,
     input region_t art_config_read_active_i,
 
-    // BANK REQ
+    // BANK REQUESTS
     output logic bank_req_valid_o,
     output logic [BankW-1:0] bank_req_bank_o,
     output bank_req_t bank_req_req_o,
     input logic bank_req_ready_i,
 
-    // BANK RSP
+    // BANK RESPONSES
     input  logic                 bank_rsp_valid_i,
     input  bank_rsp_t            bank_rsp_rsp_i,
     output logic                 bank_rsp_ready_o,
