@@ -770,8 +770,10 @@ delay. Counted from ``clk_i``, every input that reaches a flop would need the wh
 buffers, which overran the resizer's buffer limit on the crossbar queue. Two timing exceptions apply, each
 with its reason beside it in the constraints: a false path from ``tile_id_i``, a strap held constant while
 the tile runs, and, in ``make synth`` before placement only, from ``rst_ni``, whose fan-out is not buffered
-until placement. The crossbar's arbiters and the network output's notifier have more ports than a die at
-35% utilization has pin slots, so they are placed at 5%.
+until placement. Most units are placed at 35% utilization. The crossbar's arbiters, the
+network output's notifier, the network input's follow-on engine and the miss unit's AXI master and
+maintenance walker have more ports than such a die has pin slots on its edge, so they are placed at 5%, and
+the miss slice at 15%.
 
 
 Protocol models
