@@ -770,10 +770,13 @@ delay. Counted from ``clk_i``, every input that reaches a flop would need the wh
 buffers, which overran the resizer's buffer limit on the crossbar queue. Two timing exceptions apply, each
 with its reason beside it in the constraints: a false path from ``tile_id_i``, a strap held constant while
 the tile runs, and, in ``make synth`` before placement only, from ``rst_ni``, whose fan-out is not buffered
-until placement. Most units are placed at 35% utilization. The crossbar's arbiters, the
-network output's notifier, the network input's follow-on engine and the miss unit's AXI master and
-maintenance walker have more ports than such a die has pin slots on its edge, so they are placed at 5%, and
-the miss slice at 15%.
+until placement.
+
+Most units are placed at 35% utilization. The crossbar's arbiters, the network output's notifier, the network
+input's follow-on engine and the miss unit's AXI master and maintenance walker have more ports than such a
+die has pin slots on its edge, so they are placed at 5%, and the miss slice at 15%. Hold is repaired to a
+margin of 10 ps, because the crossbar queue, repaired to zero, ended 1.2 ps short at the fast corner once the
+routed parasitics were extracted.
 
 
 Protocol models
