@@ -695,8 +695,9 @@ that does not depend on the build runs once, in the cache build.
 A unit past 40,000 cells is laid out as its submodules, or at a smaller parameter where it has one. The
 cells below are counted after the flow's synthesis at 128 KiB (``make pnr PNR_STEP=synth``), in the cache
 build and then the spm build where they differ. The crossbar's figure is for ``scn_xbar_pnr``, the whole
-unit behind flat ports. The core port has 44,476 cells with its 16 reorder slots, in a synthesis made before
-the clock period reached ABC.
+unit behind flat ports. Some figures were taken before the constraints passed the clock period to ABC and
+some after, so a new run can give slightly different counts. The core port has 44,476 cells with its 16
+reorder slots, in a synthesis made before that change.
 
 .. list-table::
    :header-rows: 1
