@@ -11,7 +11,7 @@ export SCN_SETS ?= 128
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(shell sed -e 's://.*::' -e '/^\s*$$/d' -e 's:^:$(SCN_ROOT)/rtl/:' $(SCN_ROOT)/rtl/$(SCN_BUILD).f) \
                        $(wildcard $(SCN_ROOT)/syn/wrappers/*.sv)
-export VERILOG_DEFINES = -D SCN_SETS=$(SCN_SETS)
+export VERILOG_DEFINES = -D SCN_SETS=$(SCN_SETS) -D SCN_PNR_SPM=$(if $(filter spm,$(SCN_BUILD)),1,0)
 export SDC_FILE = $(SCN_ROOT)/syn/constraint.sdc
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
@@ -33,5 +33,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 35
+# These units have more ports than a die at the usual utilization has pin slots on its edge.
+UTILIZATION_scn_xbar_arbiter_pnr = 5
+UTILIZATION_scn_xbar_return_pnr = 5
+UTILIZATION_scn_ni_out_notifier = 5
+UTILIZATION_scn_ni_in_follow = 5
+UTILIZATION_scn_miss_axi_pnr = 5
+UTILIZATION_scn_miss_maint = 5
+UTILIZATION_scn_miss_slice_pnr = 15
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps above zero, because the extracted parasitics after routing took the crossbar
+# queue 1.2 ps below zero at the fast corner where the estimate before routing had been met.
+export HOLD_SLACK_MARGIN ?= 10
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(SCN_ROOT)/syn/pnr_report.tcl
