@@ -23,7 +23,12 @@ FULL = $(call FLOW,$(VARIANT)) DESIGN_NAME=$(TOP_$(1)) SCN_BUILD=$(1) SCN_SETS=$
 REPORTS = $(WORK)/$(VARIANT)/reports/asap7/$(TOP_$(1))/$(VARIANT)/synth_stat.txt
 TIMING = $(WORK)/$(VARIANT)/logs/asap7/$(TOP_$(1))/$(VARIANT)/1_3_synth_timing.log
 
+# The flow makes 1_2_yosys.v and 1_2_yosys.sdc by one rule that is not grouped, so a single make that
+# needs both runs Yosys twice. The netlist is made by a make of its own first, which writes both.
+NETLIST = $(WORK)/$(VARIANT)/results/asap7/$(TOP_$(1))/$(VARIANT)/1_2_yosys.v
+
 define SYNTH_RUN
+	$(call FULL,$(1)) $(call NETLIST,$(1))
 	$(call FULL,$(1)) synth
 	$(call FULL,$(1)) run RUN_SCRIPT=$(SCN_ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 endef
