@@ -24,10 +24,16 @@ lint-slang:
 	$(foreach build,$(BUILDS),slang -q --error-limit=50 $(call SOURCES,$(build)) --top $(TOP_$(build)) &&) true
 
 # SIMULATION
-# Every run of make test records coverage for make coverage, which costs about a tenth more time.
+# Every run of make test records coverage for make coverage, which costs about a tenth more time. The first
+# pass builds each distinct model once, the four-tile builds first, with the C++ jobs of all builds drawn
+# from one job server. The second pass runs the tests, handed out one at a time with the longest first.
+# A failed build is left to the second pass, which builds it again and fails its tests.
+TEST_ARGS = -q -n $(JOBS) --dist load --maxschedchunk 1 -m "not slow" -p no:cacheprovider
+
 test:
 	rm -rf $(BUILD_DIR)/coverage
-	SCN_COVERAGE=1 $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile --no-loadscope-reorder -m "not slow" --durations=15 dv
+	-SCN_COVERAGE=1 SCN_BUILD_ONLY=1 $(PYTHON) -m pytest $(TEST_ARGS) dv/unit dv/top dv/system
+	SCN_COVERAGE=1 $(PYTHON) -m pytest $(TEST_ARGS) --durations=15 dv
 
 # Spread by test rather than by file, so the seeds of one file run on several workers.
 test-slow:
