@@ -2,19 +2,28 @@
 """Draw and run planted faults: one-line RTL mutants applied to copies of the tree."""
 
 import argparse
+import os
 import random
 import re
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT))
+from dv.common import jobs  # noqa: E402
 TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 TIME_LIMIT = 900  # seconds of wall clock per mutant run
+# Cycle watchdogs sized to the tests, in place of the benches' own loose ones. The longest drain of the
+# unmutated miss unit tests takes 9,499 cycles.
+WATCHDOGS = {
+    "dv/unit/miss/": {"SCN_MISS_WATCHDOG": "30000"},
+}
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 HEADER = (
     "# Deliberate test bugs: each row is a one-line fault applied to a copy of the tree, never to the product.\n"
@@ -113,6 +122,12 @@ def draw(unit, files, count, test, seed):
 
 
 def run_one(row):
+    start = time.monotonic()
+    row, verdict = apply_and_test(row)
+    return row, verdict, time.monotonic() - start
+
+
+def apply_and_test(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -136,10 +151,16 @@ def run_one(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, SCN_RUNTIME_CACHE=str(ROOT / "build" / "dv" / "runtime"))
+    env.pop("SCN_COVERAGE", None)
+    for prefix, settings in WATCHDOGS.items():
+        if row["test"].startswith(prefix):
+            env.update(settings)
     try:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", "-p", "no:xdist", row["test"]],
             cwd=copy,
+            env=env,
             capture_output=True,
             text=True,
             timeout=TIME_LIMIT,
@@ -161,17 +182,27 @@ def run_one(row):
     return row, verdict
 
 
-def run(ci, jobs):
+def run(ci, parallel, ids):
     rows = read_table()
     if ci:
         enabled = set((ROOT / "dv" / "mutants_ci.txt").read_text().split())
         rows = [row for row in rows if row["unit"] in enabled]
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
     if not rows:
         print("no mutants to run")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+    # Whole test files run longest, so they start first. The builds of all rows draw their C++ jobs from
+    # one job server, so a row that simulates leaves its cores to the others.
+    order = sorted(rows, key=lambda row: "::" in row["test"])
+    server = jobs.start(int(os.environ.get("SCN_BUILD_JOBS", os.cpu_count() or 2)))
+    try:
+        with ThreadPoolExecutor(max_workers=parallel) as pool:
+            finished = {row["id"]: (row, verdict, seconds) for row, verdict, seconds in pool.map(run_one, order)}
+    finally:
+        jobs.stop(server)
+    results = [finished[row["id"]] for row in rows]
     waived = {}
     waiver_file = ROOT / "dv" / "mutants_waived.txt"
     if waiver_file.exists():
@@ -183,12 +214,12 @@ def run(ci, jobs):
         print("more than two waived mutants")
         return 1
     failed = 0
-    for row, verdict in results:
+    for row, verdict, seconds in results:
         if verdict == "survived" and row["id"] in waived:
             verdict = f"survived, waived: {waived[row['id']]}"
-        print(f"{row['id']}\t{row['unit']}\t{verdict}\t{row['file']}:{row['line']}")
+        print(f"{row['id']}\t{row['unit']}\t{verdict}\t{row['file']}:{row['line']}\t{seconds:.0f} s")
         failed += verdict not in ("killed",) and not verdict.startswith("survived, waived")
-    killed = sum(verdict == "killed" for _, verdict in results)
+    killed = sum(verdict == "killed" for _, verdict, _ in results)
     print(f"mutants: {killed} killed of {len(results)}")
     return 1 if failed else 0
 
@@ -204,12 +235,13 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=2026)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ci", action="store_true")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="rows run side by side")
+    run_parser.add_argument("ids", nargs="*", help="rows to run, all when none is given")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.files, args.count, args.test, args.seed)
         return 0
-    return run(args.ci, args.jobs)
+    return run(args.ci, args.jobs, args.ids)
 
 
 if __name__ == "__main__":

@@ -28,7 +28,8 @@ STORE_TAGS = 16
 WRITE_BIT = 0x80
 DMA_ID = 0x10  # memory port ID bit of NI-out's DRAM bursts
 OKAY = 0
-WATCHDOG = 150000
+# drain bound in cycles, tightened by the planted-fault runs
+WATCHDOG = int(os.environ.get("SCN_MISS_WATCHDOG", "150000"))
 ST_DIRTY = 2
 WORD_BYTES = 8
 
