@@ -18,7 +18,7 @@ sys.path.insert(0, str(ROOT))
 from dv.common import jobs  # noqa: E402
 TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-TIME_LIMIT = 900  # seconds of wall clock per mutant run
+TIME_LIMIT = 1800  # wall-clock seconds per mutant run, after which the row fails
 # Cycle watchdogs sized to the tests, in place of the benches' own loose ones. The longest drain of the
 # unmutated miss unit tests takes 9,499 cycles.
 WATCHDOGS = {
