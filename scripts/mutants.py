@@ -5,6 +5,7 @@ import argparse
 import os
 import random
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -220,7 +221,8 @@ def run(ci, parallel, ids):
         print(f"{row['id']}\t{row['unit']}\t{verdict}\t{row['file']}:{row['line']}\t{seconds:.0f} s")
         failed += verdict not in ("killed",) and not verdict.startswith("survived, waived")
     killed = sum(verdict == "killed" for _, verdict, _ in results)
-    print(f"mutants: {killed} killed of {len(results)}")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {killed} killed of {len(results)}, {usage.ru_utime + usage.ru_stime:.0f} s of CPU")
     return 1 if failed else 0
 
 
