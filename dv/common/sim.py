@@ -16,7 +16,7 @@ from cocotb_tools.runner import Verilator, get_results
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 BUILD = ROOT / "build" / "dv"
-# Run-time library objects, compiled once per set of compiler options; the mutant copies share the tree's
+# Verilator run-time library objects, compiled once per compile command and shared with the mutant copies
 RUNTIME = Path(os.environ.get("SCN_RUNTIME_CACHE", BUILD / "runtime"))
 TIMES = BUILD / "times.tsv"
 
