@@ -423,13 +423,26 @@ module scn_ni_out_dma_direct
   end
 
   // ADDS
-  // The lowest complete burst queues for its add, which reports its errors first.
+  // The lowest complete burst queues for its add, which reports its errors first. The burst at the head
+  // is copied into registers before its add starts, because a 16-way select of its fields behind the tag
+  // queue was too slow to drive the bank port and the error report in the same cycle.
   logic                    done_push;
   logic      [DmaTagW-1:0] done_push_tag;
   logic                    done_valid;
   logic                    done_pop;
-  logic      [DmaTagW-1:0] tag;
+  logic      [DmaTagW-1:0] done_tag;
   logic      [ BytesW-1:0] bytes;
+  logic                    add_done;
+  logic                    burst_valid_q;
+  logic      [DmaTagW-1:0] burst_tag_q;
+  logic      [ PaddrW-1:0] burst_ack_q;
+  logic      [DomainW-1:0] burst_owner_q;
+  logic      [ BytesW-1:0] burst_bytes_q;
+  logic                    burst_mem_error_q;
+  logic                    burst_refused_q;
+  logic                    burst_failure_q;
+  logic      [ PaddrW-1:0] burst_memory_addr_q;
+  logic      [ PaddrW-1:0] burst_refused_addr_q;
   logic                    add_valid;
   logic                    add_ready;
   logic      [  BankW-1:0] add_bank;
@@ -463,11 +476,36 @@ module scn_ni_out_dma_direct
       .tag_i  (done_push_tag),
       .pop_i  (done_pop),
       .valid_o(done_valid),
-      .tag_o  (tag)
+      .tag_o  (done_tag)
   );
 
-  assign bytes = {rows_q[tag], LaneW'(0)} - BytesW'(first_lane_q[tag]) - BytesW'(RowBytes - 1)
-      + BytesW'(last_lane_q[tag]);
+  assign bytes = {rows_q[done_tag], LaneW'(0)} - BytesW'(first_lane_q[done_tag]) - BytesW'(RowBytes - 1)
+      + BytesW'(last_lane_q[done_tag]);
+  assign done_pop = done_valid && (!burst_valid_q || add_done);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      burst_valid_q <= 1'b0;
+    end else if (done_pop) begin
+      burst_valid_q <= 1'b1;
+    end else if (add_done) begin
+      burst_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_pop) begin
+      burst_tag_q          <= done_tag;
+      burst_ack_q          <= ack_q[done_tag];
+      burst_owner_q        <= owner_q[done_tag];
+      burst_bytes_q        <= bytes;
+      burst_mem_error_q    <= mem_error_q[done_tag];
+      burst_refused_q      <= refused_q[done_tag];
+      burst_failure_q      <= mem_error_q[done_tag] || refused_q[done_tag] || failed_q[done_tag];
+      burst_memory_addr_q  <= {row_q[done_tag], LaneW'(0)};
+      burst_refused_addr_q <= {row_q[done_tag], first_lane_q[done_tag]} + delta_q[done_tag];
+    end
+  end
 
   logic [PaddrW-1:0] add_lookup_addr;
 
@@ -478,16 +516,16 @@ module scn_ni_out_dma_direct
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tile_id_i      (tile_id_i),
-      .valid_i        (done_valid),
-      .done_o         (done_pop),
-      .ack_i          (ack_q[tag]),
-      .owner_i        (owner_q[tag]),
-      .bytes_i        (bytes),
-      .failure_i      (mem_error_q[tag] || refused_q[tag] || failed_q[tag]),
-      .memory_error_i (mem_error_q[tag]),
-      .memory_addr_i  ({row_q[tag], LaneW'(0)}),
-      .refused_i      (refused_q[tag]),
-      .refused_addr_i ({row_q[tag], first_lane_q[tag]} + delta_q[tag]),
+      .valid_i        (burst_valid_q),
+      .done_o         (add_done),
+      .ack_i          (burst_ack_q),
+      .owner_i        (burst_owner_q),
+      .bytes_i        (burst_bytes_q),
+      .failure_i      (burst_failure_q),
+      .memory_error_i (burst_mem_error_q),
+      .memory_addr_i  (burst_memory_addr_q),
+      .refused_i      (burst_refused_q),
+      .refused_addr_i (burst_refused_addr_q),
       .lookup_o       (add_lookup),
       .lookup_addr_o  (add_lookup_addr),
       .lookup_grant_i (lookup_grant_i),
@@ -506,9 +544,9 @@ module scn_ni_out_dma_direct
   assign lookup_addr_o = add_lookup ? add_lookup_addr
       : ((check_state_q == CheckLast) ? check_last_q : check_first_q);
 
-  assign free_o = done_pop;
-  assign free_tag_o = tag;
-  assign freed = done_pop ? (NumDmaBursts'(1) << tag) : '0;
+  assign free_o = add_done;
+  assign free_tag_o = burst_tag_q;
+  assign freed = add_done ? (NumDmaBursts'(1) << burst_tag_q) : '0;
 
   // BANK PORT
   // Adds go first; an offer waiting for ready keeps the port.
