@@ -22,19 +22,19 @@ Results of ``make model`` on the project's build host (eight threads, shared wit
    * - scn_msg
      - 13,055,820
      - 53,447,036
-     - 547 s (see below)
+     - 187 s
      - no error
    * - scn_pipe
      - 925,922
      - 2,966,384
-     - 18 to 25 s
+     - 85 s
      - no error
 
-The scn_pipe time range is what we saw on repeated runs while the host was loaded by other jobs. The
-scn_msg row is from the verifier that ``make model`` builds, run by hand with four threads on the same host
-at a load of about 40, where it took 547 s and 337 s of CPU time. ``make model`` under that load stopped it
-at its limit after 6.2 million states, so the last ``make model`` run failed. Before the remote core
-dequeue was added, the model had 14,577,489 states and took 95 to 159 s in ``make model``.
+Both times are from one ``make model`` run of this version's models at a host load of about 19, within
+the limit of 300 s for each model. On a less loaded host scn_pipe took 18 to 25 s. In an earlier run at a
+load of about 40, scn_msg took 547 s by hand, and ``make model`` stopped it at its limit after 6.2 million
+states. Before the remote core dequeue was added, the model had 14,577,489 states and took 95 to 159 s in
+``make model``.
 
 Message classes
 ---------------
