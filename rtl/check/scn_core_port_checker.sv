@@ -52,6 +52,10 @@ module scn_core_port_checker
     input logic miss_valid,
     input logic miss_ready,
 
+    // Unlanded accesses
+    input logic beat_watch,
+    input logic fault,
+
     // Cover points only
     input logic              issue,
     input logic              beat_bad_q,
@@ -238,6 +242,13 @@ module scn_core_port_checker
   a_miss_answer_wait :
   assert property (@(posedge clk_i) disable iff (!live)
       (miss_valid && !miss_ready) [* MissWaitBound] |=> miss_ready);
+
+  // UNLANDED ACCESSES
+  // A scratchpad access that issues without a fault or a failed exclusive goes to its bank, where it
+  // is counted until answered.
+  a_watched_access_to_bank :
+  assert property (@(posedge clk_i) disable iff (!live)
+      issue && beat_watch && !fault && !exclusive |-> local_op);
 
   // COVER POINTS
   // Burst types, length classes and sizes at the address handshake

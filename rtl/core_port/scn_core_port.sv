@@ -76,8 +76,8 @@ module scn_core_port
   localparam int unsigned OrderPtrW = $clog2(OrderDepth);
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
   localparam int unsigned WriteBit = ReqTagW - 1;
-  localparam int unsigned EpochBit = IndexW;  // region table epoch of a scratchpad write
-  localparam int unsigned WatchBit = IndexW + 1;  // the write counts until its bank answers
+  localparam int unsigned EpochBit = IndexW;  // region table epoch of a scratchpad access
+  localparam int unsigned WatchBit = IndexW + 1;  // the access counts until its bank answers
   localparam int unsigned UnlandedW = 7;  // ops in flight through every bank queue and pipeline
   localparam int unsigned GuardLsb = WriteBit - GuardW;
 
@@ -478,13 +478,13 @@ module scn_core_port
 
   assign bank_req.bank = op_bank;
 
-  // UNLANDED WRITES
-  // A write that matched a scratchpad entry counts from its lookup, while it waits in the lookup
-  // stage for its data, and then in flight until its bank answers.
+  // UNLANDED ACCESSES
+  // A load or store that matched a scratchpad entry counts from its lookup, while it waits in the
+  // lookup stage, and then in flight until its bank answers.
   logic       beat_watch;
   logic [1:0] sent_unlanded;
 
-  assign beat_watch = beat_valid_q && beat_write_q && beat_region_q.hit
+  assign beat_watch = beat_valid_q && beat_region_q.hit
       && (beat_region_q.region.kind == KindScratchpad);
 
   scn_epoch_count #(
@@ -494,7 +494,7 @@ module scn_core_port
       .rst_ni        (rst_ni),
       .add_i         (bank_req.valid && bank_req.ready && beat_watch),
       .add_epoch_i   (beat_epoch_q),
-      .remove_i      (bank_rsp.valid && bank_rsp.rsp.rtag[WriteBit] && bank_rsp.rsp.rtag[WatchBit]),
+      .remove_i      (bank_rsp.valid && bank_rsp.rsp.rtag[WatchBit]),
       .remove_epoch_i(bank_rsp.rsp.rtag[EpochBit]),
       .unlanded_o    (sent_unlanded)
   );

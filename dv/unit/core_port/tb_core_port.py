@@ -492,6 +492,11 @@ class RawAxi:
         raise AssertionError(f"bursts not answered: {len(self.r)} R beats, {len(self.b)} B")
 
 
+def epoch_flags(dut):
+    value = int(dut.lookup_unlanded.value)
+    return value & 1, value >> 1
+
+
 def beat_data(rng, lanes):
     data = bytearray(32)
     strb = 0
@@ -1153,10 +1158,6 @@ async def unlanded_stores_by_epoch(dut):
     rng = random.Random(SEED + 31)
     raw = RawAxi(dut, rng)
 
-    def unlanded():
-        value = int(dut.lookup_unlanded.value)
-        return value & 1, value >> 1
-
     # Address only: the beat is looked up in epoch 0 and waits for its data
     raw.aw.append((1, SPM + 0x40, 0, 5, INCR, user(DOMAIN), 0))
     await env.cycles(8)
@@ -1164,30 +1165,30 @@ async def unlanded_stores_by_epoch(dut):
     dut.lookup_epoch.value = 1
     for _ in range(40):
         await env.cycles(1)
-        assert unlanded() == (1, 0), f"flags {unlanded()} while the store waits for its data"
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the store waits for its data"
 
     # Its data arrives while the banks are held: still epoch 0 until the bank answers
     env.ready_prob = 0.0
     data, strb = beat_data(rng, range(32))
     raw.w.append((data, strb, 1))
     await env.cycles(20)
-    assert unlanded() == (1, 0), f"flags {unlanded()} while the store waits for its bank"
+    assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the store waits for its bank"
 
     # A second store waits behind it for the lookup stage, and is looked up in epoch 1 once the first
     # issues
     raw.write(2, SPM + 0x80, 0, 5, INCR, [beat_data(rng, range(32))])
     await env.cycles(20)
-    assert unlanded() == (1, 0), f"flags {unlanded()} with the second store not yet looked up"
+    assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} with the second store not yet looked up"
     env.ready_prob = 1.0
     seen_new = False
     for _ in range(200):
         await env.cycles(1)
-        seen_new |= unlanded()[1] == 1
+        seen_new |= epoch_flags(dut)[1] == 1
         if len(raw.b) >= 2:
             break
     assert seen_new, "the store looked up after the change never showed in epoch 1"
     await env.cycles(4)
-    assert unlanded() == (0, 0), f"flags {unlanded()} after both stores answered"
+    assert epoch_flags(dut) == (0, 0), f"flags {epoch_flags(dut)} after both stores answered"
     assert all(resp == OKAY for _, resp in raw.b)
     assert len(env.ops) == 2
 
@@ -1196,4 +1197,53 @@ async def unlanded_stores_by_epoch(dut):
     raw.write(3, 0x0010_0040, 0, 5, INCR, [beat_data(rng, range(32))])
     await raw.wait_idle(0, 3)
     await env.cycles(4)
-    assert unlanded() == (0, 0)
+    assert epoch_flags(dut) == (0, 0)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def unlanded_loads_by_epoch(dut):
+    """A scratchpad load looked up before an epoch change stays unlanded in its epoch while it waits for a bank
+    queue and then for its bank answer; a load looked up after the change counts in the new epoch."""
+    env = Env(dut, delay=(40, 40))
+    await env.start()
+    rng = random.Random(SEED + 32)
+    raw = RawAxi(dut, rng)
+
+    # Banks held: the load is looked up in epoch 0 and waits in the lookup stage
+    env.ready_prob = 0.0
+    raw.read(1, SPM + 0x40, 0, 5, INCR)
+    await env.cycles(8)
+    assert raw.ar_fired and not env.ops, "load issued while the banks were held"
+    dut.lookup_epoch.value = 1
+    for _ in range(30):
+        await env.cycles(1)
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the load waits for its bank queue"
+
+    # Taken by its bank queue, answered only after the fixed delay
+    env.ready_prob = 1.0
+    for _ in range(30):
+        await env.cycles(1)
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the load waits for its bank answer"
+    assert len(env.ops) == 1 and not raw.r, "load answered before its delay"
+
+    # A second load is looked up in epoch 1 and the first lands in the meantime
+    raw.read(2, SPM + 0x80, 0, 5, INCR)
+    seen_new = False
+    for _ in range(200):
+        await env.cycles(1)
+        seen_new |= epoch_flags(dut)[1] == 1
+        if len(raw.r) >= 2:
+            break
+    assert seen_new, "the load looked up after the change never showed in epoch 1"
+    await env.cycles(4)
+    assert epoch_flags(dut) == (0, 0), f"flags {epoch_flags(dut)} after both loads answered"
+    assert [resp for _, resp, _, _ in raw.r] == [OKAY, OKAY]
+    ref = Reference(env)
+    assert raw.r[0][3] == ref.read(SPM + 0x40, 32) and raw.r[1][3] == ref.read(SPM + 0x80, 32)
+
+    # A load from a cacheable region is left to the walk's allocation block
+    dut.lookup_epoch.value = 0
+    raw.read(3, 0x0010_0040, 0, 5, INCR)
+    await raw.wait_idle(3, 0)
+    await env.cycles(4)
+    assert epoch_flags(dut) == (0, 0)
