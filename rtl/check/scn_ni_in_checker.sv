@@ -35,7 +35,7 @@ module scn_ni_in_checker
     input flit_t reply_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // UNLANDED WRITES
+    // UNLANDED ACCESSES
     input logic       job_done,
     input logic [1:0] job_done_index,
     input logic       job_issue,
@@ -220,7 +220,7 @@ module scn_ni_in_checker
   c_sent_rdata_failure :
   cover property (sent_head && (sent_header.opcode == OpRdata) && sent_header.flags.failure);
 
-  // UNLANDED WRITES
+  // UNLANDED ACCESSES
   // A packet stays unlanded while its op count is above zero, so no answer may take the count
   // below zero or reach an entry that is free, and no issue may wrap it.
   a_job_answer_counted :

@@ -18,7 +18,7 @@ module scn_ni_in_request
     input logic lookup_grant_i,
     input region_hit_t lookup_result_i,
     input logic lookup_epoch_i,
-    output logic [1:0] unlanded_o,  // writes looked up and not answered, per epoch
+    output logic [1:0] unlanded_o,  // accesses looked up and not answered, per epoch
 
     // Bank ops
     output logic                  op_valid_o,
@@ -425,17 +425,18 @@ module scn_ni_in_request
       .head_epoch_o  (job_head_epoch),
       .pop_i         (job_pop),
       .push_epoch_i  (c_epoch_q),
-      .push_watch_i  (!c_read && c_land),
+      .push_watch_i  (c_land),
       .unlanded_o    (job_unlanded)
   );
 
-  // UNLANDED WRITES
-  // A WRITE head that will land counts from its lookup, while it waits for a job entry.
-  logic c_head_write;
+  // UNLANDED ACCESSES
+  // A WRITE or READ head that will reach its bank counts from its lookup, while it waits for a job
+  // entry or a read slot.
+  logic c_head_land;
 
-  assign c_head_write  = c_valid_q && c_start_q && !c_drop && !c_read && c_land;
-  assign unlanded_o[0] = job_unlanded[0] || (c_head_write && !c_epoch_q);
-  assign unlanded_o[1] = job_unlanded[1] || (c_head_write && c_epoch_q);
+  assign c_head_land   = c_valid_q && c_start_q && !c_drop && c_land;
+  assign unlanded_o[0] = job_unlanded[0] || (c_head_land && !c_epoch_q);
+  assign unlanded_o[1] = job_unlanded[1] || (c_head_land && c_epoch_q);
 
   noc_header_t                    job_header    [NumJobs];
   logic                           job_land      [NumJobs];

@@ -15,7 +15,7 @@ module scn_ni_in_tracker
     output logic              full_o,
     output logic [IndexW-1:0] push_index_o,
     input  logic              push_epoch_i,   // region table epoch of the packet's lookup
-    input  logic              push_watch_i,   // the packet will write under its lookup
+    input  logic              push_watch_i,   // the packet will reach its bank under its lookup
 
     // Ops issued and closed
     input logic              issue_i,

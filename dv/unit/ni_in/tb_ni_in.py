@@ -1099,6 +1099,32 @@ def bits_bank(addr):
     return (addr >> 6) & 7
 
 
+def epoch_flags(dut):
+    value = int(dut.lookup_unlanded.value)
+    return value & 1, value >> 1
+
+
+async def drain_by_epoch(bench, model, old_open):
+    """Steps until the bench is idle and every reply has left, with epoch 0 shown while old_open() holds;
+    returns whether epoch 1 was ever shown."""
+    seen_new = False
+    expected_out = sum(len(flits) for flits in model.replies)
+    quiet = 0
+    cycles = 0
+    while quiet < 40:
+        await bench.step()
+        cycles += 1
+        assert cycles < 4000, "watchdog"
+        old, new = epoch_flags(bench.dut)
+        seen_new |= bool(new)
+        if old_open():
+            assert old == 1, f"epoch 0 shown landed at cycle {bench.cycle} with its rows open"
+        done = not bench.busy() and len(bench.out_flits) >= expected_out
+        quiet = quiet + 1 if done else 0
+    assert epoch_flags(bench.dut) == (0, 0), f"flags {epoch_flags(bench.dut)} after every op answered"
+    return seen_new
+
+
 @cocotb.test()
 async def unlanded_writes_by_epoch(dut):
     """A WRITE and an RDATA looked up in one epoch stay unlanded across an epoch change until every
@@ -1113,10 +1139,6 @@ async def unlanded_writes_by_epoch(dut):
     late_ack = traffic.ack(counter(2), 64)
     model = model_for(memory, [write], [rdata, late_ack])
 
-    def unlanded():
-        value = int(dut.lookup_unlanded.value)
-        return value & 1, value >> 1
-
     def data_ops_open():
         return any(entry[4][0] in ("request", "reply") for fifo in bench.bank_fifos for entry in fifo)
 
@@ -1130,25 +1152,52 @@ async def unlanded_writes_by_epoch(dut):
     bench.epoch = 1
     for _ in range(40):
         await bench.step()
-        assert unlanded() == (1, 0), f"flags {unlanded()} while the data flits are held"
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the data flits are held"
 
     # The flits arrive; epoch 0 holds until the last of its rows is answered
     bench.request_queue.extend(write.flits[1:])
     bench.reply_queue.extend(rdata.flits[1:] + late_ack.flits)
-    seen_new = False
-    expected_out = sum(len(flits) for flits in model.replies)
-    quiet = 0
-    cycles = 0
-    while quiet < 40:
-        await bench.step()
-        cycles += 1
-        assert cycles < 4000, "watchdog"
-        old, new = unlanded()
-        seen_new |= bool(new)
-        if bench.request_queue or bench.reply_queue or data_ops_open():
-            assert old == 1, f"epoch 0 shown landed at cycle {bench.cycle} with its rows open"
-        done = not bench.busy() and len(bench.out_flits) >= expected_out
-        quiet = quiet + 1 if done else 0
-    assert unlanded() == (0, 0), f"flags {unlanded()} after every op answered"
+    seen_new = await drain_by_epoch(
+        bench, model, lambda: bench.request_queue or bench.reply_queue or data_ops_open())
     assert seen_new, "the ACK looked up after the change never showed in epoch 1"
+    bench.check(model)
+
+
+@cocotb.test()
+async def unlanded_reads_by_epoch(dut):
+    """A READ looked up in one epoch stays unlanded across an epoch change while its rows wait for the
+    banks and then for their answers; a READ looked up after the change counts in the new epoch."""
+    bench = Bench(dut, 32)
+    bench.gap_rate = 0.0
+    bench.latency = (50, 50)
+    memory = initial_memory(bench.rng)
+    await bench.start(memory.copy())
+    traffic = Traffic(bench.rng)
+    first = traffic.read(SPM_A + 0x40, 128, window(OTHER, 0x100))
+    second = traffic.read(SPM_B + 0x20, 64, window(OTHER, 0x200))
+    model = model_for(memory, [first, second], [])
+
+    # Banks held: the READ is looked up in epoch 0, then the epoch changes
+    bench.bank_ready_rate = 0.0
+    bench.request_queue.extend(first.flits)
+    for _ in range(6):
+        await bench.step()
+    assert not bench.request_queue and bench.request_flit is None, "READ not taken"
+    assert not bench.seen_request_ops, "READ row issued while the banks were held"
+    bench.epoch = 1
+    for _ in range(30):
+        await bench.step()
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the READ waits for its banks"
+
+    # Rows taken, answered only after the fixed latency
+    bench.bank_ready_rate = 1.0
+    for _ in range(30):
+        await bench.step()
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the READ rows wait for their answers"
+    assert bench.seen_request_ops and not any(bench.request_done), "READ rows answered before their latency"
+
+    # The second READ is looked up in epoch 1 while the first is still open
+    bench.request_queue.extend(second.flits)
+    seen_new = await drain_by_epoch(bench, model, lambda: bench.request_done and not all(bench.request_done[:4]))
+    assert seen_new, "the READ looked up after the change never showed in epoch 1"
     bench.check(model)
