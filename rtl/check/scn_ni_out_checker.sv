@@ -1,7 +1,9 @@
 // Assertions on NI-out: handshakes, packet framing, slot and drain accounting, core op guards.
 module scn_ni_out_checker
   import scn_pkg::*;
-(
+#(
+    parameter int unsigned SourceCountW = 6  // width of the source unit's row counts
+) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    out_valid,
@@ -44,7 +46,11 @@ module scn_ni_out_checker
     input logic [AxiStrbW-1:0] w_strb,
     input logic                w_last,
     input logic                b_valid,
-    input logic [ DmaTagW-1:0] b_tag
+    input logic [ DmaTagW-1:0] b_tag,
+
+    // UNLANDED SOURCE ROWS
+    input logic [SourceCountW-1:0] source_open[2],
+    input logic [SourceCountW-1:0] source_used
 );
 
   localparam int unsigned CountW = $clog2(NumXferSlots + 1);
@@ -298,6 +304,14 @@ module scn_ni_out_checker
   no_aw_inside_burst :
   assert property (@(posedge clk_i) disable iff (!checks_on) aw_valid |-> !w_open_q);
 
+  // UNLANDED SOURCE ROWS
+  // A row read counts in its epoch from its issue to its answer, so the two counts never exceed the
+  // row buffer entries held.
+  a_source_open_within_buffer :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    (SourceCountW + 1)'(source_open[0]) + (SourceCountW + 1)'(source_open[1])
+        <= (SourceCountW + 1)'(source_used));
+
   // COVER POINTS
   // Requests sent, by opcode and core flag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -364,5 +378,7 @@ bind scn_ni_out scn_ni_out_checker u_ni_out_checker (
     .w_strb        (dma.w_strb),
     .w_last        (dma.w_last),
     .b_valid       (dma.b_valid),
-    .b_tag         (dma.b_tag)
+    .b_tag         (dma.b_tag),
+    .source_open   (u_source.u_unlanded.count_q),
+    .source_used   (u_source.used_q)
 );

@@ -60,6 +60,8 @@ module scn_ni_out
   logic                            packet_local;
   logic        [       PaddrW-1:0] packet_source;
   logic        [         WayW-1:0] packet_way;
+  logic                            packet_epoch;
+  logic        [              1:0] table_unlanded;
   logic                            table_err_valid;
   logic                            table_err_ready;
   err_report_t                     table_err_report;
@@ -95,6 +97,8 @@ module scn_ni_out
       .sched_addr_o       (sched_addr),
       .sched_grant_i      (lookup_grant[1]),
       .lookup_result_i    (lookup.result),
+      .lookup_epoch_i     (lookup.epoch),
+      .unlanded_o         (table_unlanded),
       .inc_read_o         (inc_read_o),
       .inc_read_tile_o    (inc_read_tile_o),
       .inc_read_data_i    (inc_read_data_i),
@@ -104,6 +108,7 @@ module scn_ni_out
       .packet_local_o     (packet_local),
       .packet_source_o    (packet_source),
       .packet_way_o       (packet_way),
+      .packet_epoch_o     (packet_epoch),
       .err_valid_o        (table_err_valid),
       .err_ready_i        (table_err_ready),
       .err_report_o       (table_err_report)
@@ -125,6 +130,7 @@ module scn_ni_out
   logic        [      RowW-1:0] row_data;
   logic                         row_pop;
   logic                         row_poison_in;
+  logic        [           1:0] source_unlanded;
 
   assign row_poison_in = (bank_rsp.rsp.resp != BrspOkay);
   assign source_row_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && !bank_rsp.rsp.rtag[DmaBit];
@@ -140,6 +146,7 @@ module scn_ni_out
       .packet_local_i    (packet_local),
       .packet_source_i   (packet_source),
       .packet_way_i      (packet_way),
+      .packet_epoch_i    (packet_epoch),
       .bank_valid_o      (source_bank_valid),
       .bank_ready_i      (source_bank_ready),
       .bank_o            (source_bank),
@@ -148,6 +155,7 @@ module scn_ni_out
       .row_index_i       (bank_rsp.rsp.rtag[BufferW-1:0]),
       .row_poison_i      (row_poison_in),
       .row_data_i        (bank_rsp.rsp.data),
+      .unlanded_o        (source_unlanded),
       .head_valid_o      (head_valid),
       .head_header_o     (head_header),
       .head_local_o      (head_local),
@@ -190,6 +198,7 @@ module scn_ni_out
   logic                    notify_err_valid;
   logic                    notify_err_ready;
   err_report_t             notify_err_report;
+  logic        [      1:0] notify_unlanded;
 
   scn_ni_out_notifier u_notifier (
       .clk_i             (clk_i),
@@ -205,6 +214,8 @@ module scn_ni_out
       .lookup_addr_o     (notify_addr),
       .lookup_grant_i    (lookup_grant[2]),
       .lookup_result_i   (lookup.result),
+      .lookup_epoch_i    (lookup.epoch),
+      .unlanded_o        (notify_unlanded),
       .bank_valid_o      (notify_bank_valid),
       .bank_ready_i      (notify_bank_ready),
       .bank_o            (notify_bank),
@@ -351,7 +362,7 @@ module scn_ni_out
     assign unused_dma = ^{job_valid, job, flit_ready[3], dram_flit_valid, dma_release_ready, read_err_ready,
         write_err_ready, add_bank_ready, direct_bank_ready, direct_rsp_valid, direct_err_ready, dma.ar_ready,
         dma.r_valid, dma.r_data, dma.r_tag, dma.r_error, dma.aw_ready, dma.w_ready, dma.b_valid, dma.b_tag,
-        dma.b_error, lookup.epoch};
+        dma.b_error};
   end else begin : g_dma
     scn_ni_out_dma_read #(
         .WriteTag((ReqTagW'(1) << DmaBit) | (ReqTagW'(1) << DirectBit)),
@@ -557,7 +568,8 @@ module scn_ni_out
       .unlanded_o    (adds_unlanded)
   );
 
-  assign lookup.unlanded = direct_unlanded | add_unlanded | adds_unlanded;
+  assign lookup.unlanded = table_unlanded | source_unlanded | notify_unlanded | direct_unlanded | add_unlanded
+      | adds_unlanded;
 
   // REQUEST OUTPUT
   // Rotating priority between packets; a packet keeps the output from its head to its tail.

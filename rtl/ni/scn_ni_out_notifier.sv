@@ -19,6 +19,8 @@ module scn_ni_out_notifier
     output logic        [PaddrW-1:0] lookup_addr_o,
     input  logic                     lookup_grant_i,
     input  region_hit_t              lookup_result_i,
+    input  logic                     lookup_epoch_i,
+    output logic        [       1:0] unlanded_o,       // counter line rows not yet answered
 
     // BANK READS
     output logic                  bank_valid_o,
@@ -60,6 +62,7 @@ module scn_ni_out_notifier
   logic          [CounterSlotW-1:0] slot_q;
   logic          [      PaddrW-1:0] line_q;
   logic          [        WayW-1:0] way_q;
+  logic                             epoch_q;
   logic          [     DomainW-1:0] owner_q;
   logic                             read_row_q;
   logic          [             1:0] rows_back_q;
@@ -116,6 +119,13 @@ module scn_ni_out_notifier
 
   assign bank_o = line_q[BankLsb+:BankW];
   assign bank_valid_o = (state_q == NotifyRead);
+
+  // UNLANDED READS
+  logic line_reading;
+
+  assign line_reading = state_q inside {NotifyRead, NotifyWait};
+  assign unlanded_o[0] = line_reading && !epoch_q;
+  assign unlanded_o[1] = line_reading && epoch_q;
 
   // FLITS
   assign spread = (2 * RowW)'(word_q) << {target[RowOffsetW-1:0], 3'b000};
@@ -245,6 +255,7 @@ module scn_ni_out_notifier
     if ((state_q == NotifyLine) && lookup_grant_i) begin
       way_q   <= lookup_result_i.region.way;
       owner_q <= lookup_result_i.region.owner;
+      epoch_q <= lookup_epoch_i;
     end
     if ((state_q == NotifyIdle) && notify_valid_i) begin
       rows_bad_q <= 1'b0;

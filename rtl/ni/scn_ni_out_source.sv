@@ -15,6 +15,7 @@ module scn_ni_out_source
     input  logic                     packet_local_i,
     input  logic        [PaddrW-1:0] packet_source_i,
     input  logic        [  WayW-1:0] packet_way_i,
+    input  logic                     packet_epoch_i,   // region table epoch of the way's lookup
 
     // BANK READS
     output logic                               bank_valid_o,
@@ -25,6 +26,9 @@ module scn_ni_out_source
     input  logic      [$clog2(BufferRows)-1:0] row_index_i,
     input  logic                               row_poison_i,
     input  logic      [              RowW-1:0] row_data_i,
+
+    // Local packets and rows not yet answered, per epoch
+    output logic [1:0] unlanded_o,
 
     // PACKETS TO THE SENDER
     output logic                         head_valid_o,
@@ -53,10 +57,12 @@ module scn_ni_out_source
 
   // PACKET QUEUE
   // The sender works on the head entry while the reader runs up to Packets-1 entries ahead of it.
-  noc_header_t                    header_q    [Packets];
-  logic                           local_q     [Packets];
-  logic        [      PaddrW-1:0] source_q    [Packets];
-  logic        [        WayW-1:0] way_q       [Packets];
+  noc_header_t                    header_q       [Packets];
+  logic                           local_q        [Packets];
+  logic        [      PaddrW-1:0] source_q       [Packets];
+  logic        [        WayW-1:0] way_q          [Packets];
+  logic        [     Packets-1:0] epoch_q;
+  logic        [     Packets-1:0] unread_local_q;
   logic        [     PacketW-1:0] head_q;
   logic        [     PacketW-1:0] tail_q;
   logic        [     PacketW-1:0] reader_q;
@@ -96,6 +102,7 @@ module scn_ni_out_source
       local_q[tail_q]  <= packet_local_i;
       source_q[tail_q] <= packet_source_i;
       way_q[tail_q]    <= packet_way_i;
+      epoch_q[tail_q]  <= packet_epoch_i;
     end
   end
 
@@ -166,6 +173,46 @@ module scn_ni_out_source
       rows_left_q <= rows_left - 1'b1;
     end
   end
+
+  // UNLANDED READS
+  // A local packet counts in its epoch from the queue until its last row read is issued, and each
+  // row read from its issue until its bank answers.
+  logic [BufferRows-1:0] row_epoch_q;
+  logic [           1:0] rows_unlanded;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unread_local_q <= '0;
+    end else begin
+      if (reader_next) begin
+        unread_local_q[reader_q] <= 1'b0;
+      end
+      if (push) begin
+        unread_local_q[tail_q] <= packet_local_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      row_epoch_q[alloc_q] <= epoch_q[reader_q];
+    end
+  end
+
+  scn_epoch_count #(
+      .CountW(BufferCountW)
+  ) u_unlanded (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .add_i         (issue),
+      .add_epoch_i   (epoch_q[reader_q]),
+      .remove_i      (row_valid_i),
+      .remove_epoch_i(row_epoch_q[row_index_i]),
+      .unlanded_o    (rows_unlanded)
+  );
+
+  assign unlanded_o[0] = rows_unlanded[0] || |(unread_local_q & ~epoch_q);
+  assign unlanded_o[1] = rows_unlanded[1] || |(unread_local_q & epoch_q);
 
   // ROW BUFFER
   // A row is allocated at its read and freed when it moves on to the prefetch stage.

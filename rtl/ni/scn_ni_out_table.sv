@@ -24,6 +24,8 @@ module scn_ni_out_table
     output logic        [PaddrW-1:0] sched_addr_o,
     input  logic                     sched_grant_i,
     input  region_hit_t              lookup_result_i,
+    input  logic                     lookup_epoch_i,
+    output logic        [       1:0] unlanded_o,       // local sources looked up, not yet queued
 
     // INCARNATION TABLE
     output logic                    inc_read_o,
@@ -37,6 +39,7 @@ module scn_ni_out_table
     output logic                     packet_local_o,
     output logic        [PaddrW-1:0] packet_source_o,
     output logic        [  WayW-1:0] packet_way_o,
+    output logic                     packet_epoch_o,
 
     // DRAM READ JOBS AND THEIR RELEASES
     output logic                     job_valid_o,
@@ -215,6 +218,7 @@ module scn_ni_out_table
   logic   [SizeLog2W-1:0] source_size_q;
   logic   [SizeLog2W-1:0] dest_size_q;
   logic   [     WayW-1:0] source_way_q;
+  logic                   source_epoch_q;
   logic                   check_allowed;
   logic                   source_dram;
   logic                   dest_dram;
@@ -327,9 +331,10 @@ module scn_ni_out_table
       check_entry_q <= ram_entry;
     end
     if ((check_state_q == CheckSource) && check_grant_i) begin
-      source_ok_q   <= check_allowed;
-      source_size_q <= lookup_result_i.region.size_log2;
-      source_way_q  <= lookup_result_i.region.way;
+      source_ok_q    <= check_allowed;
+      source_size_q  <= lookup_result_i.region.size_log2;
+      source_way_q   <= lookup_result_i.region.way;
+      source_epoch_q <= lookup_epoch_i;
     end
     if ((check_state_q == CheckDest) && check_grant_i) begin
       dest_ok_q   <= check_allowed;
@@ -368,6 +373,7 @@ module scn_ni_out_table
   logic                            sched_remote_q;
   logic                            sched_stream_q;
   logic                            source_pass_q;
+  logic                            sched_epoch_q;
   logic         [       RoomW-1:0] room_q;
   logic         [        WayW-1:0] way_q;
   logic                            inc_own_q;
@@ -532,6 +538,7 @@ module scn_ni_out_table
       sched_stream_q <= source_stream;
       source_pass_q  <= 1'b1;
       way_q          <= source_way_q;
+      sched_epoch_q  <= source_epoch_q;
       if (!source_remote && region_last_block(
               check_entry_q.source[PaddrW-1:BlockLsb], source_size_q
           )) begin
@@ -566,6 +573,7 @@ module scn_ni_out_table
     if ((sched_state_q == SchedCheck) && inc_read_o) begin
       source_pass_q <= sched_remote_q || sched_allowed;
       way_q         <= lookup_result_i.region.way;
+      sched_epoch_q <= lookup_epoch_i;
       if (sched_remote_q || region_last_block(
               cur_source_q[PaddrW-1:BlockLsb], lookup_result_i.region.size_log2
           )) begin
@@ -622,6 +630,21 @@ module scn_ni_out_table
   assign packet_local_o = !sched_remote_q;
   assign packet_source_o = cur_source_q;
   assign packet_way_o = way_q;
+  assign packet_epoch_o = sched_epoch_q;
+
+  // UNLANDED SOURCES
+  // A local source counts in the epoch of its lookup until the source queue takes its packet. The
+  // check's source lookup counts too, as the first packet of a transfer alone in the table reads
+  // under it.
+  logic check_watch;
+  logic sched_watch;
+
+  assign check_watch = (check_state_q inside {CheckDest, CheckDecide}) && source_ok_q && !source_remote
+      && !source_stream;
+  assign sched_watch = (sched_state_q inside {SchedStamp, SchedEmit}) && source_pass_q && !sched_remote_q
+      && !sched_stream_q;
+  assign unlanded_o[0] = (check_watch && !source_epoch_q) || (sched_watch && !sched_epoch_q);
+  assign unlanded_o[1] = (check_watch && source_epoch_q) || (sched_watch && sched_epoch_q);
 
   // RELEASE AND REFUSAL
   // The scheduler's release wins the one release pulse of a cycle; a refusal waits for it.

@@ -667,6 +667,11 @@ class Bench:
                         f"transfer {ident} sent packets {first} and {second} while transfer {other} waited")
 
 
+def epoch_flags(dut):
+    value = int(dut.lookup_unlanded.value)
+    return value & 1, value >> 1
+
+
 async def start_bench(dut, seed, **kwargs):
     bench = Bench(dut, seed, **kwargs)
     await bench.start()
@@ -996,4 +1001,42 @@ async def test_source_region_end(dut):
     assert 0x1234 in targets and 0x1244 in targets, "packet not split at the region end"
     assert [cls for cls, _, _ in bench.errors_seen] == [ERR_COMMAND_REFUSED]
     assert bench.errors_seen[0][1] == own(0x10000)
+    bench.check_errors()
+
+
+@cocotb.test()
+async def test_source_unlanded_by_epoch(dut):
+    """A local source looked up before an epoch change stays unlanded in its epoch while its packets wait
+    for the banks and then for their row answers; a transfer looked up after the change counts in the new
+    epoch."""
+    bench = await start_bench(dut, 33, out_ready=1.0, bank_latency=(40, 40), bank_ready=0.0)
+
+    # Banks held: both packets of the transfer are looked up in epoch 0
+    bench.command(512, own(0x0100), remote(REMOTE, 0x2000), own(0x7F00))
+    for _ in range(40):
+        await bench.step()
+    assert not bench.commands and not bench.sent_packets, "transfer not held at the banks"
+    bench.epoch = 1
+    for _ in range(30):
+        await bench.step()
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the source waits for its banks"
+
+    # Rows taken, answered only after the fixed latency
+    bench.banks.ready = 1.0
+    for _ in range(30):
+        await bench.step()
+        assert epoch_flags(dut) == (1, 0), f"flags {epoch_flags(dut)} while the rows wait for their answers"
+    assert not bench.sent_packets, "rows answered before their latency"
+
+    # A second transfer is looked up in epoch 1
+    bench.command(64, own(0x9000), remote(REMOTE, 0x3000), own(0x7F00))
+    seen_new = False
+    while bench.busy() or bench.completions:
+        await bench.step()
+        seen_new |= epoch_flags(dut)[1] == 1
+    for _ in range(40):
+        await bench.step()
+    assert seen_new, "the transfer looked up after the change never showed in epoch 1"
+    assert epoch_flags(dut) == (0, 0), f"flags {epoch_flags(dut)} after every row answered"
+    assert len(bench.sent_packets) == 3
     bench.check_errors()
