@@ -1,12 +1,12 @@
-// Writes looked up in each region table epoch and not yet answered by their bank.
+// Accesses looked up in each region table epoch and not yet answered by their bank.
 module scn_epoch_count #(
     parameter int unsigned CountW = 7
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
-    input  logic       add_i,           // a write looked up, or sent with its epoch
+    input  logic       add_i,           // an access looked up, or sent with its epoch
     input  logic       add_epoch_i,
-    input  logic       remove_i,        // a write answered
+    input  logic       remove_i,        // an access answered
     input  logic       remove_epoch_i,
     output logic [1:0] unlanded_o
 );

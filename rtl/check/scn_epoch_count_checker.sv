@@ -1,4 +1,4 @@
-// Assertions on a count of unlanded writes: no answer without its write, and no wrap.
+// Assertions on a count of unlanded accesses: no answer without its access, and no wrap.
 module scn_epoch_count_checker #(
     parameter int unsigned CountW = 7
 ) (

@@ -103,9 +103,9 @@ module scn_reconfig_checker
   a_walk_ends_when_finished :
   assert property (walk_run && walk_finished |=> !walk_run);
 
-  // WRITE FENCE
-  // A walk fences once, with the removal of an unlock, and sends no line op while a write looked
-  // up before the fence is unanswered.
+  // ACCESS FENCE
+  // A walk fences once, with the removal of an unlock, and sends no line op while a read or write
+  // looked up before the fence is unanswered.
   logic fenced_q;
 
   always_ff @(posedge clk_i) begin
@@ -124,7 +124,7 @@ module scn_reconfig_checker
   assert property (fence |-> !fence_busy);
   a_no_op_before_fence :
   assert property (line_op |-> fenced_q);
-  a_no_op_over_pending_write :
+  a_no_op_over_pending_access :
   assert property (line_op |-> !fence_busy);
 
 endmodule
