@@ -559,22 +559,28 @@ locked are never victims, and the unlock that software runs next leaves the cach
 reached, DIRTY or not, as they are. A register commit in the same cycle as the walk's own commit is held for
 one cycle.
 
-Writers that look a region up and write later are fenced by an epoch bit in the region table, which every
-lookup takes. Each lookup port reports, per epoch, whether a write it looked up is still unanswered:
+Accesses that look a region up and reach the banks later are fenced by an epoch bit in the region table,
+which every lookup takes. Each lookup port reports, per epoch, whether a read or write it looked up is still
+unanswered:
 
-- the core port counts scratchpad stores from the lookup stage until the bank answers, with the epoch in a
-  spare bit of the return tag;
+- the core port counts scratchpad loads and stores from the lookup stage until the bank answers, with the
+  epoch in a spare bit of the return tag;
 - NI-in keeps the epoch with each job, landing and add entry, and with a head waiting in its C stage, and
   reports an entry until its ops are answered (a landing until its add is taken, the add until answered);
+  READ jobs are watched like WRITE jobs;
 - NI-out's direct path counts bursts per epoch from the first lookup until the burst queues for its add,
   and both add units report an add from its lookup until the crossbar takes it, then count it in flight
-  with the epoch in bit 0 of the return tag until it is answered.
+  with the epoch in bit 0 of the return tag until it is answered;
+- NI-out's transfer table flags a local source from its lookup until the source queue takes the packet,
+  the source queue keeps the epoch per packet until its last row read issues, and a count per epoch
+  follows the row reads, with the epoch kept per row buffer entry, until they are answered. The notifier
+  flags its counter line from the drain's lookup until both rows are back.
 
 The counts are instances of one small module (``scn_epoch_count``), whose bound checker asserts that no
 count underflows or wraps. The walk flips the epoch with the removal of an unlock, in the cycle its commit
 applies, or at the start of a lock, and waits until the earlier epoch is empty before its first line op.
 It flips only when the epoch it would reuse is empty, so after an abort in the wait the next walk first
-waits out the writes left behind. The table ORs three pairs of flags, so neither the table nor the walk
+waits out the accesses left behind. The table ORs three pairs of flags, so neither the table nor the walk
 searches anything. A lookup's registered result gains one bit, and no stage of the lookup or bank paths
 gains logic in series. The change has not been synthesized.
 

@@ -459,4 +459,20 @@ contain.
      - reconfiguration ``walk_waits_for_looked_up_writes``, ``abort_while_writes_pending``; NI-in
        ``unlanded_writes_by_epoch``; NI-out ``test_dram_direct_unlanded_by_epoch``; core port
        ``unlanded_stores_by_epoch``, all of which failed before the fix; region table ``fence_epochs``;
-       reconfiguration checker ``a_no_op_over_pending_write``; cache top tests not yet written
+       reconfiguration checker ``a_no_op_over_pending_access``; cache top tests not yet written
+   * - R53
+     - A core load from a scratchpad region of domain 3 waits in the core port's lookup stage behind a full
+       bank queue, an NI-in READ of the region waits for a read slot after its head, and an RDMA from the
+       region has its next packet scheduled while the row buffer is full. Software unlocks the region and
+       locks the same way and sets for domain 7, whose walk starts at once, because R52 waits for writes
+       only, and software then fills the lines. The load, the READ's rows and the packet's rows then read
+       the domain 7 lines and return them to domain 3 or send them to another tile.
+     - data leak
+     - Reads are counted like writes, per epoch from their lookup until their bank answers: core loads to a
+       scratchpad region in the core port's count, READ jobs in NI-in's job table, and in NI-out each
+       local source from its lookup through the source queue to its row answers and each drained counter
+       line until its rows are back. The reconfiguration section of the specification states the rule for
+       every access.
+     - core port ``unlanded_loads_by_epoch``; NI-in ``unlanded_reads_by_epoch``; NI-out
+       ``test_source_unlanded_by_epoch``, all of which failed before the fix; reconfiguration checker
+       ``a_no_op_over_pending_access``; cache top tests not yet written

@@ -1291,8 +1291,8 @@ Receiving errors
 ----------------
 
 A packet's header is checked at its head flit, and its target (and an RDATA's ack address) is looked up in
-the region table then, once for the whole packet. A reconfiguration walk waits until the packets looked up
-before its entry was removed have landed (see Reconfiguration and maintenance). Network-side errors never
+the region table then, once for the whole packet. A reconfiguration walk waits until the rows of the packets
+looked up before its entry was removed have been answered (see Reconfiguration and maintenance). Network-side errors never
 stop the input: the packet is always consumed to its tail. Within an open packet a flit with the head bit set is data. A flit without
 the head bit where a head is expected is drained up to its tail and logged as malformed once.
 
@@ -1640,39 +1640,47 @@ line INVALID and leaves any other line as it is. An op on a COUNTER line is refu
 is idle, and then frees the slot. An op on a QUEUE line is refused and retried while reads are parked. When
 every line is done, allocation into the way resumes.
 
-A writer looks a region up once and writes its rows later: a WRITE or RDATA packet at the network input
-looks up its target at the head and writes its rows as the data flits arrive, an RDATA or ACK adds to its
-counter after it, a direct DRAM burst looks up after its first beat and writes its rows as the later beats
-arrive, a counter add of a DRAM transfer is made after its lookup, and a core store is looked up one cycle
-before it issues and may wait there for its write data. A row written after its region was unlocked and
-locked again would land in the new owner's lines. The walk therefore waits for these writes before its
-first line op:
+An access can look a region up once and reach the banks later. A WRITE or RDATA packet at the network
+input looks up its target at the head and writes its rows as the data flits arrive, an RDATA or ACK adds to
+its counter after it, a direct DRAM burst looks up after its first beat and writes its rows as the later
+beats arrive, and a counter add of a DRAM transfer is made after its lookup. A READ packet looks up its
+target at the head and reads its rows once it holds a read slot. NI-out reads the rows of a local transfer
+source under the lookup made when the packet was scheduled (for the first packet of a transfer alone in
+the table, the fire check's lookup), and a drained counter line under the drain's lookup. A core load or
+store is looked up one cycle before it issues and may wait there for a bank queue, a read slot or its write
+data. A row written after its region was unlocked and locked again would land in the new owner's lines,
+and a row read then would return them. The walk therefore waits for these accesses before its first line
+op:
 
 - The point of the wait is the cycle in which an unlock removes the active entry, or the cycle after a
-  lock's start. When writes left by a walk aborted in its wait are still unanswered, the unlock's removal
+  lock's start. When accesses left by a walk aborted in its wait are still unanswered, the unlock's removal
   and the lock's point move to the first cycle in which none is (an abort meanwhile makes the unlock
   remove its entry at once). Lookups up to and including the cycle of the removal use the old entry, and
   later ones fault as usual.
-- The walk issues its first line op only once every write whose lookup was made up to and including the
-  cycle of the point has been answered by its bank (written or refused). A packet counts from its lookup
-  until its last row, and for an RDATA its counter add, is answered. A burst counts from its first lookup
-  until its last row is answered. A counter add counts from its lookup until its answer. A core store to a
-  scratchpad region counts from its lookup until its answer.
-- Writes looked up after the point are not waited for.
+- The walk issues its first line op only once every access whose lookup was made up to and including the
+  cycle of the point has been answered by its bank (read, written or refused). A packet counts from its
+  lookup until its last row, and for an RDATA its counter add, is answered. A burst counts from its first
+  lookup until its last row is answered. A counter add counts from its lookup until its answer. A
+  transfer source counts from its lookup until the last row of its packet is answered, and a drained
+  counter line until both of its rows are. A core load or store to a scratchpad region counts from its
+  lookup until its answer.
+- Accesses looked up after the point are not waited for.
 
-The wait lasts as long as those writes take: a burst waits on its memory for its remaining beats, a packet
-on the network for its remaining data flits (and a WRITE head on a job entry, which the replies of the
-packets before it free), a core store on its write data from the core, and each of them on the banks.
-Nothing the writes wait on waits for the walk, so the wait ends. ``RECONF_STATUS.BUSY`` stays high during
+The wait lasts as long as those accesses take: a burst waits on its memory for its remaining beats, a
+packet on the network for its remaining data flits (and a head on a job entry, which the replies of the
+packets before it free, and a READ on a read slot, which its reply frees), a transfer source on row buffer
+space, which the request network frees, a core access on its write data or on a read slot, which the core
+frees by taking its read data, and each of them on the banks. Nothing the accesses wait on waits for the
+walk, so the wait ends. ``RECONF_STATUS.BUSY`` stays high during
 it. An unlock has removed its entry before it waits.
 
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
 scratchpad, or breaks the size, alignment or window rules of a scratchpad entry (see Size and placement
 rules). While one of its lines is refused, ``RECONF_STATUS.BUSY`` stays high. Writing ``RECONF_CONTROL.ABORT``
-while a walk waits for looked-up writes or issues its line ops ends it: no new or retried op is sent, the
+while a walk waits for looked-up accesses or issues its line ops ends it: no new or retried op is sent, the
 ops in flight are answered, and then BUSY falls with ABORTED set and DONE clear. An abort in the wait sends
-no line op, and the next walk waits for the writes it left. The entry is left as the abort found it: a lock
+no line op, and the next walk waits for the accesses it left. The entry is left as the abort found it: a lock
 commits nothing, so its region keeps faulting, and lines it already made SCRATCHPAD stay locked; an unlock
 leaves its entry removed and its remaining lines locked. The allocation block ends with BUSY, which is safe because lines
 already locked are never victims. Software recovers by committing the entry and unlocking it: the unlock walk

@@ -654,6 +654,15 @@ Miss unit and reconfiguration (cache build)
        ``dv/unit/ni_out/tb_ni_out_dma.py`` ``test_dram_direct_unlanded_by_epoch``;
        ``dv/unit/core_port/tb_core_port.py`` ``unlanded_stores_by_epoch``; the table's epoch and busy flag,
        ``dv/unit/art/tb_art.py`` ``fence_epochs``
+   * - RC-13
+     - a core load held first by a bank queue and then by a 40-cycle bank answer, a READ held first by the
+       banks and then by a 50-cycle answer, and a two-packet local-source transfer held the same way,
+       across an epoch change: each is reported in the epoch of its lookup until its last row is answered,
+       and accesses looked up after the change in the new epoch
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``unlanded_loads_by_epoch``;
+       ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_reads_by_epoch``; ``dv/unit/ni_out/tb_ni_out.py``
+       ``test_source_unlanded_by_epoch``
 
 
 Top-level tests
