@@ -1667,12 +1667,11 @@ op:
 - Accesses looked up after the point are not waited for.
 
 The wait lasts as long as those accesses take: a burst waits on its memory for its remaining beats, a
-packet on the network for its remaining data flits (and a head on a job entry, which the replies of the
-packets before it free, and a READ on a read slot, which its reply frees), a transfer source on row buffer
-space, which the request network frees, a core access on its write data or on a read slot, which the core
-frees by taking its read data, and each of them on the banks. Nothing the accesses wait on waits for the
-walk, so the wait ends. ``RECONF_STATUS.BUSY`` stays high during
-it. An unlock has removed its entry before it waits.
+packet on the network for its remaining data flits (and a head on a job entry or a read slot, which the
+replies of the packets before it free), a transfer source on row buffer space, which the request network
+frees, a core access on its write data or on a read slot, which the core frees by taking its read data,
+and each of them on the banks. Nothing the accesses wait on waits for the walk, so the wait ends.
+``RECONF_STATUS.BUSY`` stays high during it. An unlock has removed its entry before it waits.
 
 A lock is checked against the shadow entry at the index, an unlock against the active entry. The start is
 refused for way 0, while another reconfiguration runs, and for an entry that is invalid, not of kind
