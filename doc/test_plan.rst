@@ -667,6 +667,15 @@ Miss unit and reconfiguration (cache build)
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``PoisonedWayUnderRefill``; it failed before the fix
        (tag pipe checker ``a_refill_way_reserved``)
+   * - RC-14
+     - a core load held first by a bank queue and then by a 40-cycle bank answer, a READ held first by the
+       banks and then by a 50-cycle answer, and a two-packet local-source transfer held the same way,
+       across an epoch change: each is reported in the epoch of its lookup until its last row is answered,
+       and accesses looked up after the change in the new epoch
+     - directed
+     - exists, ``dv/unit/core_port/tb_core_port.py`` ``unlanded_loads_by_epoch``;
+       ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_reads_by_epoch``; ``dv/unit/ni_out/tb_ni_out.py``
+       ``test_source_unlanded_by_epoch``
 
 
 Top-level tests
