@@ -202,8 +202,9 @@ may be up to two cycles late.
   margin was added. The crossbar's return arbiter stopped in detailed routing with 619 violations after
   two iterations (stopped to free the machine), and the other 26 units stopped after synthesis (cells per
   unit in the architecture note, Synthesis and layout). The register block was last routed before its
-  newer ports. The crossbar, NI-out, the miss unit, NI-in and the event unit are past 40,000 cells at
-  128 KiB and are laid out as submodules, so their own glue logic is not laid out; the core port runs at
+  newer ports. The crossbar (122,565 cells, because every queue entry holds its 256-bit write data),
+  NI-out, the miss unit, NI-in and the event unit are past 40,000 cells at 128 KiB and are laid out as
+  submodules, so their own glue logic is not laid out; the core port runs at
   eight reorder slots; NI-out's DRAM read path (62,907 cells) has no size parameter, so only its direct
   path and packetizer are in the list.
 - The gate-level checks of `make gates` passed for the cache build: its netlist (1,067,719 cells) left
