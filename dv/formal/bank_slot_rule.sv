@@ -35,14 +35,14 @@ module bank_slot_rule
     input logic                      scrub_resume_i
 );
 
-  scn_bank_port_if   port ();
-  scn_data_pipe_if   data_pipe ();
-  scn_event_if       event_port ();
-  scn_miss_bank_if   miss ();
-  scn_err_if         tag_err ();
-  scn_err_if         data_err ();
-  scn_scrub_if       scrub ();
-  scn_bank_event_if  events ();
+  scn_bank_port_if port ();
+  scn_data_pipe_if data_pipe ();
+  scn_event_if event_port ();
+  scn_miss_bank_if miss ();
+  scn_err_if tag_err ();
+  scn_err_if data_err ();
+  scn_scrub_if scrub ();
+  scn_bank_event_if events ();
 
   logic data_ready;
 
@@ -120,8 +120,9 @@ module bank_slot_rule
   assign rows = bop_both_rows(grant_req_i.op) ? '1 : RowsPerLine'(1) << grant_req_i.row;
   assign scrub_half = RowsPerLine'(1) << port.scrub_row;
   assign reads = grant_i && bop_reads_d1(grant_req_i.op) ? rows : (scrub_grant_i ? scrub_half : '0);
-  assign writes = grant_i && bop_writes_d3(grant_req_i.op) ? rows
-      : (scrub_grant_i ? scrub_half : '0);
+  assign writes = grant_i && bop_writes_d3(
+      grant_req_i.op
+  ) ? rows : (scrub_grant_i ? scrub_half : '0);
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;

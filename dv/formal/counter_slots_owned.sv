@@ -20,13 +20,13 @@ module counter_slots_owned
   localparam int unsigned TotalW = PendingW + 4;
   localparam int unsigned PendingMax = (1 << PendingW) - 1;
 
-  logic [CounterSlotW-1:0] free_slot;
-  logic                    none_free;
-  logic [    NumBanks-1:0] busy;
-  logic                    notify_valid;
-  notify_t                 notify;
-  logic                    overflow;
-  logic [      PaddrW-1:0] overflow_line;
+  logic    [CounterSlotW-1:0] free_slot;
+  logic                       none_free;
+  logic    [    NumBanks-1:0] busy;
+  logic                       notify_valid;
+  notify_t                    notify;
+  logic                       overflow;
+  logic    [      PaddrW-1:0] overflow_line;
 
   scn_counter_slots u_slots (
       .clk_i             (clk_i),
@@ -55,7 +55,7 @@ module counter_slots_owned
   // slot is free, fire only slots their lines own, and release an owned slot only when the table
   // calls it idle and no fire names it. NI-out finishes only notifications it has taken.
   logic                       started_q = 1'b0;
-  logic [CounterSlotW-1:0]    watch_q;
+  logic [   CounterSlotW-1:0] watch_q;
   logic [NumCounterSlots-1:0] owned_q;
   logic [NumCounterSlots-1:0] taken_q;
   logic                       offer_taken;

@@ -30,8 +30,8 @@ module miss_replace_victim
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
-      usable[w] = !blocked_i[w] && !state_locked(payload_i[w].state)
-          && (payload_i[w].state != StEvicting) && ((payload_i[w].state != StDirty) || wb_free_i);
+      usable[w] = !blocked_i[w] && !state_locked(payload_i[w].state) &&
+          (payload_i[w].state != StEvicting) && ((payload_i[w].state != StDirty) || wb_free_i);
       empty[w] = !blocked_i[w] && (payload_i[w].state == StInvalid);
     end
   end
@@ -50,7 +50,7 @@ module miss_replace_victim
       assert (empty[victim]);
     end
     for (int level = 0; level < WayW; level++) begin
-      assert (plru[(2 ** level) - 1 + (int'(touch_way_i) >> (WayW - level))] == !touch_way_i[WayW-1-level]);
+      assert (plru[(2**level)-1+(int'(touch_way_i)>>(WayW-level))] == !touch_way_i[WayW-1-level]);
     end
   end
 

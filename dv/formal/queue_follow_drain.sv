@@ -2,14 +2,14 @@
 module queue_follow_drain
   import scn_pkg::*;
 #(
-    parameter bit          Eager = 1'b0,  // NI-in takes every shown record at once
+    parameter bit Eager = 1'b0,  // NI-in takes every shown record at once
     parameter int unsigned Bound = QueueFollowDepth * NumBanks
 ) (
     input logic                clk_i,
     input logic                rst_ni,
     input logic [NumBanks-1:0] claim_i,
     input logic [NumBanks-1:0] push_i,
-    input logic [         1:0] sample_i       [NumBanks],
+    input logic [         1:0] sample_i      [NumBanks],
     input logic [NumBanks-1:0] release_i,
     input logic                reserve_i,
     input logic [   BankW-1:0] reserve_bank_i,
@@ -37,8 +37,8 @@ module queue_follow_drain
   logic                         reserve_ready;
   logic                         valid;
   queue_follow_t                shown;
-  logic          [    WayW-1:0] query_way      [NumBanks];
-  logic          [BankSetW-1:0] query_set      [NumBanks];
+  logic          [    WayW-1:0] query_way     [NumBanks];
+  logic          [BankSetW-1:0] query_set     [NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_query
     assign query_way[bank] = '0;
@@ -72,7 +72,7 @@ module queue_follow_drain
   // only an entry it holds. NI-in stalls freely, or in the eager task takes every shown record.
   logic              started_q = 1'b0;
   logic [ BankW-1:0] watch_q;
-  logic [CountW-1:0] held_q    [NumBanks];
+  logic [CountW-1:0] held_q           [NumBanks];
   logic [ BankW-1:0] shown_bank;
   logic              taken;
 
@@ -117,9 +117,9 @@ module queue_follow_drain
   // its bank's records ahead of it and the cycles it has waited.
   logic [NumBanks-1:0][CountW-1:0] used_q;
   logic                            tracking_q;
-  logic [                   1:0]   tracked_q;
-  logic [            CountW-1:0]   ahead_q;
-  logic [             WaitW-1:0]   wait_q;
+  logic [         1:0]             tracked_q;
+  logic [  CountW-1:0]             ahead_q;
+  logic [   WaitW-1:0]             wait_q;
   logic                            start;
   logic                            leaves;
   logic                            watched_taken;

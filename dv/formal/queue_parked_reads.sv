@@ -2,18 +2,18 @@
 module queue_parked_reads
   import scn_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input requester_e                requester_i,
-    input logic                      row_i,
-    input logic       [RowBytes-1:0] strb_i,
-    input logic       [    RowW-1:0] data_i,
-    input logic       [ ReqTagW-1:0] rtag_i,
-    input logic       [ DomainW-1:0] owner_i,
-    input logic       [    WayW-1:0] way_i,
-    input logic                      accept_i,    // the op passes T2 with its follow-on entry
+    input logic clk_i,
+    input logic rst_ni,
+    input requester_e requester_i,
+    input logic row_i,
+    input logic [RowBytes-1:0] strb_i,
+    input logic [RowW-1:0] data_i,
+    input logic [ReqTagW-1:0] rtag_i,
+    input logic [DomainW-1:0] owner_i,
+    input logic [WayW-1:0] way_i,
+    input logic accept_i,  // the op passes T2 with its follow-on entry
     input logic [QueueSizeCodeW-1:0] size_code_i,
-    input logic                      track_i
+    input logic track_i
 );
 
   localparam logic [PaddrW-1:0] Line = {1'b1, {(PaddrW - 1 - LineOffsetW) {1'b0}}, LineOffsetW'(0)};
@@ -99,11 +99,11 @@ module queue_parked_reads
   // REFERENCE
   // One parked read, chosen by track_i when it parks, is followed with the count of reads parked
   // ahead of it until an enqueue delivers to it.
-  logic                tracking_q;
-  logic [PaddrW-1:0]   tracked_q;
-  logic [CountW-1:0]   ahead_q;
-  logic                parks;
-  logic                answers;
+  logic              tracking_q;
+  logic [PaddrW-1:0] tracked_q;
+  logic [CountW-1:0] ahead_q;
+  logic              parks;
+  logic              answers;
 
   assign parks   = performed && dequeue && !record.deliver;
   assign answers = performed && record.deliver && record.from_entry;
