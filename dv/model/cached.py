@@ -17,7 +17,7 @@ from .params import (
     TILE_BIT,
     TILE_LSB,
 )
-from .registers import COMMAND_DONE, COMMAND_REFUSED, Registers
+from .registers import COMMAND_BUSY, COMMAND_DONE, COMMAND_REFUSED, Registers
 from .tile import BeatResult, ErrorReport, TileModel
 
 LINE_MASK = ~(LINE_BYTES - 1)
@@ -363,8 +363,13 @@ class CachedTileModel(TileModel):
 class CachedRegisters(Registers):
     """Registers of the cache build with the miss unit: maintenance commands run."""
 
+    # A command the testbench holds (its write back waits on memory) runs when finish_maintenance is called
+    hold_maintenance = False
+    held_maintenance = None
+
     def _start_maintenance(self, value):
         if self.maint_status & 1:
+            self.maint_status = COMMAND_BUSY | COMMAND_REFUSED
             return
         tile = self.tile
         clean = bool(value >> 1 & 1)
@@ -373,6 +378,17 @@ class CachedRegisters(Registers):
             self.maint_status = COMMAND_REFUSED
             return
         addr = (self.maint_addr_hi << 32) | self.maint_addr_lo
-        tile.maintain(MaintenanceOp(addr, clean, invalidate, bool(value >> 3 & 1), value >> 8 & 0xF))
+        op = MaintenanceOp(addr, clean, invalidate, bool(value >> 3 & 1), value >> 8 & 0xF)
+        if self.hold_maintenance:
+            self.held_maintenance = op
+            self.maint_status = COMMAND_BUSY
+            return
+        tile.maintain(op)
         self.maint_status = COMMAND_DONE
+
+    def finish_maintenance(self):
+        """The held command ends; a start refused meanwhile leaves its REFUSED."""
+        self.tile.maintain(self.held_maintenance)
+        self.held_maintenance = None
+        self.maint_status = (self.maint_status & COMMAND_REFUSED) | COMMAND_DONE
 

@@ -249,6 +249,9 @@ class LinkTileModel(QueueTileModel):
         super().reset()
         self.sent = []
         self.landed = []  # (address, bytes) written by replies and loopback packets
+        # While the testbench holds the tile's output, fires stay pending (up to the saturation) until released
+        self.notifications_held = False
+        self.slot_lines = {}
 
     def _report(self, cls, addr, requester, tile, domain):
         self.errors.report(ErrorReport(cls, addr, requester, tile, domain))
@@ -452,27 +455,40 @@ class LinkTileModel(QueueTileModel):
         slot = line.meta & COUNTER_SLOT_MASK
         before = self.pending[slot]
         super()._add(addr, line, amount)
-        if self.release.network and self.pending[slot] > before:
+        if self.notifications_held:
+            owner = self.regions.lookup(addr - addr % LINE_BYTES)[1].owner
+            self.slot_lines[slot] = (addr - addr % LINE_BYTES, line, owner)
+        elif self.release.network and self.pending[slot] > before:
             self.drain(slot)
             self._notify(addr, line)
 
-    def _notify(self, addr, line):
+    def release_notifications(self):
+        """The output flows again: every pending fire leaves as the notifications of its line as it stands,
+        with the owner it had when it fired, also when an unlock has removed the line's entry since."""
+        self.notifications_held = False
+        for slot, (addr, line, owner) in self.slot_lines.items():
+            while self.drain(slot):
+                self._notify(addr, line, owner)
+        self.slot_lines = {}
+
+    def _notify(self, addr, line, owner=None):
         """Notification word to each nonzero address of row 1, checked as the line owner's store."""
-        region = self.regions.lookup(addr - addr % LINE_BYTES)[1]
+        if owner is None:
+            owner = self.regions.lookup(addr - addr % LINE_BYTES)[1].owner
         word = bytes(line.data[16:24])
         for index in range(4):
             target = int.from_bytes(line.data[32 + 8 * index : 40 + 8 * index], "little") & ADDR_MASK
             if not target:
                 continue
-            if not self._sender_check(target, region.owner, True):
-                self._report(ERR_COMMAND_REFUSED, target, REQ_NI_OUT, self.tile_id, region.owner)
+            if not self._sender_check(target, owner, True):
+                self._report(ERR_COMMAND_REFUSED, target, REQ_NI_OUT, self.tile_id, owner)
                 continue
             header = Header(
                 dest_tile=tile_of(target),
                 source_tile=self.tile_id,
                 opcode=OP_WRITE,
                 length=7,
-                domain=region.owner,
+                domain=owner,
                 target=target,
                 incarnation=self.incarnation,
             )

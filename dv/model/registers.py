@@ -48,6 +48,8 @@ SCRUB_INTERVAL_RESET = 256
 COMMAND_BUSY = 1 << 0
 COMMAND_DONE = 1 << 1
 COMMAND_REFUSED = 1 << 2
+COMMAND_ABORTED = 1 << 3
+RECONF_ABORT = 1 << 2
 
 FIRST_CLASS_VALID = 1 << 31
 
@@ -108,6 +110,9 @@ class Registers:
         self.maint_status = 0
         self.maint_control = 0
         self.reconf_control = 0
+        # A walk the testbench holds (a line it meets stays refused) waits here until finish_walk or an abort
+        self.hold_walks = False
+        self.held_walk = None
         self.maint_addr_lo = 0
         self.maint_addr_hi = 0
         self.err_irq_enable = 0
@@ -153,6 +158,7 @@ class Registers:
             TILE: tile.tile_id,
             STATUS: STATUS_INIT_DONE
             | (STATUS_SPM_BUILD if tile.spm else 0)
+            | (STATUS_RECONF_BUSY if self.reconf_status & COMMAND_BUSY else 0)
             | (STATUS_RECONF_PRESENT if release.reconfig and not tile.spm else 0)
             | (STATUS_MAINT_PRESENT if release.miss and not tile.spm else 0),
             ART_INDEX: self.art_index,
@@ -251,6 +257,8 @@ class Registers:
             self.reconf_control = merged & 0x3F03
             if merged & 1:
                 self._start_reconfig(merged)
+            elif merged & RECONF_ABORT:
+                self._abort_reconfig()
         elif offset == MAINT_CONTROL:
             self.maint_control = merged & 0xF0F
             if merged & 1:
@@ -285,6 +293,7 @@ class Registers:
 
     def _start_reconfig(self, value):
         if self.reconf_status & COMMAND_BUSY:
+            self.reconf_status = COMMAND_BUSY | COMMAND_REFUSED
             return
         tile = self.tile
         index = (value >> 8) & 0x3F
@@ -297,11 +306,44 @@ class Registers:
         if not (entry.valid and entry.kind == 1 and entry.way != 0 and tile.scratchpad_entry_legal(entry)):
             self.reconf_status = COMMAND_REFUSED
             return
+        if self.hold_walks:
+            # an unlock removes its entry before the walk, a lock commits only at its end
+            if unlock:
+                tile.regions.active[index] = Region()
+                tile.regions.shadow[index] = Region()
+            self.held_walk = (index, unlock, entry)
+            self.reconf_status = COMMAND_BUSY
+            return
         if unlock:
             tile.unlock_region(index)
         else:
             tile.lock_region(index)
         self.reconf_status = COMMAND_DONE
+
+    def finish_walk(self):
+        """The held walk runs to its end once the line that refused it lets it pass."""
+        index, unlock, entry = self.held_walk
+        self.held_walk = None
+        tile = self.tile
+        if unlock:
+            tile.regions.active[index] = entry
+            tile.unlock_region(index)
+        else:
+            # the walk commits the entry it checked at its start, and a shadow write meanwhile stays in the shadow
+            written = tile.regions.shadow[index]
+            tile.regions.shadow[index] = entry
+            tile.lock_region(index)
+            tile.regions.shadow[index] = written
+        self.reconf_status = COMMAND_DONE
+
+    def _abort_reconfig(self):
+        """An abort ends a held walk with nothing committed. Lines the walk reached before the abort are not
+        modelled, so a test that aborts keeps them as the walk would leave them."""
+        if self.held_walk is None:
+            return
+        self.held_walk = None
+        # BUSY falls with ABORTED set and DONE clear; the abort leaves REFUSED of a start refused meanwhile
+        self.reconf_status = (self.reconf_status & COMMAND_REFUSED) | COMMAND_ABORTED
 
     def _start_maintenance(self, value):
         if self.maint_status & COMMAND_BUSY:
