@@ -281,7 +281,7 @@ Event unit
    * - EV-3
      - pending-fire count saturation and the overflow report
      - directed
-     - exists, ``dv/unit/event/tb_event.py`` ``test_fire_overflow``
+     - exists, ``dv/unit/event/tb_event.py`` ``test_fire_overflow``; at the top, TOP-FIRE-OVERFLOW
    * - EV-4
      - pending slots drained in rotating order, one notification drain per fire
      - directed
@@ -307,10 +307,11 @@ Core port
        ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts``, ``NarrowWrapAndStrobes``
    * - CP-2
      - FIXED bursts, 4 KiB crossings, illegal WRAP and AxSIZE answer SLVERR with no effect; exclusive
-       reads answer OKAY, exclusive writes OKAY with no effect (the RTL writes today, a known deviation)
+       reads answer OKAY, exclusive writes OKAY with no effect
      - directed
      - exists for the refused bursts, ``dv/unit/core_port/tb_core_port.py`` ``burst_errors``;
-       ``dv/top/tb_cache_top.py`` ``FixedAndIllegalBursts``; exclusive accesses planned
+       ``dv/top/tb_cache_top.py`` ``FixedAndIllegalBursts``; for exclusive accesses at the top,
+       ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts`` (one exclusive write and read of a row)
    * - CP-3
      - per-ID response order across banks; bursts issued in address handshake order across both channels,
        a write first when both handshake in one cycle, a write burst waiting for its data holding later
@@ -603,7 +604,7 @@ Miss unit and reconfiguration (cache build)
    * - RC-2
      - scratchpad to cache with counter lines holding pending fires: fires drain before the slots are freed
      - directed
-     - exists at unit level, ``dv/unit/reconfig/tb_reconfig.py`` ``unlock_order_and_retry``
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``unlock_order_and_retry``; at the top, TOP-WALK-FIRES
    * - RC-3
      - random regions locked and unlocked under backpressure, delays, refusals and register traffic
      - random
@@ -617,7 +618,8 @@ Miss unit and reconfiguration (cache build)
      - a register commit in the cycle of the walk's commit is held one cycle; a shadow write to the walked
        index does not reach the commit
      - directed
-     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``commit_collision``, ``shadow_written_during_walk``
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``commit_collision``, ``shadow_written_during_walk``; the
+       shadow write at the top, TOP-WALK-SHADOW
    * - RC-6
      - reset in mid-walk, then a start in the first cycle after
      - directed
@@ -630,7 +632,7 @@ Miss unit and reconfiguration (cache build)
      - a lock walk with a line refused for good is aborted: ops in flight answered, ABORTED without DONE, the
        entry not committed, and a new walk accepted afterwards
      - directed
-     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``abort_stuck_walk``
+     - exists, ``dv/unit/reconfig/tb_reconfig.py`` ``abort_stuck_walk``; at the top, TOP-WALK-ABORT
    * - RC-9
      - a lock of a way whose line is DIRTY while the core stores to that line every 8 cycles and the walk
        retries 16 cycles after each refusal: the lock ends within 400 cycles, and every store is read back
@@ -692,7 +694,7 @@ alone. A monitor checks each handshake of the port against the memory port rules
 and after a flush by set and way the memory must hold the model's value of every line. The memory side
 and the monitor have a self-test of their own against a plain AXI master (``dv/top/tb_memory_side.py``).
 
-In the queue and spm tests the tile's link is joined to the network model, and three peer tiles and a memory
+In the queue, busy-slot and spm tests the tile's link is joined to the network model, and three peer tiles and a memory
 tile are played by the testbench. They send packets built from the specification's header layout, and every
 packet the tile sends must match one that the model expects. Bytes that a reply or a looped-back packet may
 still be changing are left out of the core-port checks until a poll reads them as the model has them. The
@@ -774,6 +776,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - random
      - exists, ``dv/system/tb_four_tile.py`` ``RemoteStoreLoad``; ``dv/system/tb_network_paths.py``
        ``RemoteSameLineOrder`` (back-to-back ops on one line with several IDs over a reordering network)
+   * - TOP-REMOTE-STROBES
+     - remote store beats to a peer's window with one run of strobes (whole row, middle, first and last
+       lanes), with none, and with holes: a run sends one WRITE of exactly its bytes, none sends nothing and
+       answers OKAY, a hole answers SLVERR and sends nothing; the peer's row compared byte by byte and read
+       back through the core; a refused beat logged as a local access error
+     - directed
+     - exists, ``dv/top/tb_return_path.py`` ``RemoteStoreStrobes``, ``RemoteStrobeHolesLogged`` (the log; an
+       expected failure, see the known issues in ``dv/top/test_return_path.py``)
    * - TOP-TIMEOUT
      - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both;
        remote ops to a region closed to packets, to no region and to a control alias address answer SLVERR
@@ -993,6 +1003,46 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - region table over APB, and a permission change committed while reads and writes run
      - directed
      - exists, ``dv/top/tb_cache_top.py`` ``RegionTable``, ``CommitUnderTraffic``
+   * - TOP-REGION-RULES
+     - entries committed against the placement rules: size_log2 below 10 matching as 1 KiB, a base bit
+       below the size ignored, a scratchpad entry of twice one way's span sharing the lines of its two
+       halves, scratchpad entries over way 0 and over a way no lock reached, and one in DRAM space,
+       faulting and logged
+     - directed
+     - exists, ``dv/top/tb_cache_top.py`` ``RegionRuleBreaks``
+   * - TOP-WALK-ABORT
+     - a lock walk held by a COUNTER line whose slot has fires the network does not take: BUSY stays
+       high, the region faults, a second start is refused (BUSY and REFUSED), an abort ends the walk with
+       ABORTED and nothing committed, the counter line keeps its state; once the fires leave, each as its
+       notification, the same lock runs to DONE; an abort with no walk running changes nothing
+     - directed
+     - exists, ``dv/top/tb_busy_slots.py`` ``AbortStuckLock``
+   * - TOP-WALK-SHADOW
+     - a shadow write to the index of a lock held as in TOP-WALK-ABORT: the walk commits the entry it
+       checked, and the shadow reads back as written
+     - directed
+     - exists, ``dv/top/tb_busy_slots.py`` ``ShadowKeptAfterLock``; an expected failure, see the known
+       issues in ``dv/top/test_busy_slots.py``
+   * - TOP-WALK-FIRES
+     - an unlock over a COUNTER line with twelve fires held: the entry is removed at once, BUSY stays high
+       while the fires wait, and once the output flows every fire ends as one notification of the model or
+       one refused command, then DONE; the way locked again reads zero
+     - directed
+     - exists, ``dv/top/tb_busy_slots.py`` ``UnlockWaitsForFires``; the tile sent 5 notifications and
+       refused 7 (drains looked up after the removal)
+   * - TOP-FIRE-OVERFLOW
+     - 100 zero crossings of one counter while the network takes no notification: FIRE_OVERFLOW logged at
+       the counter line, lost fires and notifications add up to the crossings, at least 63 notifications
+       (the saturated pending count) leave once the output flows, each as the model sends it, and the
+       counter then notifies once per crossing again
+     - directed
+     - exists, ``dv/top/tb_busy_slots.py`` ``FireOverflow``; 67 notifications and 33 lost fires
+   * - TOP-MAINT-BUSY
+     - a clean of a DIRTY line is BUSY until its write response (at least the memory's 150 cycles); an
+       invalidate of another DIRTY line started meanwhile is refused and writes nothing; memory holds both
+       lines after a flush
+     - directed
+     - exists, ``dv/top/tb_cache_memory.py`` ``MaintenanceWhileBusy``
    * - TOP-SMOKE
      - region tables over APB and scratchpad traffic on all four tiles at once
      - directed

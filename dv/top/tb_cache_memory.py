@@ -549,6 +549,52 @@ class Maintenance(CacheTest):
 
 
 @pyuvm.test()
+class MaintenanceWhileBusy(CacheTest):
+    """A clean of a DIRTY line stays BUSY until memory answers its write back; a start meanwhile is refused
+    and changes nothing, and DONE comes only with the write response."""
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        await env.reset()
+        await self.open_dram()
+        rng = random.Random(env.seed + 29)
+        lines = [cached_line(7, 0), cached_line(9, 1)]
+        self.fill_lines(lines, rng)
+        for line in lines:
+            await self.write(line + 16, rng.randrange(1 << 64).to_bytes(8, "little"), size=3)
+        await self.memory_quiet()
+        env.registers.hold_maintenance = True
+        await regs.write(reg.MAINT_ADDR_LO, lines[0] & 0xFFFFFFFF)
+        await regs.write(reg.MAINT_ADDR_HI, lines[0] >> 32)
+        start = env.port.cycle
+        await regs.write(reg.MAINT_CONTROL, maint_control(True, False))
+        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_BUSY
+        # an invalidate of the other dirty line while BUSY: refused, so its data stays cached
+        await regs.write(reg.MAINT_ADDR_LO, lines[1] & 0xFFFFFFFF)
+        await regs.write(reg.MAINT_CONTROL, maint_control(False, True))
+        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
+        for _ in range(2000):
+            status = await regs.read(reg.MAINT_STATUS, check=False)
+            if not status & reg.COMMAND_BUSY:
+                break
+        busy = env.port.cycle - start
+        env.registers.finish_maintenance()
+        # whether the end of the clean clears the REFUSED of the start refused meanwhile is not specified
+        assert status & ~reg.COMMAND_REFUSED == reg.COMMAND_DONE, f"MAINT_STATUS {status:#x} after the clean"
+        assert busy >= MEMORY_LATENCY, f"DONE {busy} cycles after the start, before the write response"
+        assert len(env.port.writes_to(lines[0])) == 1
+        assert not env.port.writes_to(lines[1]), "the refused invalidate wrote its line back"
+        await self.read(lines[1], 64)
+        await self.read(lines[0], 64)
+        env.registers.hold_maintenance = False
+        assert await self.maintain(lines[1], True, True) == reg.COMMAND_DONE
+        await self.flush_sets([7, 9])
+        self.check_memory_image()
+        await env.settle()
+
+
+@pyuvm.test()
 class LockUnderRefill(CacheTest):
     """RC-1: a way is converted to scratchpad while refills target it: the region faults until the commit,
     the walk waits for the refills, and no stored byte is lost."""

@@ -137,6 +137,10 @@ class BringUp(TopTest):
         await regs.write(reg.INC_TABLE_INDEX, 9)
         await regs.write(reg.INC_TABLE_DATA, 0x5A)
         await regs.read(reg.INC_TABLE_DATA)
+        # MEMORY_TILE only holds its value in the cache build
+        await regs.read(reg.MEMORY_TILE)
+        await regs.write(reg.MEMORY_TILE, 0xFF)
+        await regs.read(reg.MEMORY_TILE)
         await ClockCycles(env.dut.clk_i, 100)
         waits = [entry for entry in env.monitor.apb_wait_states if entry[1] != reg.INC_TABLE_DATA]
         assert not waits, f"APB wait states after initialisation (cycle, offset): {waits[:4]}"
@@ -782,6 +786,72 @@ class CounterLeaveAfterCrossing(CoreTest):
         # lines of its own bank is left open by the specification, and the tile holds them
         await self.write(other + 128, bytes(range(32)), ident=5)
         await self.read(other + 128, 32, ident=6)
+
+
+@pyuvm.test()
+class RegionRuleBreaks(CoreTest):
+    """Entries committed against the placement rules behave as the Region table section lists: size_log2 below
+    10 matches as 10, base bits below the size are ignored, a scratchpad entry past one way's span wraps onto
+    the way's sets, and one over lines that are not locked or outside the own window faults."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        region = await self.open_scratchpad(index=8, way=6)
+        rng = random.Random(env.seed + 41)
+        for offset in range(0, WAY_BYTES, 2048):
+            await self.write(region.base + offset, bytes(rng.randrange(256) for _ in range(2048)))
+        other = DOMAIN + 1
+        # size_log2 6 reads as 1 KiB: the read-only carve-out of another owner
+        await env.regs.program(4, Region(1, 1, 6, region.base + 0x400, 6, other, 1, 0))
+        await env.regs.commit(4)
+        await env.regs.read(reg.ART_ACTIVE_CTL)
+        for addr in (region.base + 0x400, region.base + 0x7E0):
+            assert (await self.read(addr, 32)).resp == SLVERR
+            assert (await self.read(addr, 32, domain=other)).resp == OKAY
+            assert (await self.write(addr, bytes(32), domain=other)).resp == SLVERR
+        await self.check_error_log(ERR_LOCAL_ACCESS, exact_count=False)
+        assert (await self.read(region.base + 0x800, 32)).resp == OKAY
+        assert (await self.read(region.base + 0x3E0, 32)).resp == OKAY
+        # base bit 10 set under a 4 KiB entry is ignored
+        await env.regs.program(4, Region(1, 1, 12, region.base + 0x1400, 6, other, 1, 1))
+        await env.regs.commit(4)
+        await env.regs.read(reg.ART_ACTIVE_LO)
+        for addr in (region.base + 0x1000, region.base + 0x1FE0):
+            assert (await self.read(addr, 32)).resp == SLVERR
+            await self.write(addr, bytes(range(32)), domain=other)
+            await self.read(addr, 64, domain=other)
+        await self.check_error_log(ERR_LOCAL_ACCESS, exact_count=False)
+        assert (await self.read(region.base + 0xC00, 32)).resp == OKAY
+        # twice one way's span: the upper half shares the lines of the lower half and of the locked region
+        wide = Region(1, 1, WAY_LOG2 + 1, window() + 2 * WAY_BYTES, 6, other, 1, 1)
+        await env.regs.program(4, wide)
+        await env.regs.commit(4)
+        for step in range(8):
+            offset = rng.randrange(0, WAY_BYTES // 32) * 32
+            await self.write(wide.base + WAY_BYTES + offset, bytes(rng.randrange(256) for _ in range(32)),
+                             domain=other)
+            await self.read(wide.base + offset, 32, domain=other)
+            await self.read(region.base + offset, 32)
+        # scratchpad entries over lines that are not locked: way 0, and a way no lock has reached
+        for way in (0, 2):
+            await env.regs.program(4, Region(1, 1, WAY_LOG2, region.base, way, DOMAIN, 1, 1))
+            await env.regs.commit(4)
+            assert (await self.read(region.base + 0x40, 32)).resp == SLVERR
+            assert (await self.write(region.base + 0x80, bytes(32))).resp == SLVERR
+            await self.read(region.base + 0x40 | ALIAS, 8, size=3)
+            await self.check_error_log(ERR_LOCAL_ACCESS, addr=region.base + 0x40, exact_count=False)
+        # a scratchpad entry in DRAM space
+        await env.regs.program(4, Region(1, 1, 12, 0x10_0000, 6, DOMAIN, 1, 1))
+        await env.regs.commit(4)
+        assert (await self.read(0x10_0040, 32, privileged=True)).resp == SLVERR
+        await self.check_error_log(ERR_LOCAL_ACCESS, addr=0x10_0040)
+        # the locked region is whole again once the entry goes
+        await env.regs.program(4, Region())
+        await env.regs.commit(4)
+        await self.read(region.base, WAY_BYTES // 2)
+        await self.read(region.base + WAY_BYTES // 2, WAY_BYTES // 2)
+        await env.settle()
 
 
 # RANDOM TRAFFIC

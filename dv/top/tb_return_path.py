@@ -7,7 +7,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dv.model.cached import CachedRegisters, CachedTileModel
-from dv.model.params import OKAY, SLVERR
+from dv.model.params import ERR_LOCAL_ACCESS, OKAY, SLVERR
 from dv.model.tile import BeatResult
 from dv.net.link import LinkPins, NetworkDriver
 from dv.net.memory_tile import MemoryTile
@@ -52,12 +52,17 @@ class ReturnPathModel(CachedTileModel):
         return BeatResult(OKAY, self.peer.read(addr, nbytes))
 
     def write_beat(self, addr, data, strobes, domain=0, privileged=False, exclusive=False, size=None):
+        """A remote store with bytes answers OKAY once its WRITE is acknowledged; the peer's byte store then
+        holds what landed, and the test checks it. Strobes that are not one run refuse the beat."""
         if not self._peer_window(addr):
             return super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
         if self._lookup(addr, True, domain, privileged, False) is None:
             self._fault(addr, domain)
             return SLVERR
-        assert strobes == 0, "remote stores of this test carry no bytes"
+        run = strobes >> ((strobes & -strobes).bit_length() - 1) if strobes else 0
+        if run & (run + 1):
+            self._fault(addr, domain)
+            return SLVERR
         return OKAY
 
 
@@ -158,3 +163,58 @@ class MissAnswersUnderRemoteReads(CacheTest):
             f"a miss unit answer was refused {self.longest} cycles in a row, the bound is {MISS_WAIT_BOUND}")
         assert not env.network.violations, env.network.violations[:3]
         assert not env.peer.errors, env.peer.errors[:3]
+
+
+@pyuvm.test()
+class RemoteStoreStrobes(CacheTest):
+    """Remote store beats with chosen strobes: one run of strobes sends a WRITE of exactly those bytes, no
+    strobe sends nothing and answers OKAY, and strobes with a hole answer SLVERR and send nothing."""
+
+    patterns = [0xFFFFFFFF, 0x00FFFF00, 0x0000000F, 0x80000000, 0, 0xF0F0F0F0, 0x80000001, 0x00FF00FF, 0x3FFFFFFE]
+    check_log = False
+
+    def build_phase(self):
+        self.env = ReturnPathEnv("env", self)
+
+    async def body(self):
+        env = self.env
+        env.attach_peer()
+        await env.reset()
+        await self.open_remote_window()
+        rng = random.Random(env.seed + 45)
+        row = window(REMOTE_TILE) + 0x800
+        image = bytearray(rng.randrange(256) for _ in range(32))
+        env.peer.write(row, bytes(image))
+        for index, strobes in enumerate(self.patterns):
+            data = bytes(rng.randrange(256) for _ in range(32))
+            sent = len(env.peer.received)
+            resp = await env.raw_write(row, 0, 5, 1, [(data, strobes)], ident=index % 8, user_value=DOMAIN)
+            await ClockCycles(env.dut.clk_i, 40)
+            run = strobes >> ((strobes & -strobes).bit_length() - 1) if strobes else 0
+            holes = bool(run & (run + 1))
+            assert resp == (SLVERR if holes else OKAY), f"strobes {strobes:#010x} answered {resp}"
+            packets = [packet for _, packet in env.peer.received[sent:]]
+            if holes or not strobes:
+                assert not packets, f"strobes {strobes:#010x} sent {[str(packet) for packet in packets]}"
+            else:
+                assert len(packets) == 1, f"strobes {strobes:#010x}: {len(packets)} packets"
+                for lane in range(32):
+                    if strobes >> lane & 1:
+                        image[lane] = data[lane]
+            assert env.peer.read(row, 32) == bytes(image), f"peer row after strobes {strobes:#010x}"
+            if holes and self.check_log:
+                await self.check_error_log(ERR_LOCAL_ACCESS, addr=row)
+            await self.read(row, 32, ident=7)
+        await env.settle()
+        assert not env.network.violations, env.network.violations[:3]
+        assert not env.peer.errors, env.peer.errors[:3]
+
+
+@pyuvm.test()
+class RemoteStrobeHolesLogged(RemoteStoreStrobes):
+    """A remote store beat refused for a hole in its strobes breaks a rule of the core port, so it is logged as a
+    local access error at the beat's address."""
+
+    patterns = [0xF0F0F0F0, 0x80000001]
+    check_log = True
+

@@ -22,6 +22,7 @@ TESTS = [
     "MshrExhaustion",
     "StoreDuringCopyOut",
     "Maintenance",
+    "MaintenanceWhileBusy",
     "LockUnderRefill",
     "CachedHitLatency",
     "MemoryErrors",

@@ -32,6 +32,7 @@ TESTS = [
     "PartialThenFullRow",
     "BackToBackPartialStores",
     "CounterLeaveAfterCrossing",
+    "RegionRuleBreaks",
     "RandomShort",
 ]
 

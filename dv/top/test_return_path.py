@@ -10,10 +10,15 @@ MODULE = "dv.top.tb_return_path"
 # The model expects the miss unit, as the memory tests do
 TESTS = {
     "MissAnswersUnderRemoteReads": "reconfig,network,miss",
+    "RemoteStoreStrobes": "reconfig,network,miss",
+    "RemoteStrobeHolesLogged": "reconfig,network,miss",
 }
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "RemoteStrobeHolesLogged": "a remote store beat whose strobes have a hole answers SLVERR and sends nothing, "
+    "but no LOCAL_ACCESS error is logged",
+}
 
 
 @pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))
