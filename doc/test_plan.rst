@@ -430,7 +430,7 @@ Network interface
      - exists at the link of a tile among four, ``dv/system/tb_network_paths.py``
        ``MalformedAndPoisonedPackets`` (ten malformed kinds, a failure RDATA with a wrong flit count among
        them, a poisoned head and a poisoned data flit) and ``LinkFramingErrors`` (a flit without a head, a
-       head inside a packet; an expected failure, see the known issues)
+       head inside a packet)
    * - NI-8
      - a READ of uncorrectable rows poisons exactly the flits that hold their bytes; a WRITE over an
        uncorrectable word gets a failure ACK
@@ -757,7 +757,7 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        a destination closed to packets, a QUEUE descriptor row as destination, an ack address on another
        tile, and the destination region given to another domain while the reads are open
      - directed
-     - exists, ``dv/top/tb_direct_dram.py``; the known issues are listed in ``dv/top/test_direct_dram.py``
+     - exists, ``dv/top/tb_direct_dram.py``
    * - TOP-RELOCK
      - a write looked up under its region's owner and then stalled: an own-tile DRAM burst of 16 rows whose
        memory holds back its R beats after the fifth, and a peer's 256-byte WRITE whose link holds back its
@@ -769,8 +769,7 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        error set; one ACK of the packet's length to the peer)
      - directed
      - exists, ``dv/top/tb_relock.py`` ``RelockMidDramBurst``, ``RelockMidNetworkWrite``,
-       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``; the known issues are listed in
-       ``dv/top/test_relock.py``
+       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random
