@@ -27,10 +27,6 @@ NOTIFY_WORD = 0x5EED_0000_0000_C0DE
 PENDING_MAX = 63
 
 
-def word(value):
-    return (value & (2**64 - 1)).to_bytes(8, "little")
-
-
 class BusySlotTest(LinkTest, CoreTest):
     """A counter whose notifications the network does not take, so its slot stays busy."""
 
