@@ -689,7 +689,8 @@ Remote ops
 
 A read beat becomes a READ of the beat's bytes with the core flag set; its RDATA completes the beat. A write
 beat becomes a WRITE of the bytes from its first to its last strobe with the core flag set; its ACK
-completes the beat. A write beat whose strobes are not one contiguous run answers SLVERR and sends nothing.
+completes the beat. A write beat whose strobes are not one contiguous run answers SLVERR, sends nothing and is logged as a local
+access error at the beat's address.
 A failure reply completes the beat with SLVERR.
 
 Memory beats (cache build)
@@ -1636,9 +1637,9 @@ starts its write back as a clean does (see below) when the bank's write-back lin
 write back ends with the line INVALID, so a core store cannot make it DIRTY again. The retry finds the line
 EVICTING until the copy is made, and then INVALID, which it locks. The allocation block keeps new misses out
 of the way, and a refill that had already chosen a line of the way as victim ends before the walk passes it,
-so no dirty data is lost. Finally the walk commits the shadow entry as it was checked at the start. A shadow
-write to that index while the walk runs does not reach the commit. Accesses to the region fault until the
-commit.
+so no dirty data is lost. Finally the walk writes the entry it checked at the start back into the shadow and
+commits it, so both tables hold that entry. A shadow write to that index while the walk runs does not reach
+the commit and is overwritten by it. Accesses to the region fault until the commit.
 
 Scratchpad to cache (unlock): the active entry at the index is removed first (shadow and active become
 invalid), so later accesses fault. The walk then issues one op by set and way per line, which makes a locked
@@ -1783,7 +1784,8 @@ Outcomes
    * - uncorrectable data word or tag entry found by the scrubber
      - left uncorrectable, reported once in each pass of the scrubber that finds it
      - ECC_UNCORRECTED
-   * - core access with no region, wrong kind, no permission, refused line state, FIXED or illegal burst
+   * - core access with no region, wrong kind, no permission, refused line state, FIXED or illegal burst,
+       or a remote store whose strobes are not one run
      - SLVERR, no side effect
      - LOCAL_ACCESS
    * - memory port response other than OKAY

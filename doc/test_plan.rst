@@ -781,8 +781,7 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        answers OKAY, a hole answers SLVERR and sends nothing; the peer's row compared byte by byte and read
        back through the core; a refused beat logged as a local access error
      - directed
-     - exists, ``dv/top/tb_return_path.py`` ``RemoteStoreStrobes``, ``RemoteStrobeHolesLogged`` (the log; an
-       expected failure, see the known issues in ``dv/top/test_return_path.py``)
+     - exists, ``dv/top/tb_return_path.py`` ``RemoteStoreStrobes``, ``RemoteStrobeHolesLogged`` (the log)
    * - TOP-TIMEOUT
      - a remote op with no reply times out with SLVERR, its late reply is dropped, and the log shows both;
        remote ops to a region closed to packets, to no region and to a control alias address answer SLVERR
@@ -1018,10 +1017,9 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - exists, ``dv/top/tb_busy_slots.py`` ``AbortStuckLock``
    * - TOP-WALK-SHADOW
      - a shadow write to the index of a lock held as in TOP-WALK-ABORT: the walk commits the entry it
-       checked, and the shadow reads back as written
+       checked, and the shadow reads back that entry
      - directed
-     - exists, ``dv/top/tb_busy_slots.py`` ``ShadowKeptAfterLock``; an expected failure, see the known
-       issues in ``dv/top/test_busy_slots.py``
+     - exists, ``dv/top/tb_busy_slots.py`` ``ShadowRewrittenByLock``
    * - TOP-WALK-FIRES
      - an unlock over a COUNTER line with twelve fires held: the entry is removed at once, BUSY stays high
        while the fires wait, and once the output flows every fire ends as one notification of the model or

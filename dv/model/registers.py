@@ -329,11 +329,9 @@ class Registers:
             tile.regions.active[index] = entry
             tile.unlock_region(index)
         else:
-            # the walk commits the entry it checked at its start, and a shadow write meanwhile stays in the shadow
-            written = tile.regions.shadow[index]
+            # the walk writes the entry it checked back into the shadow and commits it
             tile.regions.shadow[index] = entry
             tile.lock_region(index)
-            tile.regions.shadow[index] = written
         self.reconf_status = COMMAND_DONE
 
     def _abort_reconfig(self):

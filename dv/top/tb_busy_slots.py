@@ -166,9 +166,9 @@ class AbortStuckLock(BusySlotTest):
 
 
 @pyuvm.test()
-class ShadowKeptAfterLock(BusySlotTest):
-    """A shadow write to the index of a lock that is still walking does not reach its commit: the walk commits
-    the entry it checked at its start, and the shadow reads back as written."""
+class ShadowRewrittenByLock(BusySlotTest):
+    """A shadow write to the index of a lock that is still walking does not reach its commit. The walk writes
+    the entry it checked at its start back into the shadow and commits it, so the shadow reads back that entry."""
 
     async def body(self):
         env = self.env

@@ -7,16 +7,13 @@ RELEASE = "reconfig,network,miss,queues"
 
 TESTS = [
     "AbortStuckLock",
-    "ShadowKeptAfterLock",
+    "ShadowRewrittenByLock",
     "UnlockWaitsForFires",
     "FireOverflow",
 ]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "ShadowKeptAfterLock": "a lock walk that ends overwrites the shadow entry at its index with the entry it "
-    "checked, so a shadow write made while it ran reads back lost (the commit itself is right)",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))

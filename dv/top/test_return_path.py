@@ -15,10 +15,7 @@ TESTS = {
 }
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "RemoteStrobeHolesLogged": "a remote store beat whose strobes have a hole answers SLVERR and sends nothing, "
-    "but no LOCAL_ACCESS error is logged",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))

@@ -92,6 +92,10 @@ module scn_ni_out_core
   logic                       answer_valid_q;
   logic        [CoreTagW-1:0] answer_tag_q;
   logic                       answer_error_q;
+  logic        [  PaddrW-1:0] answer_addr_q;
+  logic        [ DomainW-1:0] answer_domain_q;
+  logic                       answer_log;
+  logic                       answer_done;
 
   // PACKET
   logic                       packet_valid_q;
@@ -123,6 +127,11 @@ module scn_ni_out_core
 
   // A reply always completes at once; a timeout waits for a free response cycle and the error log.
   assign timeout_done = (expired_q != '0) && !reply_match && err_ready_i;
+
+  // A refused store is logged in the cycle it answers, after any timeout that waits.
+  assign answer_log = answer_valid_q && answer_error_q && (expired_q == '0) && !reply_match;
+  assign answer_done = answer_valid_q && !reply_match && !timeout_done
+      && (!answer_error_q || (answer_log && err_ready_i));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -179,7 +188,7 @@ module scn_ni_out_core
       rsp_valid_o = 1'b1;
       rsp_o.error = 1'b1;
       rsp_o.tag   = tag_q[expired_guard];
-    end else if (answer_valid_q) begin
+    end else if (answer_done) begin
       rsp_valid_o = 1'b1;
       rsp_o.error = answer_error_q;
       rsp_o.tag   = answer_tag_q;
@@ -191,7 +200,7 @@ module scn_ni_out_core
       answer_valid_q <= 1'b0;
     end else if (accept && !send) begin
       answer_valid_q <= 1'b1;
-    end else if (!reply_match && !timeout_done) begin
+    end else if (answer_done) begin
       answer_valid_q <= 1'b0;
     end
   end
@@ -199,15 +208,24 @@ module scn_ni_out_core
   // A store without bytes is done; bytes that are not one run are refused without a packet.
   always_ff @(posedge clk_i) begin
     if (accept && !send) begin
-      answer_tag_q   <= req_i.tag;
-      answer_error_q <= !(req_i.write && no_bytes);
+      answer_tag_q    <= req_i.tag;
+      answer_error_q  <= !(req_i.write && no_bytes);
+      answer_addr_q   <= req_i.addr;
+      answer_domain_q <= req_i.domain;
     end
   end
 
-  assign err_valid_o = (expired_q != '0) && !reply_match;
-  assign err_report_o.cls = ErrTimeout;
-  assign err_report_o.addr = addr_q[expired_guard];
-  assign err_report_o.source = report_source(ReqNiOut, tile_id_i, domain_q[expired_guard]);
+  always_comb begin
+    err_valid_o = ((expired_q != '0) && !reply_match) || answer_log;
+    err_report_o.cls = ErrTimeout;
+    err_report_o.addr = addr_q[expired_guard];
+    err_report_o.source = report_source(ReqNiOut, tile_id_i, domain_q[expired_guard]);
+    if (expired_q == '0) begin
+      err_report_o.cls = ErrLocalAccess;
+      err_report_o.addr = answer_addr_q;
+      err_report_o.source = report_source(ReqCore, tile_id_i, answer_domain_q);
+    end
+  end
 
   // A reply for no waiting op, or of an older generation, is dropped and logged.
   always_ff @(posedge clk_i) begin

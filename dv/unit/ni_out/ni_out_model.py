@@ -11,11 +11,13 @@ ALIAS_BIT = 31
 ERR_TIMEOUT = 8
 ERR_STALE_REPLY = 5
 ERR_COMMAND_REFUSED = 11
+ERR_LOCAL_ACCESS = 2
+REQUESTER_CORE = 0
 REQUESTER_NI_OUT = 2
 
 
-def err_source(tile, domain):
-    return (REQUESTER_NI_OUT << 11) | (tile << 4) | domain
+def err_source(tile, domain, requester=REQUESTER_NI_OUT):
+    return (requester << 11) | (tile << 4) | domain
 
 
 @dataclass

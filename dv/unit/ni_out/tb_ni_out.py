@@ -12,6 +12,8 @@ from dv.model.art import KIND_NONCACHEABLE, KIND_SCRATCHPAD, Region
 from dv.net.packet import OP_READ, OP_WRITE, Header, data_flits, payload_bytes, tile_of, window
 from ni_out_model import (
     ERR_COMMAND_REFUSED,
+    ERR_LOCAL_ACCESS,
+    REQUESTER_CORE,
     ERR_STALE_REPLY,
     ERR_TIMEOUT,
     NiOutModel,
@@ -532,6 +534,10 @@ class Bench:
                                           op["tag"], self.generation[guard])
         if kind == "done":
             self.immediate.append((op["tag"], result))
+            if result:
+                # bytes that are not one run are refused and logged as the core's access
+                self.errors_expected.append(
+                    (ERR_LOCAL_ACCESS, op["addr"], err_source(TILE, op["domain"], REQUESTER_CORE)))
             return
         reply_cycle = None if op["reply_after"] is None else self.rng.randint(*op["reply_after"])
         self.guards[guard] = dict(op=op, expected=result, sent=False, reply_cycle=reply_cycle,
