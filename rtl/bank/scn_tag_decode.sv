@@ -705,8 +705,14 @@ module scn_tag_decode
   assign slot_freed_o = counter_meta.slot;
   assign meta_o = next;
   assign way_o = way;
-  assign heal_o = valid_i && (req_i.op == BopMaint) && (maint_code inside {MaintLock, MaintUnlock})
-      && current_poison && (resp == BrspOkay);
+  // The row 1 fill of a refill writes its way's entry from the MSHR's tag, so an entry that turned bad
+  // under the refill is written good. Only the refill may change a way it holds.
+  logic fill_heal;
+
+  assign fill_heal = (requester_i == ReqMiss) && (req_i.op == BopFill) && !req_i.owner[FillStateBit]
+      && req_i.row && named_poison;
+  assign heal_o = valid_i && (fill_heal || ((req_i.op == BopMaint)
+      && (maint_code inside {MaintLock, MaintUnlock}) && current_poison && (resp == BrspOkay)));
   assign change_o = valid_i && !nack && (next != current);
 
   // REFUSAL

@@ -426,6 +426,11 @@ module scn_tag_pipe
 
   assign t2_meets_poison = t2_uncorrectable && (t2_req.cached || t2_poison[t2_way]);
 
+  // Refill and copy-out ops name a DRAM line
+  logic t2_line_op;
+
+  assign t2_line_op = (t2_requester == ReqMiss) && (t2_req.op inside {BopFill, BopEvictRead});
+
   always_comb begin
     if (t2_scrub) begin
       t2_error_class = scrub_entry_poisoned ? ErrEccUncorrected : ErrEccCorrected;
@@ -446,7 +451,7 @@ module scn_tag_pipe
       t2_error_addr = PaddrW'({t2_req.way, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)});
     end else if (t2_error_class == ErrLocalAccess) begin
       t2_error_addr = t2_refused_addr;
-    end else if (t2_req.cached) begin
+    end else if (t2_req.cached || t2_line_op) begin
       t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};
     end else begin
       // A control alias access is reported at its alias address
