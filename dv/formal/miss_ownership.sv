@@ -96,6 +96,7 @@ module miss_ownership
   data_op_t                   data_op;
   tag_payload_t               meta;
   logic                       change;
+  logic                       heal;
   logic         [   WayW-1:0] way;
   logic                       touch;
   logic         [  PlruW-1:0] plru_next;
@@ -155,7 +156,7 @@ module miss_ownership
       .data_op_o          (data_op),
       .meta_o             (meta),
       .change_o           (change),
-      .heal_o             (),
+      .heal_o             (heal),
       .way_o              (way),
       .refused_o          (),
       .refused_addr_o     ()
@@ -377,6 +378,23 @@ module miss_ownership
       // A fill follows the copy-out of its victim
       if (op_take && (op_req.op == BopFill) && !op_req.owner[FillStateBit]) begin
         assert (!u_slice.copy_q[op_req.rtag[2+:MshrSelW]]);
+      end
+
+      // Merged stores stay in the line the row 1 fill installs DIRTY, or in a write memory has answered, and
+      // that fill rewrites an uncorrectable entry of its way
+      if (op_take && (op_req.op == BopFill) && !op_req.owner[FillStateBit] && op_req.row) begin
+        if (u_slice.has_stores[op_req.rtag[2+:MshrSelW]]) begin
+          assert (op_req.owner[FillDirtyBit]
+                  && (op_req.owner[FillDropBit] == u_slice.error_q[op_req.rtag[2+:MshrSelW]]));
+        end
+        if (Poison && poison_i[op_req.way]) begin
+          assert (heal);
+        end
+      end
+      for (int m = 0; m < Mshrs; m++) begin
+        if (u_slice.release_mshr[m] && !u_slice.uncached_q[m] && u_slice.has_stores[m]) begin
+          assert (u_slice.filled_q[m] && (!u_slice.error_q[m] || u_slice.store_b_q[m]));
+        end
       end
 
       // Invariants, as the miss slice checker asserts them, and the answer of a row 1 fill

@@ -332,6 +332,55 @@ module scn_tag_pipe_checker
       t2_valid_i && !t2_scrub_i && (t2_requester_i == ReqMiss) && (refill_owned || copy_owned)
       && !t2_poison_i[t2_req_i.way] |-> (t2_payload_i[t2_req_i.way].state == StEvicting));
 
+  // A refill's row 1 fill writes its way's entry good, with the fill's state and tag, also over an entry
+  // that turned uncorrectable under the refill.
+  logic                           fill_row_q;
+  logic         [       WayW-1:0] fill_way_q;
+  tag_payload_t                   fill_entry_q;
+  logic         [  TagEntryW-1:0] written_entry;
+  logic         [TagPayloadW-1:0] written_payload;
+  logic                           written_corrected;
+  logic                           written_uncorrectable;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_row_q <= 1'b0;
+    end else begin
+      fill_row_q <= data_valid_i && !t2_scrub_i && (t2_requester_i == ReqMiss) && (t2_req_i.op == BopFill)
+          && !t2_req_i.owner[FillStateBit] && t2_req_i.row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_way_q <= t2_req_i.way;
+    if (t2_req_i.owner[FillDropBit]) begin
+      fill_entry_q <= '{state: StInvalid, tag: '0};
+    end else begin
+      fill_entry_q <= '{
+          state: t2_req_i.owner[FillDirtyBit] ? StDirty : StClean,
+          tag: t2_req_i.tag
+      };
+    end
+  end
+
+  assign written_entry = ram_wdata_i[fill_way_q*TagEntryW+:TagEntryW];
+
+  scn_secded_decode #(
+      .DataW (TagPayloadW),
+      .CheckW(TagEccW)
+  ) u_fill_decode (
+      .data_i         (written_entry[TagPayloadW-1:0]),
+      .check_i        (written_entry[TagPayloadW+:TagEccW]),
+      .data_o         (written_payload),
+      .corrected_o    (written_corrected),
+      .uncorrectable_o(written_uncorrectable)
+  );
+
+  a_fill_entry_good :
+  assert property (@(posedge clk_i)
+      fill_row_q |-> ram_we_i && !written_corrected && !written_uncorrectable
+      && (tag_payload_t'(written_payload) == fill_entry_q));
+
   // Slot rule: the op entering D1 reads and writes only the halves its grant declared.
   logic [RowsPerLine-1:0] grant_rows;
   logic [RowsPerLine-1:0] grant_reads;
