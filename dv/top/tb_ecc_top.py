@@ -19,6 +19,7 @@ from dv.model.params import (
     NUM_WAYS,
     OKAY,
     REQ_CORE,
+    REQ_MISS,
     REQ_NI_IN,
     REQ_NI_OUT,
     ROW_BYTES,
@@ -731,8 +732,9 @@ class EccCachedLines(EccCacheTest):
 class EccLockOverPoisonedRefill(EccCacheTest):
     """A store miss takes the last INVALID way of a set as victim, and its tag entry is made uncorrectable while
     the refill is open. A lock walk over that way starts at once, and further misses to the set follow. The
-    walk may lock the line only once the refill no longer owns the way, so the locked line reads zero and
-    keeps what its owner writes, no later miss takes the way, and no other stored byte is lost."""
+    walk may lock the line only once the refill no longer owns the way, and the fill writes the entry good,
+    so the lock writes the store back, the locked line reads zero and keeps what its owner writes, no later
+    miss takes the way, and no stored byte is lost."""
 
     refill_latency = 600
 
@@ -757,7 +759,6 @@ class EccLockOverPoisonedRefill(EccCacheTest):
         env.memory.latency = self.refill_latency
         bank, bank_set, _ = self.ram.line_place(victim)
         tag = (victim >> (6 + self.ram.set_bits)) & ((1 << self.ram.tag_bits) - 1)
-        original = bytes(env.memory.read(victim, LINE_BYTES))
         store = self.issue_write(victim + 8, rng.randbytes(8), size=3)
         for _ in range(200):
             entry = self.ram.read_entry(bank, bank_set, way)
@@ -790,16 +791,11 @@ class EccLockOverPoisonedRefill(EccCacheTest):
         await self.installed()
         env.memory.latency = MEMORY_LATENCY
 
-        # The lock drops whatever line the fill left under the bad entry, so the store's bytes may be lost, and
-        # memory then keeps its older copy of the line
+        # The fill wrote the line under a good entry, so the lock wrote it back with the store before locking
         problems = []
         held = bytes(env.memory.read(victim, LINE_BYTES))
-        if held == original:
-            env.model.dram[victim] = bytearray(original)
-            env.model.possibly_dirty.discard(victim)
-        elif held != bytes(env.model.dram_bytes(victim, LINE_BYTES)):
-            problems.append(f"memory holds {held.hex()} for the refilled line, neither its old copy nor the store")
-        cocotb.log.info("the store into the refill under the bad entry was %s", "dropped" if held == original else "kept")
+        if held != bytes(env.model.dram_bytes(victim, LINE_BYTES)):
+            problems.append(f"memory holds {held.hex()} for the refilled line, not the store over its old copy")
 
         # the locked line, then misses that cycle through every unlocked way of the set
         answer = await self.read(spm_line, 64)
@@ -823,6 +819,67 @@ class EccLockOverPoisonedRefill(EccCacheTest):
         # no other stored byte is lost
         for line in [victim] + later:
             await self.read(line, 64)
+        await env.settle()
+        await self.flush_sets([set_index])
+        self.check_memory_image()
+
+
+@pyuvm.test()
+class EccStoresOverPoisonedRefill(EccCacheTest):
+    """Stores to both rows merge into a refill and a load of the line waits in it, and the victim way's tag
+    entry is made uncorrectable while the refill is open. The fill writes the line into the way under a good
+    entry, so the load returns the merged bytes over memory data, a clean writes every merged byte to memory,
+    and the log holds the fill's report at the line's address."""
+
+    refill_latency = 600
+
+    async def body(self):
+        env = self.env
+        await self.setup()
+        rng = random.Random(env.seed + 53)
+        set_index, way = 22, 0
+        victim = cached_line(set_index, 1)
+        self.fill_lines([victim], rng)
+        await self.clear_counts()
+        env.memory.latency = self.refill_latency
+        bank, bank_set, _ = self.ram.line_place(victim)
+        tag = (victim >> (6 + self.ram.set_bits)) & ((1 << self.ram.tag_bits) - 1)
+
+        # stores to both rows merge, then a load of the whole line waits behind them
+        stores = [self.issue_write(victim + offset, rng.randbytes(8), ident=index, size=3)
+                  for index, offset in enumerate((8, 24, 40, 56))]
+        for store in stores:
+            await env.wait_for(store, "store into the refill")
+        assert all(store.data.resp == OKAY for store in stores), "a merged store was not answered OKAY"
+        load = self.issue_read(victim, 64, ident=5)
+        await ClockCycles(env.dut.clk_i, 40)
+        entry = self.ram.read_entry(bank, bank_set, way)
+        assert entry >> self.ram.tag_bits & 7 == ST_EVICTING and entry & ((1 << self.ram.tag_bits) - 1) == tag, (
+            f"the store miss did not take way {way}")
+
+        self.ram.flip_entry(bank, bank_set, way, [3, 11])
+        await self.planted()
+        assert self.ram.judge_entry(bank, bank_set, way) == "uncorrectable"
+        open_refills = [item for item in env.port.refills_of(victim) if not item.data_cycles]
+        assert open_refills and not load.is_set(), "the refill was in before the entry turned bad"
+
+        await env.wait_for(load, "load waiting in the refill")
+        expected = bytes(env.model.dram_bytes(victim, LINE_BYTES))
+        assert load.data.resp == OKAY and bytes(load.data.data) == expected, (
+            f"waiting load: resp {load.data.resp}, data {bytes(load.data.data or b'').hex()}, expected {expected.hex()}")
+        await self.installed()
+        env.memory.latency = MEMORY_LATENCY
+        assert self.way_of(victim) == (way, ST_DIRTY), "the fill did not install the line"
+        assert self.ram.judge_entry(bank, bank_set, way) == "clean", "the fill left the entry bad"
+
+        await self.write_back(victim)
+        held = bytes(env.memory.read(victim, LINE_BYTES))
+        assert held == expected, f"memory holds {held.hex()}, expected {expected.hex()}"
+        count, first, source = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert count >= 1 and first == victim and source == (REQ_MISS << 11 | TILE_ID << 4), (
+            f"ECC_UNCORRECTED count {count}, first at {first:#x} by {source:#x}")
+
+        await self.read(victim, 64)
         await env.settle()
         await self.flush_sets([set_index])
         self.check_memory_image()

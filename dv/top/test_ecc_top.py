@@ -18,6 +18,7 @@ TESTS = {
     "EccCachedScrub": "reconfig,network,miss",
     "EccBadWordWriteBack": "reconfig,network,miss",
     "EccLockOverPoisonedRefill": "reconfig,network,miss",
+    "EccStoresOverPoisonedRefill": "reconfig,network,miss",
     "EccQueueLines": "reconfig,network,queues",
     "EccPacketWrite": "reconfig,network,queues",
 }

@@ -88,6 +88,8 @@ module miss_tb
 
     // BANK ERROR REPORTS
     output logic [NumBanks-1:0]             tag_err_valid,
+    output logic [NumBanks-1:0]             tag_err_uncorrected,
+    output logic [NumBanks-1:0][PaddrW-1:0] tag_err_addr,
     output logic [NumBanks-1:0]             data_err_valid,
     output logic [NumBanks-1:0]             data_err_uncorrected,
     output logic [NumBanks-1:0][PaddrW-1:0] data_err_addr,
@@ -250,6 +252,8 @@ module miss_tb
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_err
     assign tag_err_valid[bank] = tag_err[bank].valid;
+    assign tag_err_uncorrected[bank] = (tag_err[bank].report.cls == ErrEccUncorrected);
+    assign tag_err_addr[bank] = tag_err[bank].report.addr;
     assign data_err_valid[bank] = data_err[bank].valid;
     assign data_err_uncorrected[bank] = (data_err[bank].report.cls == ErrEccUncorrected);
     assign data_err_addr[bank] = data_err[bank].report.addr;

@@ -31,6 +31,8 @@ OKAY = 0
 # drain bound in cycles, tightened by the planted-fault runs
 WATCHDOG = int(os.environ.get("SCN_MISS_WATCHDOG", "150000"))
 ST_DIRTY = 2
+ST_EVICTING = 3
+ST_SCRATCHPAD = 4
 WORD_BYTES = 8
 
 
@@ -924,3 +926,70 @@ class DirtyRowWithBadWord(MissTest):
         for line in lines:
             bench.check_memory_line(line, "write back of a row with a bad word")
         assert sorted(reports) == sorted(expected), f"error reports {reports}, expected {expected}"
+
+
+@pyuvm.test()
+class StoresOverPoisonedRefill(MissTest):
+    """Stores merge into a refill and a load waits in it, and the victim way's tag entry turns uncorrectable
+    while the refill is out. A lock of the way follows at once. The load returns the merged bytes over memory
+    data, memory holds every merged byte once the lock has passed, the line reads back, and the fill logs
+    the bad entry at the line's address."""
+
+    seed_offset = 11
+
+    async def body(self):
+        bench = self.bench
+        dut = bench.dut
+        bank, bank_set, way, rtag = 5, 9, 0, 21
+        ram = RamInjector(SimpleNamespace(u_tile=dut), 1 << SET_W)
+        line = 0xD_0000_0000 + (bank_set * NUM_BANKS + bank) * LINE_BYTES
+        tag = line >> TAG_LSB
+        reports = []
+
+        async def watch():
+            width = len(dut.tag_err_addr) // NUM_BANKS
+            while True:
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+                if int(dut.tag_err_valid.value) >> bank & 1:
+                    reports.append((int(dut.tag_err_uncorrected.value) >> bank & 1,
+                                    int(dut.tag_err_addr.value) >> (width * bank) & ((1 << width) - 1)))
+
+        cocotb.start_soon(watch())
+
+        # both rows stored in part, then a load of row 1 behind the stores
+        bench.fill(line, LINE_BYTES)
+        stores = [Op(line + ROW_BYTES * row, True, strb, bytes(bench.rng.randrange(256) for _ in range(ROW_BYTES)))
+                  for row, strb in ((0, 0xFF << 8), (1, 0x00FF00FF), (0, 0xF0 << 24), (1, 0xFF << 24))]
+        load = Op(line + ROW_BYTES, False)
+        for op in stores + [load]:
+            bench.push(op)
+        for _ in range(MEMORY_LATENCY):
+            # ops are taken one at a time in order, so the load taken means every store was taken before it
+            waiting = list(bench.outstanding.values())
+            if not bench.queue and load in waiting and not any(op in waiting for op in stores):
+                break
+            await RisingEdge(dut.clk_i)
+        else:
+            raise AssertionError("the stores did not merge before the refill returned")
+        # taken by the crossbar is not yet decided in T2
+        await ClockCycles(dut.clk_i, 20)
+        entry = ram.read_entry(bank, bank_set, way)
+        assert entry >> ram.tag_bits & 7 == ST_EVICTING and entry & ((1 << ram.tag_bits) - 1) == tag % (
+            1 << ram.tag_bits), f"the miss did not take way {way}: entry {entry:#x}"
+
+        # the entry turns bad while the load still waits, so before the fill
+        ram.flip_entry(bank, bank_set, way, [1, 6])
+        await ClockCycles(dut.clk_i, 1)
+        assert ram.judge_entry(bank, bank_set, way) == "uncorrectable"
+        assert load in bench.outstanding.values(), "the refill returned before the entry turned bad"
+        bench.push_lock(rtag, bank, bank_set, way)
+        await bench.drain()
+
+        bench.check_memory_line(line, "stores merged into a refill over a bad tag entry")
+        assert ram.read_entry(bank, bank_set, way) >> ram.tag_bits & 7 == ST_SCRATCHPAD, "the lock did not pass"
+        uncorrected = [addr for bad, addr in reports if bad]
+        assert line in uncorrected, (f"no ECC_UNCORRECTED report at line {line:#x}: "
+                                     f"{[hex(addr) for addr in uncorrected]}")
+        bench.read_back([line])
+

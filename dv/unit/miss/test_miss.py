@@ -11,7 +11,7 @@ SETS = 128
 
 TESTS = ["StoreStream", "LoadBeforeStore", "SameBytesDuringRefill", "RandomEvictions", "NonCacheable", "Maintenance",
          "WalkWritesBack", "MemoryErrors", "ReadAndWriteErrorMeet", "DirtyRowWithBadWord",
-         "BlockedWayAllocation"]
+         "BlockedWayAllocation", "StoresOverPoisonedRefill"]
 
 
 def sources():

@@ -436,8 +436,9 @@ class PoisonedWriteBack(MeetTest):
 @pyuvm.test()
 class PoisonedWayUnderRefill(MeetTest):
     """A load misses into way 0 of an empty set, and way 0's tag entry turns uncorrectable while the refill
-    is out. An unlock of way 0 is refused until the MSHR has let the way go, and only then rewrites the
-    entry. A second line of the set missing after that takes way 0 alone, and both lines read back."""
+    is out. An unlock of way 0 is refused until the MSHR has let the way go, and then finds the line that the
+    fill wrote under a good entry. A second line of the set missing after that takes a way of its own, and
+    both lines read back."""
 
     seed_offset = 7
 
