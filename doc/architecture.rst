@@ -280,7 +280,9 @@ follows the answer of the state change.
 Errors in the pipeline
 ----------------------
 
-A correctable tag entry is used corrected and written back by the op's own tag write. A plain read that
+A correctable tag entry is used corrected and written back by the op's own tag write. An uncorrectable one
+keeps two inverted check bits through every tag write of its set, until a lock or unlock op of the walk or
+the row 1 fill of the refill that holds the way rewrites it. A plain read that
 finds a correctable data word returns it corrected and logs it, but does not write it back, because an op
 that does not write at grant time has no D3 slot of its own. A read-modify-write (merge, add, command)
 writes the corrected row back through its own D3 write.
@@ -502,6 +504,15 @@ every merge has landed, so it carries every merge. An op that sees it closed is 
 fill writes row 0 first and row 1 second, and only the row 1 op writes the tag entry, so the way stays
 EVICTING, with the victim's tag or the new one, until both rows are in. The miss checker asserts that a fill op
 leaves only a closed MSHR.
+
+The row 1 op writes the whole entry from the MSHR's tag and its dirty flag, so it does not need the entry's
+old contents. When the entry has turned uncorrectable under the refill, T2 clears the way's poison flag for
+that write, as it does for a walk op that rewrites a bad entry, and the line is installed with its merged
+stores. Nothing else may change a way while a refill holds it (a lock or unlock op that finds the entry bad
+is refused until the MSHR is free), so the MSHR's tag and the EVICTING state are the entry's true contents
+until then. The tag pipe checker asserts that every row 1 fill writes a good entry with the fill's state and
+tag, and the miss slice checker that merged stores leave an MSHR only in a DIRTY fill or, after a failed
+refill, in a write that memory has answered.
 
 The victim becomes EVICTING in the same T2, before anything is copied, and core ops that find an EVICTING
 line are nacked until it is replaced. A dirty victim is then copied out in two row reads into the bank's

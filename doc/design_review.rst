@@ -489,3 +489,18 @@ contain.
      - core port ``unlanded_loads_by_epoch``; NI-in ``unlanded_reads_by_epoch``; NI-out
        ``test_source_unlanded_by_epoch``, all of which failed before the fix; reconfiguration checker
        ``a_no_op_over_pending_access``; cache top tests not yet written
+   * - R55
+     - Four stores merge into an MSHR's line buffer and answer OKAY, and a load of the line waits in it.
+       While the refill is out, the victim way's tag entry turns uncorrectable. The fill writes both rows and
+       the DIRTY state but keeps the entry uncorrectable, and a lock walk over the way, refused until the
+       MSHR is free (R51), then rewrites the entry as SCRATCHPAD. The stored bytes are then in no line and
+       not in memory, and only ECC_UNCORRECTED in the error log shows it.
+     - data corruption
+     - The fill of row 1 writes the whole entry from the MSHR's tag, so T2 clears the way's poison flag for
+       that write and the line is installed under a good entry with its merged stores. R51 keeps every other
+       op from changing the way until then, so the MSHR's tag is the entry's true content. Fill and
+       copy-out ops log a bad entry at their line's address. The Memory beats section of the specification
+       states the rule.
+     - miss unit ``StoresOverPoisonedRefill`` and cache top ``EccStoresOverPoisonedRefill``, which failed
+       before the fix, and ``EccLockOverPoisonedRefill``; tag pipe checker ``a_fill_entry_good``; miss slice
+       checker ``a_fill_keeps_stores``, ``a_release_keeps_stores``; ``miss_ownership`` proof, all tasks

@@ -741,6 +741,14 @@ row 0 first. Only the fill of row 1 changes the line's state, to CLEAN, or DIRTY
 beat hits the line before both rows are written. The MSHR is free again when the fill is done and every
 waiting load has been answered.
 
+The fill of row 1 writes the whole tag entry of the victim way, with the MSHR's tag and good check bits.
+When that entry has turned uncorrectable while the refill was out, the fill therefore writes it good and
+installs the line with every store that merged, and waiting loads are answered as above. Each fill op that
+meets the bad entry logs ECC_UNCORRECTED at the line's address with the miss unit as source, unless it
+takes the entry from the tag write of the op just ahead of it in the bank. Until the fill, other beats
+that meet the entry fail as the Errors section says. An entry that turns uncorrectable after the fill of
+row 1 is the bad entry of an installed line.
+
 On one line this gives:
 
 - a waiting load returns the bytes of the stores that merged before it, and memory data elsewhere;
@@ -751,13 +759,13 @@ On one line this gives:
   line without its write response.
 
 A refill that gets SLVERR or DECERR on any beat answers SLVERR to every load waiting in the MSHR, installs
-nothing (the victim way becomes INVALID after its copy-out) and is logged. Stores that merged into that MSHR
-were answered OKAY already, so their bytes are written to memory: once the MSHR has closed, it sends one
-two-beat write of the line with ID 8+b whose strobes are exactly the bytes the stores wrote, and it stays
-busy until that write's response, so the line is not read again before its stores are in memory. That
-write waits while another write with ID 8+b is outstanding, and it is logged when its response is an error,
-in which case the stored bytes are lost. A load of the line after the failed refill misses and refills
-again. A write-back that gets an error response is logged, and its data is lost.
+nothing (the fill of row 1 makes the victim way INVALID after its copy-out, under a good entry) and is
+logged. Stores that merged into that MSHR were answered OKAY already, so their bytes are written to memory:
+once the MSHR has closed, it sends one two-beat write of the line with ID 8+b whose strobes are exactly the
+bytes the stores wrote, and it stays busy until that write's response, so the line is not read again before
+its stores are in memory. That write waits while another write with ID 8+b is outstanding, and it is logged
+when its response is an error, in which case the stored bytes are lost. A load of the line after the failed
+refill misses and refills again. A write-back that gets an error response is logged, and its data is lost.
 
 A non-cacheable DRAM beat also passes its line's bank, which gives it a free MSHR of that bank. It becomes one
 single-beat transaction of 32 bytes at the row address: a load reads the row and returns it, a store writes
@@ -1615,10 +1623,12 @@ it touches. A packet of several rows is not atomic against other ops: each of it
        data is lost by an unlock after an aborted lock
    * - a lock or unlock op and an uncorrectable tag entry of a way that an MSHR of the bank holds for its
        refill, or that the bank's write-back line holds
-     - the op is refused and retried until the MSHR is free and the write-back line has let the way go. Only
-       then does it rewrite the entry (SCRATCHPAD for a lock, INVALID for an unlock), and whatever line the
-       fill left in the way is dropped with it. So no fill or copy-out meets a rewritten way, and no second
-       miss takes the way while a fill into it is still due
+     - the op is refused and retried until the MSHR is free and the write-back line has let the way go. So no
+       fill or copy-out meets a rewritten way, and no second miss takes the way while a fill into it is still
+       due. The refill's fill of row 1 writes the entry good with the refilled line, merged stores included
+       (see Memory beats), and the retried op treats that line by its state, so a lock writes a DIRTY line
+       back first. An entry that is still uncorrectable when the way is free is rewritten (SCRATCHPAD for a
+       lock, INVALID for an unlock), and the line in the way is dropped with it
 
 
 Reconfiguration and maintenance
@@ -1773,9 +1783,10 @@ Outcomes
      - ECC_UNCORRECTED
    * - uncorrectable tag entry met by an op
      - the op fails (SLVERR or failure reply) and changes nothing, control alias stores included; only the
-       reconfiguration walk, which locks or unlocks the line, or a reset rewrites the entry. The walk waits
-       while a refill or a write-back holds the way (see Where requests meet). A clean or invalidate
-       command leaves it alone
+       reconfiguration walk, which locks or unlocks the line, a reset, or the fill of row 1 of a refill into
+       the way rewrites the entry. The walk waits while a refill or a write-back holds the way (see Where
+       requests meet). The fill writes the refilled line into the way under a good entry, with the stores
+       merged into it (see Memory beats). A clean or invalidate command leaves the entry alone
      - ECC_UNCORRECTED
    * - data word or tag entry with one flipped bit found by the scrubber
      - rewritten corrected; the line's state, metadata, counter value and pending fires are kept

@@ -662,8 +662,9 @@ Miss unit and reconfiguration (cache build)
        ``dv/unit/art/tb_art.py`` ``fence_epochs``
    * - RC-13
      - a load misses into way 0 of an empty set and way 0's tag entry turns uncorrectable while the refill is
-       out; an unlock of way 0 is refused and retried until the MSHR has let the way go, then rewrites the
-       entry; a second line of the set missing right after takes way 0 alone, and both lines read back
+       out; an unlock of way 0 is refused and retried until the MSHR has let the way go, and then finds the
+       line that the fill wrote under a good entry and leaves it; a second line of the set missing right after
+       takes a way that no MSHR holds, and both lines read back
      - directed
      - exists, ``dv/unit/miss_meet/tb_miss_meet.py`` ``PoisonedWayUnderRefill``; it failed before the fix
        (tag pipe checker ``a_refill_way_reserved``)
@@ -676,6 +677,17 @@ Miss unit and reconfiguration (cache build)
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``unlanded_loads_by_epoch``;
        ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_reads_by_epoch``; ``dv/unit/ni_out/tb_ni_out.py``
        ``test_source_unlanded_by_epoch``
+   * - RC-16
+     - stores to both rows merge into a refill of way 0 of an empty set and a load of row 1 waits behind them;
+       way 0's tag entry turns uncorrectable while the refill is out, and a lock of way 0 follows at once: the
+       load returns the merged bytes over memory data, the lock waits for the MSHR, writes the line back and
+       then locks the way, memory holds every merged byte, the line reads back from memory, and a fill op
+       reports the bad entry at the line's address. At the top, the same with a clean in place of the lock,
+       the line found DIRTY under a good entry and the error log's first ECC_UNCORRECTED at the line with
+       the miss unit as source
+     - directed
+     - exists, ``dv/unit/miss/tb_miss.py`` ``StoresOverPoisonedRefill``; ``dv/top/tb_ecc_top.py``
+       ``EccStoresOverPoisonedRefill``; both failed before the fix
 
 
 Top-level tests
@@ -932,12 +944,10 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        its refill is open (memory answering after 600 cycles). A lock walk over the way starts at once and a
        second store miss to the set follows, which may fail on the bad entry until the walk has rewritten it.
        After the walk the locked line reads zero and keeps a store of its owner through 16 more misses to the
-       set, and the way stays locked in the tag RAM. The first store's bytes either reach memory or are
-       dropped with the line the fill left under the bad entry, so memory keeps its older copy; after a
-       flush memory holds every other stored byte
+       set, and the way stays locked in the tag RAM. The fill writes the entry good, so the lock writes the
+       first store back and memory holds its bytes; after a flush memory holds every other stored byte
      - directed
-     - exists, ``dv/top/tb_ecc_top.py`` ``EccLockOverPoisonedRefill``; the known issue is listed in
-       ``dv/top/test_ecc_top.py``
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccLockOverPoisonedRefill``
    * - TOP-ECC-CACHED
      - single and double flips in the data rows and tag entries of clean and dirty cached lines: corrected
        hits without a refill, a clean writing back the corrected bytes, SLVERR for a row with an
