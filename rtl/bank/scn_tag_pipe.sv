@@ -463,7 +463,8 @@ module scn_tag_pipe
   // Core ops carry the access's domain beside the region owner
   logic [DomainW-1:0] t2_domain;
 
-  assign t2_domain = (t2_requester == ReqCore) ? t2_req.domain : t2_req.owner;
+  // A miss unit line op carries fill flags in its owner field and reports with domain 0
+  assign t2_domain = (t2_requester == ReqCore) ? t2_req.domain : (t2_line_op ? '0 : t2_req.owner);
 
   logic                           d1_slot_free;
   logic        [CounterSlotW-1:0] d1_slot_freed;
