@@ -333,7 +333,7 @@ module scn_tag_pipe_checker
       && !t2_poison_i[t2_req_i.way] |-> (t2_payload_i[t2_req_i.way].state == StEvicting));
 
   // A refill's row 1 fill writes its way's entry good, with the fill's state and tag, also over an entry
-  // that turned uncorrectable under the refill.
+  // that turned uncorrectable under the refill. Checked for owned refills, like the rule above.
   logic                           fill_row_q;
   logic         [       WayW-1:0] fill_way_q;
   tag_payload_t                   fill_entry_q;
@@ -346,8 +346,8 @@ module scn_tag_pipe_checker
     if (!rst_ni) begin
       fill_row_q <= 1'b0;
     end else begin
-      fill_row_q <= data_valid_i && !t2_scrub_i && (t2_requester_i == ReqMiss) && (t2_req_i.op == BopFill)
-          && !t2_req_i.owner[FillStateBit] && t2_req_i.row;
+      fill_row_q <= data_valid_i && !t2_scrub_i && (t2_requester_i == ReqMiss) && refill_owned
+          && t2_req_i.row;
     end
   end
 
