@@ -332,6 +332,8 @@ class TagModel:
             new = (INVALID, 0) if op.owner & 2 else (CLEAN, lines[op.way][1])
         elif requester == MISS and op.op == B_FILL:
             exp.way = op.way
+            # The row 1 fill writes the whole entry, so it writes an uncorrectable one good
+            heal = bool(op.row and poison[op.way])
             if op.owner & 2:
                 new = (INVALID, 0)
             else:
@@ -500,7 +502,7 @@ class TagModel:
                 exp.report = ERR_LOCAL
             if exp.report == ERR_LOCAL:
                 exp.addr = self.access_addr(op)
-            elif op.cached:
+            elif op.cached or line_op(requester, op):
                 exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
             else:
                 exp.addr = self.line_addr(op)
@@ -915,7 +917,7 @@ class Bench:
             seen = replace(answer, busy=op.busy or written_set == op.bank_set)
             exp = self.model.decide(op.requester, op, seen, adds, self.from_ram(op))
             exp.requester = op.requester
-            exp.owner = access_domain(op) if op.requester == CORE else op.owner
+            exp.owner = access_domain(op) if op.requester == CORE else 0 if line_op(op.requester, op) else op.owner
             tag = f"op seq {op.seq} {op}"
             assert nack == int(exp.nack), f"nack {nack}, expected {exp.nack}: {tag}"
             assert slot_claim == int(exp.slot_claim), f"slot claim {slot_claim}: {tag}"
@@ -1158,6 +1160,11 @@ def dequeue(bank_set, way, response, requester=CORE, side=0):
     data = response << 64 | side << 192
     rtag = 1 << QUEUE_TAG_BIT if requester == NI_IN else 0
     return Op(requester=requester, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF00, data=data, rtag=rtag)
+
+
+def line_op(requester, op):
+    """A refill or copy-out op of the miss unit, which names its DRAM line and carries fill flags as owner."""
+    return requester == MISS and op.op in (B_FILL, B_EVICT_READ)
 
 
 def access_domain(op):
