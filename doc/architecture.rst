@@ -510,9 +510,10 @@ old contents. When the entry has turned uncorrectable under the refill, T2 clear
 that write, as it does for a walk op that rewrites a bad entry, and the line is installed with its merged
 stores. Nothing else may change a way while a refill holds it (a lock or unlock op that finds the entry bad
 is refused until the MSHR is free), so the MSHR's tag and the EVICTING state are the entry's true contents
-until then. The tag pipe checker asserts that every row 1 fill writes a good entry with the fill's state and
-tag, and the miss slice checker that merged stores leave an MSHR only in a DIRTY fill or, after a failed
-refill, in a write that memory has answered.
+until then. The tag pipe checker asserts that the row 1 fill of every refill in the MSHR view writes a good
+entry with the fill's state and tag, and the miss slice checker that merged stores leave an MSHR only in a
+DIRTY fill or, after a failed refill, in a write that memory has answered. Fill and copy-out ops report a
+bad entry at their line's address with domain 0, because their owner field carries the fill flags.
 
 The victim becomes EVICTING in the same T2, before anything is copied, and core ops that find an EVICTING
 line are nacked until it is replaced. A dirty victim is then copied out in two row reads into the bank's
