@@ -334,6 +334,7 @@ class TagModel:
             exp.way = op.way
             # The row 1 fill writes the whole entry, so it writes an uncorrectable one good
             heal = bool(op.row and poison[op.way])
+            unreadable = bool(poison[op.way] and not op.row)
             if op.owner & 2:
                 new = (INVALID, 0)
             else:
@@ -1462,6 +1463,36 @@ async def walk_meets_held_way(dut):
         refused = not SPM and (bank_set, way) in held
         assert entry_of(bench, bank_set, way)[2] == refused, f"entry ({bank_set}, {way}) poisoned {not refused}"
     assert bench.stats.resps.get(ERROR, 0) == (0 if SPM else 2 * len(held))
+
+
+@cocotb.test()
+async def fill_rewrites_bad_entry(dut):
+    """Review row R55: the ways of both MSHRs turn uncorrectable under their refills. A row 0 fill leaves its
+    entry bad, a row 1 fill writes it good and DIRTY with the fill's tag, and a dropping row 1 fill writes
+    the other good and INVALID. The bad entry is reported at the line's DRAM address, with domain 0."""
+    bench = await setup(dut, 29)
+    last = SETS_PER_BANK - 1
+    tag = (1 << TAG_W) - 1  # the line both MSHRs of the bench hold
+    lines = [(INVALID, 0)] * NUM_WAYS
+    lines[HELD_WAY] = (EVICTING, tag)
+    lines[HELD_WAY + 1] = (EVICTING, 0x0ABCDE)
+    bench.preload(last, lines)
+    await bench.cycle()
+    for way in (HELD_WAY, HELD_WAY + 1):
+        bench.inject(last, way, [1, 6])
+        await bench.cycle()
+    bench.push(Op(requester=MISS, op=B_FILL, bank_set=last, way=HELD_WAY, tag=tag, row=0, owner=1, rtag=2))
+    await bench.drain()
+    assert entry_of(bench, last, HELD_WAY)[2], "the row 0 fill rewrote the entry"
+    bench.push(Op(requester=MISS, op=B_FILL, bank_set=last, way=HELD_WAY, tag=tag, row=1, owner=1, rtag=3))
+    await bench.drain()
+    bench.push(Op(requester=MISS, op=B_FILL, bank_set=last, way=HELD_WAY + 1, tag=tag, row=1, owner=2,
+                  rtag=1 << 2 | 3))
+    await bench.drain()
+    assert entry_of(bench, last, HELD_WAY) == (DIRTY << TAG_W | tag, False, False)
+    assert entry_of(bench, last, HELD_WAY + 1) == (INVALID << TAG_W, False, False)
+    line = tag << 15 | (last << BANK_W | BANK) << 6
+    assert bench.stats.reports == [(ERR_UNCORRECTED, line)] * 3, f"reports {bench.stats.reports}"
 
 
 @cocotb.test()
