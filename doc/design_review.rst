@@ -501,6 +501,7 @@ contain.
        op from changing the way until then, so the MSHR's tag is the entry's true content. Fill and
        copy-out ops log a bad entry at their line's address. The Memory beats section of the specification
        states the rule.
-     - miss unit ``StoresOverPoisonedRefill`` and cache top ``EccStoresOverPoisonedRefill``, which failed
-       before the fix, and ``EccLockOverPoisonedRefill``; tag pipe checker ``a_fill_entry_good``; miss slice
-       checker ``a_fill_keeps_stores``, ``a_release_keeps_stores``; ``miss_ownership`` proof, all tasks
+     - miss unit ``StoresOverPoisonedRefill``, cache top ``EccStoresOverPoisonedRefill`` and tag pipe
+       ``fill_rewrites_bad_entry``, which failed before the fix; cache top ``EccLockOverPoisonedRefill``; tag
+       pipe checker ``a_fill_entry_good``; miss slice checker ``a_fill_keeps_stores``,
+       ``a_release_keeps_stores``; ``miss_ownership`` proof, all tasks

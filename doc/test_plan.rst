@@ -687,7 +687,8 @@ Miss unit and reconfiguration (cache build)
        the miss unit as source
      - directed
      - exists, ``dv/unit/miss/tb_miss.py`` ``StoresOverPoisonedRefill``; ``dv/top/tb_ecc_top.py``
-       ``EccStoresOverPoisonedRefill``; both failed before the fix
+       ``EccStoresOverPoisonedRefill``; the entry rewrite alone, ``dv/unit/tag_pipe/tb_tag_pipe.py``
+       ``fill_rewrites_bad_entry``; all three failed before the fix
 
 
 Top-level tests
