@@ -332,6 +332,9 @@ class TagModel:
             new = (INVALID, 0) if op.owner & 2 else (CLEAN, lines[op.way][1])
         elif requester == MISS and op.op == B_FILL:
             exp.way = op.way
+            # The row 1 fill writes the whole entry, so it writes an uncorrectable one good
+            heal = bool(op.row and poison[op.way])
+            unreadable = bool(poison[op.way] and not op.row)
             if op.owner & 2:
                 new = (INVALID, 0)
             else:
@@ -500,7 +503,7 @@ class TagModel:
                 exp.report = ERR_LOCAL
             if exp.report == ERR_LOCAL:
                 exp.addr = self.access_addr(op)
-            elif op.cached:
+            elif op.cached or line_op(requester, op):
                 exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
             else:
                 exp.addr = self.line_addr(op)
@@ -915,7 +918,7 @@ class Bench:
             seen = replace(answer, busy=op.busy or written_set == op.bank_set)
             exp = self.model.decide(op.requester, op, seen, adds, self.from_ram(op))
             exp.requester = op.requester
-            exp.owner = access_domain(op) if op.requester == CORE else op.owner
+            exp.owner = access_domain(op) if op.requester == CORE else 0 if line_op(op.requester, op) else op.owner
             tag = f"op seq {op.seq} {op}"
             assert nack == int(exp.nack), f"nack {nack}, expected {exp.nack}: {tag}"
             assert slot_claim == int(exp.slot_claim), f"slot claim {slot_claim}: {tag}"
@@ -1158,6 +1161,11 @@ def dequeue(bank_set, way, response, requester=CORE, side=0):
     data = response << 64 | side << 192
     rtag = 1 << QUEUE_TAG_BIT if requester == NI_IN else 0
     return Op(requester=requester, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFF00, data=data, rtag=rtag)
+
+
+def line_op(requester, op):
+    """A refill or copy-out op of the miss unit, which names its DRAM line and carries fill flags as owner."""
+    return requester == MISS and op.op in (B_FILL, B_EVICT_READ)
 
 
 def access_domain(op):
@@ -1455,6 +1463,36 @@ async def walk_meets_held_way(dut):
         refused = not SPM and (bank_set, way) in held
         assert entry_of(bench, bank_set, way)[2] == refused, f"entry ({bank_set}, {way}) poisoned {not refused}"
     assert bench.stats.resps.get(ERROR, 0) == (0 if SPM else 2 * len(held))
+
+
+@cocotb.test()
+async def fill_rewrites_bad_entry(dut):
+    """Review row R55: the ways of both MSHRs turn uncorrectable under their refills. A row 0 fill leaves its
+    entry bad, a row 1 fill writes it good and DIRTY with the fill's tag, and a dropping row 1 fill writes
+    the other good and INVALID. The bad entry is reported at the line's DRAM address, with domain 0."""
+    bench = await setup(dut, 29)
+    last = SETS_PER_BANK - 1
+    tag = (1 << TAG_W) - 1  # the line both MSHRs of the bench hold
+    lines = [(INVALID, 0)] * NUM_WAYS
+    lines[HELD_WAY] = (EVICTING, tag)
+    lines[HELD_WAY + 1] = (EVICTING, 0x0ABCDE)
+    bench.preload(last, lines)
+    await bench.cycle()
+    for way in (HELD_WAY, HELD_WAY + 1):
+        bench.inject(last, way, [1, 6])
+        await bench.cycle()
+    bench.push(Op(requester=MISS, op=B_FILL, bank_set=last, way=HELD_WAY, tag=tag, row=0, owner=1, rtag=2))
+    await bench.drain()
+    assert entry_of(bench, last, HELD_WAY)[2], "the row 0 fill rewrote the entry"
+    bench.push(Op(requester=MISS, op=B_FILL, bank_set=last, way=HELD_WAY, tag=tag, row=1, owner=1, rtag=3))
+    await bench.drain()
+    bench.push(Op(requester=MISS, op=B_FILL, bank_set=last, way=HELD_WAY + 1, tag=tag, row=1, owner=2,
+                  rtag=1 << 2 | 3))
+    await bench.drain()
+    assert entry_of(bench, last, HELD_WAY) == (DIRTY << TAG_W | tag, False, False)
+    assert entry_of(bench, last, HELD_WAY + 1) == (INVALID << TAG_W, False, False)
+    line = tag << 15 | (last << BANK_W | BANK) << 6
+    assert bench.stats.reports == [(ERR_UNCORRECTED, line)] * 3, f"reports {bench.stats.reports}"
 
 
 @cocotb.test()
