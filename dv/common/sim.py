@@ -1,5 +1,6 @@
 """Verilator builds and cocotb runs shared by the unit and top-level tests."""
 
+import contextlib
 import fcntl
 import hashlib
 import os
@@ -37,6 +38,13 @@ VERILATOR_ARGS = [
 # C++ optimisation of the model, in place of Verilator's -Os
 OPTIMISE = ["OPT_FAST=-O1"]
 
+# Compiler cache, shared with the mutant copies of the tree. Verilator writes each source's path into the
+# C++, so the sources are named relative to the tree and a copy generates the same files.
+CCACHE = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+os.environ.setdefault("CCACHE_MAXSIZE", "20G")
+
 # Line, branch and cover-property coverage, switched on by make test for make coverage
 COVERAGE = os.environ.get("SCN_COVERAGE", "") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
@@ -62,12 +70,13 @@ class SharedVerilator(Verilator):
 
     def _build_command(self):
         commands = super()._build_command()
+        commands[0] = [relative(arg) for arg in commands[0]]
         # The runner runs at most four make jobs of its own, whatever the Verilator options say. Under a job
         # server (make -j, or the one of dv/conftest.py) the C++ make takes its jobs from the server instead.
         make = commands[-1]
         index = make.index("-j")
         make[index : index + 2] = [] if "--jobserver-auth" in os.environ.get("MAKEFLAGS", "") else ["-j", build_jobs()]
-        make += OPTIMISE
+        make += OPTIMISE + CCACHE
         return commands
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
@@ -97,6 +106,11 @@ class PortsOnlyVerilator(SharedVerilator):
         commands[0].insert(1, "-fno-inline")
         commands[0].insert(1, "--hierarchical")
         return commands
+
+
+def relative(arg):
+    """A path inside the tree as seen from its top, where the build runs."""
+    return os.path.relpath(arg, ROOT) if arg.startswith(f"{ROOT}/") else arg
 
 
 def runtime_objects(build_dir):
@@ -141,6 +155,18 @@ def store_runtime(build_dir, objects, key):
     except OSError:
         # another build stored them first
         shutil.rmtree(staging, ignore_errors=True)
+
+
+@contextlib.contextmanager
+def hierarchical_turn(ports_only):
+    """The four-tile builds share the cache tile's block, so they take turns and the second takes its objects
+    from the compiler cache."""
+    if not ports_only:
+        yield
+        return
+    with open(BUILD / "hierarchical.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        yield
 
 
 def file_list(name):
@@ -207,14 +233,16 @@ def run(
         if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
             if build_dir.exists():
                 shutil.rmtree(build_dir)
-            runner.build(
-                sources=[str(path) for path in sources],
-                hdl_toplevel=toplevel,
-                build_dir=str(build_dir),
-                build_args=build_args + ["--build-jobs", build_jobs()],
-                defines=defines or {},
-                timescale=("1ns", "1ps"),
-            )
+            with hierarchical_turn(ports_only):
+                runner.build(
+                    sources=[str(path) for path in sources],
+                    hdl_toplevel=toplevel,
+                    build_dir=str(build_dir),
+                    build_args=build_args + ["--build-jobs", build_jobs()],
+                    defines=defines or {},
+                    timescale=("1ns", "1ps"),
+                    cwd=str(ROOT),
+                )
             stamp.write_text(digest.hexdigest())
             (verilate, verilate_cpu), (compile_wall, compile_cpu) = runner.steps
             log_time("build", f"{time.time():.0f}", build_name + ("-coverage" if covered else ""), f"{verilate:.0f}",
