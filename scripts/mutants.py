@@ -152,8 +152,10 @@ def apply_and_test(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, SCN_RUNTIME_CACHE=str(ROOT / "build" / "dv" / "runtime"))
-    env.pop("SCN_COVERAGE", None)
+    # A row builds its model as make test does, with coverage, so that every C++ file but those of the
+    # mutated module comes from the compiler cache that make test filled.
+    env = dict(os.environ, SCN_RUNTIME_CACHE=str(ROOT / "build" / "dv" / "runtime"), SCN_COVERAGE="1",
+               CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
     for prefix, settings in WATCHDOGS.items():
         if row["test"].startswith(prefix):
             env.update(settings)
@@ -183,6 +185,17 @@ def apply_and_test(row):
     return row, verdict
 
 
+def cache_counts(since=(0, 0)):
+    """Hits and misses of the compiler cache, less those of an earlier count."""
+    if not shutil.which("ccache"):
+        return 0, 0
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
+    output = subprocess.run(["ccache", "--print-stats"], env=env, capture_output=True, text=True).stdout
+    counts = dict(line.split("\t") for line in output.splitlines() if "\t" in line)
+    hits = int(counts.get("direct_cache_hit", 0)) + int(counts.get("preprocessed_cache_hit", 0))
+    return hits - since[0], int(counts.get("cache_miss", 0)) - since[1]
+
+
 def run(ci, parallel, ids):
     rows = read_table()
     if ci:
@@ -197,6 +210,7 @@ def run(ci, parallel, ids):
     # Whole test files run longest, so they start first. The builds of all rows draw their C++ jobs from
     # one job server, so a row that simulates leaves its cores to the others.
     order = sorted(rows, key=lambda row: "::" in row["test"])
+    before = cache_counts()
     server = jobs.start(int(os.environ.get("SCN_BUILD_JOBS", os.cpu_count() or 2)))
     try:
         with ThreadPoolExecutor(max_workers=parallel) as pool:
@@ -223,6 +237,9 @@ def run(ci, parallel, ids):
     killed = sum(verdict == "killed" for _, verdict, _ in results)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"mutants: {killed} killed of {len(results)}, {usage.ru_utime + usage.ru_stime:.0f} s of CPU")
+    hits, misses = cache_counts(before)
+    if hits + misses:
+        print(f"mutants: {hits} of {hits + misses} C++ compiles from the compiler cache")
     return 1 if failed else 0
 
 
