@@ -8,7 +8,7 @@ BUILD_DIR := build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-verilator lint-slang test test-slow elab coverage formal model mutants mutants-ci synth pnr gates format clean
+.PHONY: all lint lint-verilator lint-slang test test-models test-run test-slow elab coverage formal model mutants mutants-ci synth pnr gates format clean
 
 all: lint test elab
 
@@ -25,14 +25,20 @@ lint-slang:
 
 # SIMULATION
 # Every run of make test records coverage for make coverage, which costs about a tenth more time. The first
-# pass builds each distinct model once, the four-tile builds first, with the C++ jobs of all builds drawn
-# from one job server. The second pass runs the tests, handed out one at a time with the longest first.
-# A failed build is left to the second pass, which builds it again and fails its tests.
+# pass (test-models) builds each distinct model once, the four-tile builds first, with the C++ jobs of all
+# builds drawn from one job server. The second pass (test-run) runs the tests, handed out one at a time with
+# the longest first. A failed build is left to the second pass, which builds it again and fails its tests.
 TEST_ARGS = -q -n $(JOBS) --dist load --maxschedchunk 1 -m "not slow" -p no:cacheprovider
 
 test:
+	$(MAKE) test-models
+	$(MAKE) test-run
+
+test-models:
 	rm -rf $(BUILD_DIR)/coverage
 	-SCN_COVERAGE=1 SCN_BUILD_ONLY=1 $(PYTHON) -m pytest $(TEST_ARGS) dv/unit dv/top dv/system
+
+test-run:
 	SCN_COVERAGE=1 $(PYTHON) -m pytest $(TEST_ARGS) --durations=15 dv
 
 # Spread by test rather than by file, so the seeds of one file run on several workers.
