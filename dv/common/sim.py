@@ -85,11 +85,15 @@ class SharedVerilator(Verilator):
             if is_make:
                 objects, key = runtime_objects(self.build_dir)
                 restore_runtime(self.build_dir, objects, key)
-            wall, cpu = time.time(), child_seconds()
-            super()._execute_cmds([cmd], cwd, stdout)
-            self.steps.append((time.time() - wall, child_seconds() - cpu))
+            with self.turn() if is_make else contextlib.nullcontext():
+                wall, cpu = time.time(), child_seconds()
+                super()._execute_cmds([cmd], cwd, stdout)
+                self.steps.append((time.time() - wall, child_seconds() - cpu))
             if is_make:
                 store_runtime(self.build_dir, objects, key)
+
+    def turn(self):
+        return contextlib.nullcontext()
 
 
 class PortsOnlyVerilator(SharedVerilator):
@@ -106,6 +110,14 @@ class PortsOnlyVerilator(SharedVerilator):
         commands[0].insert(1, "-fno-inline")
         commands[0].insert(1, "--hierarchical")
         return commands
+
+    @contextlib.contextmanager
+    def turn(self):
+        # The four-tile builds share the cache tile's block, so their C++ makes take turns and the second
+        # takes that block's objects from the compiler cache.
+        with open(BUILD / "hierarchical.lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            yield
 
 
 def relative(arg):
@@ -155,18 +167,6 @@ def store_runtime(build_dir, objects, key):
     except OSError:
         # another build stored them first
         shutil.rmtree(staging, ignore_errors=True)
-
-
-@contextlib.contextmanager
-def hierarchical_turn(ports_only):
-    """The four-tile builds share the cache tile's block, so they take turns and the second takes its objects
-    from the compiler cache."""
-    if not ports_only:
-        yield
-        return
-    with open(BUILD / "hierarchical.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        yield
 
 
 def file_list(name):
@@ -233,16 +233,15 @@ def run(
         if not (binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest()):
             if build_dir.exists():
                 shutil.rmtree(build_dir)
-            with hierarchical_turn(ports_only):
-                runner.build(
-                    sources=[str(path) for path in sources],
-                    hdl_toplevel=toplevel,
-                    build_dir=str(build_dir),
-                    build_args=build_args + ["--build-jobs", build_jobs()],
-                    defines=defines or {},
-                    timescale=("1ns", "1ps"),
-                    cwd=str(ROOT),
-                )
+            runner.build(
+                sources=[str(path) for path in sources],
+                hdl_toplevel=toplevel,
+                build_dir=str(build_dir),
+                build_args=build_args + ["--build-jobs", build_jobs()],
+                defines=defines or {},
+                timescale=("1ns", "1ps"),
+                cwd=str(ROOT),
+            )
             stamp.write_text(digest.hexdigest())
             (verilate, verilate_cpu), (compile_wall, compile_cpu) = runner.steps
             log_time("build", f"{time.time():.0f}", build_name + ("-coverage" if covered else ""), f"{verilate:.0f}",
