@@ -505,3 +505,14 @@ contain.
        ``fill_rewrites_bad_entry``, which failed before the fix; cache top ``EccLockOverPoisonedRefill``; tag
        pipe checker ``a_fill_entry_good``; miss slice checker ``a_fill_keeps_stores``,
        ``a_release_keeps_stores``; ``miss_ownership`` proof, all tasks
+   * - R56
+     - A miss slice's bank op waits for the crossbar while the miss unit's requester queue for its bank is
+       full. Another slice raises a request, and the round-robin bank-op arbiter, which chose again in every
+       cycle, gives the grant to it. The request on the crossbar port then changes bank and payload while
+       valid is high and ready low, which the crossbar takes to be a new request.
+     - protocol
+     - The miss unit's arbiters keep a grant that was not taken for as long as its requester still asks, and
+       move past the winner only once it is taken. The bank-op, read-address, write-address and answer
+       arbiters share the module.
+     - cache top ``CachedRandomLong`` seeds 21 and 22 (``make test-slow``), which stopped on the crossbar
+       checker's ``a_request_held`` before the fix; crossbar checker ``a_request_held``
