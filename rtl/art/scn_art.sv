@@ -166,23 +166,36 @@ module scn_art
       ? last_commit_entry_q : read_committed_q ? region_t'(active_word) : '0;
 
   // WRITE FENCE
-  // A fence flips the epoch at the edge that also applies a commit of its cycle, so a lookup sees
-  // either the old entry in the old epoch or the new entry in the new one.
+  // Every commit and every fence of the walk asks for a flip of the epoch. A flip is made only while
+  // no access of the other epoch is unanswered, or that epoch would mix accesses from before two
+  // fences with new ones. A request that finds it busy waits as a pending flip, and the lookups made
+  // meanwhile stay in the old epoch, so they are waited for too. A flip at the edge that applies a
+  // commit gives a lookup the old entry in the old epoch or the new entry in the new one.
   logic epoch_q;
+  logic flip_pending_q;
+  logic flip_wanted;
+  logic earlier_unlanded;
+  logic flip;
+
+  assign flip_wanted = art_config.fence || art_config.commit || flip_pending_q;
+  assign earlier_unlanded = core_lookup.unlanded[!epoch_q] || ni_in_lookup.unlanded[!epoch_q]
+      || ni_out_lookup.unlanded[!epoch_q];
+  assign flip = flip_wanted && !earlier_unlanded;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      epoch_q <= 1'b0;
-    end else if (art_config.fence) begin
-      epoch_q <= !epoch_q;
+      epoch_q        <= 1'b0;
+      flip_pending_q <= 1'b0;
+    end else begin
+      epoch_q        <= epoch_q ^ flip;
+      flip_pending_q <= flip_wanted && earlier_unlanded;
     end
   end
 
   assign core_lookup.epoch = epoch_q;
   assign ni_in_lookup.epoch = epoch_q;
   assign ni_out_lookup.epoch = epoch_q;
-  assign art_config.fence_busy = core_lookup.unlanded[!epoch_q] || ni_in_lookup.unlanded[!epoch_q]
-      || ni_out_lookup.unlanded[!epoch_q];
+  assign art_config.fence_busy = flip_pending_q || earlier_unlanded;
 
   // LOOKUP
   logic        [    PaddrW-1:0] lookup_addr  [NumPorts];

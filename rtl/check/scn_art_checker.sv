@@ -1,4 +1,4 @@
-// Assertions on the region table: one winner per lookup, commit sources and atomic commits.
+// Assertions on the region table: lookup winners, commit sources, atomic commits and epoch flips.
 module scn_art_checker
   import scn_pkg::*;
 #(
@@ -18,7 +18,13 @@ module scn_art_checker
     input logic        [RegionBaseW-1:0] breaks_on_zero    [NumRegions],
     input logic        [ NumRegions-1:0] match             [  NumPorts],
     input logic        [ NumRegions-1:0] winner            [  NumPorts],
-    input region_hit_t                   lookup_result     [  NumPorts]
+    input region_hit_t                   lookup_result     [  NumPorts],
+    input logic                          fence,
+    input logic                          epoch_q,
+    input logic                          flip,
+    input logic                          flip_pending_q,
+    input logic                          earlier_unlanded,
+    input logic                          fence_busy
 );
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
@@ -39,6 +45,8 @@ module scn_art_checker
   // PREVIOUS CYCLE
   logic                      checking_q;
   logic                      commit_q;
+  logic                      epoch_prev_q;
+  logic                      flip_q;
   logic    [ RegionIdxW-1:0] commit_index_q;
   region_t                   committed_q;
   logic    [AttributesW-1:0] attributes_q    [NumRegions];
@@ -50,6 +58,8 @@ module scn_art_checker
     commit_q         <= commit;
     commit_index_q   <= commit_index;
     committed_q      <= commit_entry;
+    epoch_prev_q     <= epoch_q;
+    flip_q           <= flip;
     attributes_q     <= attributes;
     breaks_on_one_q  <= breaks_on_one;
     breaks_on_zero_q <= breaks_on_zero;
@@ -117,6 +127,29 @@ module scn_art_checker
         && breaks_on_zero[entry] == breaks_on_zero_q[entry]);
   end
 
+  // EPOCH FLIPS
+  // Every commit or fence flips the epoch at its own edge or leaves a pending flip, and a flip is
+  // made only while no access of the other epoch is unanswered. Together they give the drain rule:
+  // once fence_busy is low, every access looked up up to the last commit has been answered.
+  a_flip_on_empty_epoch :
+  assert property (@(posedge clk_i) disable iff (!checks_on) flip |-> !earlier_unlanded);
+
+  a_epoch_only_by_flip :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      checking_q |-> epoch_q == (epoch_prev_q ^ flip_q));
+
+  a_commit_flips_or_waits :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      (commit || fence) && !flip |=> flip_pending_q);
+
+  a_pending_until_flip :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      flip_pending_q && !flip |=> flip_pending_q);
+
+  a_pending_is_busy :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      fence_busy == (flip_pending_q || earlier_unlanded));
+
 endmodule
 
 bind scn_art scn_art_checker u_art_checker (
@@ -133,5 +166,11 @@ bind scn_art scn_art_checker u_art_checker (
     .breaks_on_zero    (breaks_on_zero),
     .match             (match),
     .winner            (winner),
-    .lookup_result     (lookup_result)
+    .lookup_result     (lookup_result),
+    .fence             (art_config.fence),
+    .epoch_q           (epoch_q),
+    .flip              (flip),
+    .flip_pending_q    (flip_pending_q),
+    .earlier_unlanded  (earlier_unlanded),
+    .fence_busy        (art_config.fence_busy)
 );

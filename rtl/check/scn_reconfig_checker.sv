@@ -104,15 +104,20 @@ module scn_reconfig_checker
   assert property (walk_run && walk_finished |=> !walk_run);
 
   // ACCESS FENCE
-  // A walk fences once, with the removal of an unlock, and sends no line op while a read or write
-  // looked up before the fence is unanswered.
+  // A walk fences once, with the removal of an unlock, and sends no line op before the first cycle
+  // after its fence in which the table reports no pending flip and no access of the earlier epoch.
+  // A register commit may flip the epoch again during the walk, so a line op can meet a busy table.
   logic fenced_q;
+  logic drained_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || accept) begin
-      fenced_q <= 1'b0;
+      fenced_q  <= 1'b0;
+      drained_q <= 1'b0;
     end else if (fence) begin
       fenced_q <= 1'b1;
+    end else if (fenced_q && !fence_busy) begin
+      drained_q <= 1'b1;
     end
   end
 
@@ -120,12 +125,12 @@ module scn_reconfig_checker
   assert property (fence |-> busy_o && !fenced_q);
   a_fence_with_removal :
   assert property (fence && unlock_q |-> own_commit);
-  a_fence_on_empty_epoch :
-  assert property (fence |-> !fence_busy);
+  a_lock_fence_on_empty_epoch :
+  assert property (fence && !unlock_q |-> !fence_busy);
   a_no_op_before_fence :
   assert property (line_op |-> fenced_q);
   a_no_op_over_pending_access :
-  assert property (line_op |-> !fence_busy);
+  assert property (line_op |-> drained_q);
 
 endmodule
 

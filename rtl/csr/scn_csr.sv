@@ -90,6 +90,7 @@ module scn_csr
   localparam int unsigned CtlLocalWrite = 18;
   localparam int unsigned CtlRemoteRead = 19;
   localparam int unsigned CtlRemoteWrite = 20;
+  localparam int unsigned ArtDrainingBit = 1;
   localparam int unsigned ReconfUnlockBit = 1;
   localparam int unsigned ReconfAbortBit = 2;
   localparam int unsigned ReconfIndexLsb = 8;
@@ -271,7 +272,7 @@ module scn_csr
         RegArtBaseLo:     read_value[31:RegionMinLog2] = shadow_entry.base[BaseLoW-1:0];
         RegArtBaseHi:     read_value[BaseHiW-1:0] = shadow_entry.base[RegionBaseW-1:BaseLoW];
         RegArtControl:    read_value = control_word(shadow_entry);
-        RegArtCommit:     read_value = '0;
+        RegArtCommit:     read_value[ArtDrainingBit] = art_config.fence_busy;
         RegArtActiveLo: begin
           read_value[31:RegionMinLog2] = active_entry.base[BaseLoW-1:0];
           read_only = 1'b1;
@@ -412,10 +413,8 @@ module scn_csr
   assign art_config.commit = write_to(RegArtCommit) && merged[0];
   assign art_config.commit_index = art_index_q;
 
-  // Only the reconfiguration walk fences
-  logic unused_fence;
+  // The table fences with every commit
   assign art_config.fence = 1'b0;
-  assign unused_fence = art_config.fence_busy;
 
   // REGISTERS
   always_ff @(posedge clk_i) begin

@@ -14,8 +14,8 @@ interface scn_art_config_if;
   region_t                  read_active;
 
   // WRITE FENCE
-  logic                     fence;  // next lookups take the other epoch
-  logic                     fence_busy;  // a write of the earlier epoch has not landed
+  logic                     fence;  // flip the epoch, as every commit does
+  logic                     fence_busy;  // a flip waits, or an earlier epoch's access is unanswered
 
   modport csr(
       output shadow_write,

@@ -106,8 +106,9 @@ module scn_reconfig
   // WRITE FENCE
   // The fence flips the table's epoch with the removal of an unlock, or before the first op of a
   // lock, and the walk waits until every write of the earlier epoch has been answered by its bank.
-  // A fence is only made once the epoch before it is empty, so an aborted wait leaves its writes
-  // for the settle of the next walk.
+  // A lock fences only once the epoch before it is empty, so an aborted wait leaves its writes for
+  // the settle of the next walk. A register commit after the settle can make the removal's flip
+  // wait in the table, and the drain then waits for that flip too.
   logic writes_pending;
 
   assign writes_pending = art_config.fence_busy;
