@@ -173,6 +173,7 @@ class Inputs:
     scrub_checked: int = 0  # row checks granted this cycle, all banks
     scrub_corrected: int = 0  # reports of the scrubbers this cycle
     scrub_uncorrected: int = 0
+    unlanded: int = 0  # per epoch, accesses looked up and not answered
 
 
 class CsrModel:
@@ -203,6 +204,11 @@ class CsrModel:
         self.scrub_rows = 0
         self.scrub_corrected = 0
         self.scrub_uncorrected = 0
+        self.epoch = 0
+        self.flip_pending = 0
+
+    def draining(self, inputs):
+        return int(bool(self.flip_pending or inputs.unlanded >> (1 - self.epoch) & 1))
 
     # READS
     def read(self, addr, inputs):
@@ -226,7 +232,7 @@ class CsrModel:
             "ART_BASE_LO": (shadow.base << REGION_MIN_LOG2) & 0xFFFFFFFF,
             "ART_BASE_HI": shadow.base >> (32 - REGION_MIN_LOG2),
             "ART_CONTROL": control_word(shadow),
-            "ART_COMMIT": 0,
+            "ART_COMMIT": self.draining(inputs) << 1,
             "ART_ACTIVE_LO": (active.base << REGION_MIN_LOG2) & 0xFFFFFFFF,
             "ART_ACTIVE_HI": active.base >> (32 - REGION_MIN_LOG2),
             "ART_ACTIVE_CTL": control_word(active),
@@ -261,6 +267,7 @@ class CsrModel:
             "scrub_enable_o": storage["SCRUB_CONTROL"] & 1,
             "scrub_interval_o": storage["SCRUB_CONTROL"] >> 16,
             "scrub_resume_o": int(inputs.scrub_parked == (1 << NUM_BANKS) - 1),
+            "lookup_epoch": self.epoch,
         }
 
     # ONE CLOCK EDGE
@@ -274,6 +281,7 @@ class CsrModel:
         maint_start = 0
         inc_write = None
         scrub_clear = set()
+        commit = 0
         if inputs.transfer is not None:
             write, addr, data, strb = inputs.transfer
             if write and not expect_error(addr, True):
@@ -307,6 +315,7 @@ class CsrModel:
                 elif name == "ART_COMMIT":
                     if data & strb & 1:
                         self.art.step(commit=index)
+                        commit = 1
                 elif name == "ERR_STATUS":
                     status_clear = data & bytes_mask & ((1 << NUM_ERR_CLASSES) - 1)
                 elif name in ("SCRUB_CORRECTED", "SCRUB_UNCORRECTED") and strb:
@@ -344,6 +353,12 @@ class CsrModel:
         self.scrub_corrected = min(base + inputs.scrub_corrected, COUNT_MAX)
         base = 0 if "SCRUB_UNCORRECTED" in scrub_clear else self.scrub_uncorrected
         self.scrub_uncorrected = min(base + inputs.scrub_uncorrected, COUNT_MAX)
+
+        # Every commit flips the epoch once no access of the other epoch is unanswered
+        wanted = commit or self.flip_pending
+        earlier = inputs.unlanded >> (1 - self.epoch) & 1
+        self.epoch ^= int(bool(wanted and not earlier))
+        self.flip_pending = int(bool(wanted and earlier))
 
         # Start pulses; the testbench ties each refused input to its start output
         self.reconf_done = int(inputs.reconf_done or (self.reconf_done and not reconf_start))

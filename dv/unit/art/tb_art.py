@@ -207,35 +207,100 @@ async def reset_mid_traffic(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def fence_epochs(dut):
-    """Every port takes the table's epoch, a fence flips it for the next cycle, and the table is busy while
-    any port reports an unlanded write of the epoch before the current one; reset returns to epoch 0."""
+    """Every port takes the table's epoch. A fence or a commit flips it for the next cycle while no port reports
+    an unanswered access of the other epoch, and otherwise leaves a flip pending until no port does. The table
+    is busy while a flip is pending or such an access is reported; reset returns to epoch 0 with none pending."""
     bench = Bench(dut, 14)
     await bench.start()
     rng = bench.rng
     epoch = 0
+    pending = False
     flips = 0
+    held = 0
     busy_cycles = 0
     for step in range(3000):
         if step == 1500:
             dut.rst_ni.value = 0
             dut.fence.value = 1
+            dut.commit.value = 1
             for _ in range(2):
                 await RisingEdge(dut.clk_i)
             dut.rst_ni.value = 1
             epoch = 0
-        fence = int(rng.random() < 0.05)
+            pending = False
+        fence = int(rng.random() < 0.04)
+        commit = int(rng.random() < 0.04)
         unlanded = {port: rng.getrandbits(2) if rng.random() < 0.3 else 0 for port in PORTS}
         dut.fence.value = fence
+        dut.commit.value = commit
         for port in PORTS:
             getattr(dut, f"{port}_unlanded").value = unlanded[port]
         await ReadOnly()
         for port in PORTS:
             assert int(getattr(dut, f"{port}_epoch").value) == epoch, f"{port} epoch at step {step}"
-        busy = any(value >> (1 - epoch) & 1 for value in unlanded.values())
+        earlier = any(value >> (1 - epoch) & 1 for value in unlanded.values())
+        busy = pending or earlier
         assert int(dut.fence_busy.value) == int(busy), f"fence_busy at step {step}"
         busy_cycles += busy
         await RisingEdge(dut.clk_i)
-        if fence:
+        wanted = fence or commit or pending
+        if wanted and not earlier:
             epoch ^= 1
             flips += 1
-    assert flips > 50 and busy_cycles > 100
+        held += wanted and earlier and not pending
+        pending = wanted and earlier
+    assert flips > 50 and held > 20 and busy_cycles > 100
+
+
+class Access:
+    def __init__(self, port, epoch, cycle):
+        self.port = port
+        self.epoch = epoch
+        self.cycle = cycle
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def commit_drain(dut):
+    """Accesses are looked up on the three ports in the epoch they see and answered after random delays, and
+    commits and fences come at random, often while accesses of both epochs are unanswered. Once a commit is
+    made, the table is busy in the next cycle if any access looked up up to the commit's cycle is unanswered,
+    and whenever it is not busy, every access looked up up to the last commit or fence has been answered."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    rng = bench.rng
+    open_accesses = []
+    last_request = None
+    busy_after_commit = 0
+    drains = 0
+    for cycle in range(8000):
+        # bursts of lookups, then quiet stretches, so that drains end
+        rate = 0.5 if (cycle // 400) % 2 == 0 else 0.02
+        request = rng.random() < 0.03
+        commit = request and rng.random() < 0.7
+        dut.commit.value = int(commit)
+        dut.fence.value = int(request and not commit)
+        for port in PORTS:
+            bits = 0
+            for access in open_accesses:
+                if access.port == port:
+                    bits |= 1 << access.epoch
+            getattr(dut, f"{port}_unlanded").value = bits
+        await ReadOnly()
+        busy = int(dut.fence_busy.value)
+        epoch = int(dut.core_epoch.value)
+        if not busy and last_request is not None:
+            early = [access for access in open_accesses if access.cycle <= last_request]
+            assert not early, (f"cycle {cycle}: not busy while {len(early)} accesses looked up by the request of "
+                               f"cycle {last_request} are unanswered")
+            drains += 1
+        if last_request == cycle - 1 and any(access.cycle <= last_request for access in open_accesses):
+            assert busy, f"cycle {cycle}: not busy after the request of cycle {last_request}"
+            busy_after_commit += 1
+        await RisingEdge(dut.clk_i)
+        if request:
+            last_request = cycle
+        open_accesses = [access for access in open_accesses if rng.random() > 0.08]
+        for port in PORTS:
+            if rng.random() < rate:
+                open_accesses.append(Access(port, epoch, cycle))
+    assert busy_after_commit > 50 and drains > 50, (busy_after_commit, drains)

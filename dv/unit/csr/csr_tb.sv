@@ -52,7 +52,9 @@ module csr_tb
     input  logic        [       NumBanks-1:0] scrub_data_corrected_i,
     input  logic        [       NumBanks-1:0] scrub_data_uncorrectable_i,
     input  logic        [         PaddrW-1:0] lookup_addr,
-    output region_hit_t                       lookup_result
+    output region_hit_t                       lookup_result,
+    input  logic        [                1:0] lookup_unlanded,
+    output logic                              lookup_epoch
 );
 
   scn_art_config_if art_config ();
@@ -85,7 +87,8 @@ module csr_tb
   assign ni_in_lookup.addr      = '0;
   assign ni_out_lookup.addr     = '0;
   assign lookup_result          = core_lookup.result;
-  assign core_lookup.unlanded   = '0;
+  assign core_lookup.unlanded   = lookup_unlanded;
+  assign lookup_epoch           = core_lookup.epoch;
   assign ni_in_lookup.unlanded  = '0;
   assign ni_out_lookup.unlanded = '0;
 

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from dv.model.art import PADDR_W, REGION_MIN_LOG2, Region
@@ -27,6 +27,7 @@ from dv.model.csr import (
     expect_error,
 )
 
+DRAINING = 1 << 1
 PERIOD_NS = 10
 TILE_ID = 0x2A
 OUTPUTS = (
@@ -44,6 +45,7 @@ OUTPUTS = (
     "scrub_enable_o",
     "scrub_interval_o",
     "scrub_resume_o",
+    "lookup_epoch",
 )
 SCRUB_INPUTS = (
     "scrub_parked_i",
@@ -97,6 +99,7 @@ class Bench:
         dut.inc_core_read_i.value = 0
         dut.inc_core_tile_i.value = 0
         dut.lookup_addr.value = 0
+        dut.lookup_unlanded.value = 0
         for name in SCRUB_INPUTS:
             getattr(dut, name).value = 0
         self.master = None
@@ -144,6 +147,7 @@ class Bench:
                                     for name in ("scrub_tag_corrected_i", "scrub_data_corrected_i")),
                 scrub_uncorrected=sum(bin(int(getattr(dut, name).value)).count("1")
                                       for name in ("scrub_tag_uncorrectable_i", "scrub_data_uncorrectable_i")),
+                unlanded=int(dut.lookup_unlanded.value),
             )
             if not (rst_n and init_done):
                 assert not pready, "PREADY high in reset or before init done"
@@ -439,6 +443,50 @@ async def region_table(dut):
     await bench.write("ART_COMMIT", 0x1, strb=0b1110)
     for _ in range(50):
         await RisingEdge(dut.clk_i)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def commit_draining(dut):
+    """ART_COMMIT.DRAINING after commits made while core accesses of one or both epochs are unanswered: it
+    reads 1 from the commit until every access looked up before the commit is answered, a commit made while
+    the earlier epoch still drains waits for it and then flips, and lookups take the model's epoch."""
+    bench = Bench(dut, 28)
+    await bench.start()
+    rng = bench.rng
+    counts = [0, 0]  # accesses looked up per epoch and not answered
+    rate = [0.0]
+
+    async def accesses():
+        """Lookups counted from the cycle after their own, answers after random delays."""
+        while True:
+            await RisingEdge(dut.clk_i)
+            await Timer(1, "ns")
+            for epoch in (0, 1):
+                counts[epoch] -= sum(rng.random() < 0.04 for _ in range(counts[epoch]))
+            dut.lookup_unlanded.value = int(counts[0] > 0) | int(counts[1] > 0) << 1
+            if rng.random() < rate[0]:
+                counts[int(dut.lookup_epoch.value)] += 1
+
+    bench.spawn(accesses())
+    await bench.write("ART_INDEX", 5)
+    seen = {"busy after commit": 0, "second commit while draining": 0, "drained": 0}
+    for round_index in range(40):
+        rate[0] = 0.6
+        for _ in range(rng.randrange(5, 40)):
+            await RisingEdge(dut.clk_i)
+        await bench.write("ART_COMMIT", 1)
+        seen["busy after commit"] += bool(await bench.read("ART_COMMIT") & DRAINING)
+        if round_index % 3 == 0:
+            await bench.write("ART_COMMIT", 1)
+            seen["second commit while draining"] += bool(await bench.read("ART_COMMIT") & DRAINING)
+        rate[0] = 0.0 if round_index % 2 else 0.3
+        for _ in range(400):
+            if not await bench.read("ART_COMMIT") & DRAINING:
+                seen["drained"] += 1
+                break
+    # a read of the register compares DRAINING with the model in the monitor
+    assert seen["busy after commit"] > 30 and seen["second commit while draining"] > 8 and seen["drained"] > 30, seen
+    bench.stop_tasks()
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
