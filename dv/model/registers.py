@@ -45,6 +45,8 @@ SCRUB_ENABLE = 1 << 0
 SCRUB_INTERVAL_LSB = 16
 SCRUB_INTERVAL_RESET = 256
 
+ART_COMMIT_DRAINING = 1 << 1
+
 COMMAND_BUSY = 1 << 0
 COMMAND_DONE = 1 << 1
 COMMAND_REFUSED = 1 << 2
@@ -205,6 +207,9 @@ class Registers:
     def _reconf_control_read(self):
         # START reads 0; TO_CACHE and INDEX keep what was written
         return self.reconf_control & ~1
+
+    # Bits whose value depends on the timing of accesses in flight, read but never compared
+    UNPREDICTED = {ART_COMMIT: ART_COMMIT_DRAINING}
 
     READ_ONLY = (
         ID,

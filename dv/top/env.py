@@ -51,6 +51,30 @@ def pause_pattern(rng, busy):
         yield rng.random() < busy
 
 
+async def send_held(clock, network, send, header, payload, after=3, limit=2000):
+    """Send a packet whose delivery the network stops after its first flits, and return the pause once those
+    flits have reached the tile and 100 more cycles have passed."""
+    pause = network.pause(lambda head: head.opcode == header.opcode and head.source_tile == header.source_tile,
+                          after=after)
+    send(header, payload)
+    for _ in range(limit):
+        if pause.packet is not None and len(pause.packet.delivered_cycles) == after:
+            await ClockCycles(clock, 100)
+            return pause
+        await RisingEdge(clock)
+    raise AssertionError(f"the first {after} flits of {header} did not reach the tile")
+
+
+async def last_flit_cycle(clock, network, pause, cycle, limit=2000):
+    """Tile cycle of a held packet's last flit, once the network has delivered it."""
+    for _ in range(limit):
+        if pause.packet.delivered:
+            # the network counts its own cycles from the first reset
+            return pause.packet.delivered_cycles[-1] + cycle() - network.cycle
+        await RisingEdge(clock)
+    raise AssertionError(f"the last flit of {pause.packet} never reached the tile")
+
+
 class SlowRamRead(AxiRamRead):
     """Read side of the memory model, answering each burst after a fixed latency."""
 
@@ -200,7 +224,8 @@ class RegisterAgent(pyuvm.uvm_component):
         self.log.info("APB read %#05x, model %#010x%s", offset, expected, " PSLVERR" if error else "")
         value = await self.master.read(offset, error_expected=bool(error))
         value = int.from_bytes(value, "little")
-        if check and value != expected:
+        unpredicted = Registers.UNPREDICTED.get(offset, 0)
+        if check and value & ~unpredicted != expected & ~unpredicted:
             raise AssertionError(f"APB read {offset:#05x}: got {value:#010x}, model {expected:#010x}")
         return value
 

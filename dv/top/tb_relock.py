@@ -10,7 +10,7 @@ from dv.model.params import OKAY, ST_SCRATCHPAD
 from dv.model.tile import Region, region_for
 from dv.net.packet import OP_ACK, OP_WRITE, Header
 
-from .env import SETS, TILE_ID, window
+from .env import SETS, TILE_ID, last_flit_cycle, send_held, window
 from .memory import DMA_IDS
 from .tb_cache_memory import UNCACHED_BASE
 from .tb_direct_dram import OTHER_DOMAIN, PEER, RECONF_START, RECONF_UNLOCK, DirectTest
@@ -180,22 +180,10 @@ class RelockMidNetworkWrite(RelockTest):
         ack = window(PEER) + 0x40
         header = Header(dest_tile=TILE_ID, source_tile=PEER, opcode=OP_WRITE, length=PACKET_BYTES - 1,
                         domain=DOMAIN, target=target, ack_addr=ack)
-        pause = env.network.pause(lambda head: head.opcode == OP_WRITE and head.source_tile == PEER, after=3)
-        env.peer.send(header, rng.randbytes(PACKET_BYTES))
-        for _ in range(2000):
-            if pause.packet is not None and len(pause.packet.delivered_cycles) == 3:
-                break
-            await RisingEdge(env.dut.clk_i)
-        assert pause.packet is not None and len(pause.packet.delivered_cycles) == 3, "the WRITE did not reach the tile"
-        await ClockCycles(env.dut.clk_i, 100)
+        pause = await send_held(env.dut.clk_i, env.network, env.peer.send, header, rng.randbytes(PACKET_BYTES))
 
         async def last_flit():
-            for _ in range(2000):
-                if pause.packet.delivered:
-                    # the network counts its own cycles from the first reset
-                    return pause.packet.delivered_cycles[-1] + env.port.cycle - env.network.cycle
-                await RisingEdge(env.dut.clk_i)
-            raise AssertionError("the WRITE's last flit never reached the tile")
+            return await last_flit_cycle(env.dut.clk_i, env.network, pause, lambda: env.port.cycle)
 
         def resume():
             env.network.resume(pause)

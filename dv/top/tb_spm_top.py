@@ -25,7 +25,7 @@ from dv.model.tile import Region, region_for
 from dv.net.packet import OP_ACK, OP_RDATA, OP_READ, OP_WRITE, Header, tile_of
 from dv.net.packet import window as tile_window
 
-from .env import MEMORY_LATENCY, SETS, TILE_ID, window
+from .env import MEMORY_LATENCY, SETS, TILE_ID, last_flit_cycle, send_held, window
 from .link_env import MEMORY_TILE, LinkTest, LinkTopEnv
 from .tb_cache_top import ALIAS, DOMAIN, CoreTest, RandomTraffic
 
@@ -36,6 +36,12 @@ DRAM_BASE = 0x1000_0000
 DRAM_CACHEABLE = 0x2000_0000
 STREAM_NETWORK_LATENCY = 20
 PACKET_BYTES = 256
+HANDOVER_INDEX = 20
+HANDOVER_WAY = 6
+HANDOVER_LOG2 = 10
+HANDOVER_PEER = 9
+HANDOVER_DOMAIN = 7
+HANDOVER_STALL = 1500
 
 
 class SpmEnv(LinkTopEnv):
@@ -483,4 +489,68 @@ class SpmDramToScratchpad64KiB(SpmTest):
             await self.read(dest + offset, WAY_BYTES // 2)
         await self.read(counter, 64)
         await self.read(counter | ALIAS, 8, size=3)
+        await env.settle()
+
+
+@pyuvm.test()
+class SpmHandoverMidNetworkWrite(SpmTest):
+    """RC-15: a peer's 256-byte WRITE into a region, its link stalled after the head and two data flits
+    for HANDOVER_STALL cycles. Meanwhile software commits the region to another domain, polls
+    ART_COMMIT.DRAINING until it reads 0, and zeroes the region as the new owner. DRAINING must read 1 until
+    the WRITE's last flit has arrived, so no byte of the old owner's WRITE lands after the zeroing, and the
+    WRITE completes under the entry it matched with an ACK of all its bytes."""
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(env.seed + 93)
+        await env.reset()
+        old = region_for(window() + HANDOVER_WAY * WAY_BYTES, HANDOVER_LOG2, HANDOVER_WAY, DOMAIN, 1, 1, 1, 1)
+        new = region_for(old.base, HANDOVER_LOG2, HANDOVER_WAY, HANDOVER_DOMAIN, 1, 1, 1, 1)
+        await env.make_scratchpad(HANDOVER_INDEX, old)
+        size = 1 << HANDOVER_LOG2
+        # the test checks the region itself: the model lands the WRITE whole at its send
+        env.scoreboard.unsettle(old.base, size)
+
+        header = Header(dest_tile=TILE_ID, source_tile=HANDOVER_PEER, opcode=OP_WRITE, length=PACKET_BYTES - 1,
+                        domain=DOMAIN, target=old.base + PACKET_BYTES, ack_addr=tile_window(HANDOVER_PEER) + 0x40)
+        pause = await send_held(env.dut.clk_i, env.network, env.send, header, rng.randbytes(PACKET_BYTES))
+
+        # the link resumes on its own time, whatever software does
+        async def stall():
+            await ClockCycles(env.dut.clk_i, HANDOVER_STALL)
+            env.network.resume(pause)
+
+        cocotb.start_soon(stall())
+        await env.regs.program(HANDOVER_INDEX, new)
+        await env.regs.commit(HANDOVER_INDEX)
+        seen_draining = False
+        for _ in range(4 * HANDOVER_STALL):
+            if not await env.regs.read(reg.ART_COMMIT) & reg.ART_COMMIT_DRAINING:
+                break
+            seen_draining = True
+        else:
+            raise AssertionError("ART_COMMIT.DRAINING still 1 long after the stall")
+        drained = env.monitor.cycle
+        await self.write(new.base, bytes(size), domain=HANDOVER_DOMAIN)
+
+        arrival = await last_flit_cycle(env.dut.clk_i, env.network, pause, lambda: env.monitor.cycle,
+                                        limit=4 * HANDOVER_STALL)
+        await ClockCycles(env.dut.clk_i, 400)
+        answer = await self.read(new.base, size, domain=HANDOVER_DOMAIN)
+        assert answer.resp == OKAY, f"the new owner's read of its region answered {answer.resp}"
+        cocotb.log.info("DRAINING read 0 at cycle %d, the WRITE's last flit arrived at cycle %d", drained, arrival)
+
+        problems = []
+        if not seen_draining:
+            problems.append("ART_COMMIT.DRAINING never read 1 after the commit")
+        if drained <= arrival:
+            problems.append(f"DRAINING read 0 at cycle {drained}, before the WRITE's last flit arrived at {arrival}")
+        written = [offset for offset, value in enumerate(answer.data) if value]
+        if written:
+            problems.append(f"{len(written)} bytes of the old owner's WRITE in the new owner's zeroed region, first "
+                            f"at offset {written[0]:#x}")
+        assert not problems, "\n".join(problems)
+        env.scoreboard.settle(old.base)
+        await self.read(new.base, size, domain=HANDOVER_DOMAIN)
+        await env.check_sent()
         await env.settle()

@@ -14,6 +14,7 @@ TESTS = [
     "SpmResetInTraffic",
     "SpmDramThroughMemoryTile",
     "SpmDramToScratchpad64KiB",
+    "SpmHandoverMidNetworkWrite",
 ]
 
 KNOWN_ISSUES = {}
