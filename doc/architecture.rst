@@ -577,11 +577,17 @@ unanswered:
   flags its counter line from the drain's lookup until both rows are back.
 
 The counts are instances of one small module (``scn_epoch_count``), whose bound checker asserts that no
-count underflows or wraps. The walk flips the epoch with the removal of an unlock, in the cycle its commit
-applies, or at the start of a lock, and waits until the earlier epoch is empty before its first line op.
-It flips only when the epoch it would reuse is empty, so after an abort in the wait the next walk first
-waits out the accesses left behind. The table ORs three pairs of flags, so neither the table nor the walk
-searches anything. A lookup's registered result gains one bit, and no stage of the lookup or bank paths
+count underflows or wraps. Every commit asks the table for a flip, a register commit and the walk's own
+alike, and so does the walk at the start of a lock. The table flips only while no access of the epoch it
+would reuse is unanswered, at the edge that applies the commit. A request that finds that epoch busy is
+kept as a pending flip, and the lookups made until it flips stay in the old epoch, so they are waited for
+as well. The table's busy flag is the pending flip ORed with the earlier epoch's flags. The walk waits on
+it before its first line op, and ``ART_COMMIT.DRAINING`` shows it to software, so a driver that reads
+DRAINING = 0 after a commit knows that every access looked up before the commit is answered (review row
+R54). A lock's walk fences only once the flag is low, so after an abort in the wait the next walk first
+waits out the accesses left behind. An unlock's removal may find the flag raised by a register commit
+made since its settle, and its flip then waits like any other. The table ORs three pairs of flags, so
+neither the table nor the walk searches anything, and the pending flip adds one flop. A lookup's registered result gains one bit, and no stage of the lookup or bank paths
 gains logic in series. The change has not been synthesized.
 
 

@@ -489,3 +489,21 @@ contain.
      - core port ``unlanded_loads_by_epoch``; NI-in ``unlanded_reads_by_epoch``; NI-out
        ``test_source_unlanded_by_epoch``, all of which failed before the fix; reconfiguration checker
        ``a_no_op_over_pending_access``; cache top tests not yet written
+   * - R54
+     - In the spm build, which has no walk, a peer's 256-byte WRITE into a scratchpad region of domain 3 is
+       looked up at its head, and the network holds back its later data flits. Software commits the entry
+       for domain 7 and zeroes the lines as domain 7. The held rows then land in the zeroed lines, and
+       nothing tells software how long to wait. A core store waiting for its write data, a direct burst, or
+       a transfer source reading the lines does the same in either build. A second commit while the first
+       one's accesses are unanswered would flip the epoch onto them, and a register commit between an
+       unlock's settle and its removal would flip it under the walk.
+     - data corruption
+     - Every commit asks the region table for an epoch flip. The table flips only while the other epoch
+       has no unanswered access and otherwise keeps the flip pending, so the lookups made meanwhile are
+       waited for too. ``ART_COMMIT.DRAINING`` reads the pending flip or an unanswered access of the earlier
+       epoch, and the walk waits on the same flag. The specification gives the rule and a driver sequence
+       for handing a region to a new owner.
+     - spm top ``SpmHandoverMidNetworkWrite`` and region table ``fence_epochs``, ``commit_drain``, which
+       failed before the fix; register block ``commit_draining``; region table checker
+       ``a_flip_on_empty_epoch``, ``a_commit_flips_or_waits``; reconfiguration checker
+       ``a_no_op_over_pending_access``

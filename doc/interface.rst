@@ -585,7 +585,9 @@ cacheable entry is served as non-cacheable.
 
 A commit takes effect for lookups in the cycle after the APB access, or one cycle later when it meets a
 commit of the reconfiguration walk in the same cycle. An access uses the entry it matched at
-its own lookup, so an access already past its lookup completes under the old entry.
+its own lookup, so an access already past its lookup completes under the old entry. Software learns when
+every access looked up before a commit has been answered from ``ART_COMMIT.DRAINING`` (see Region table
+fields), and waits for it before it reuses the lines of a region that it gave to another owner.
 
 Permissions and domains
 -----------------------
@@ -1569,7 +1571,10 @@ it touches. A packet of several rows is not atomic against other ops: each of it
      - an op uses the entry it matched. Ops matched before a removal that find their line no longer locked
        fail (SLVERR or failure reply); ops that still find it locked complete normally. A reconfiguration
        walk sends no line op before the writes matched before its removal or start are answered (see
-       Reconfiguration and maintenance), so they land in the old owner's lines or are refused
+       Reconfiguration and maintenance), so they land in the old owner's lines or are refused. After a
+       register commit, ``ART_COMMIT.DRAINING`` reads 1 until the ops matched before it are answered, so
+       an op of the old owner lands before software that waited for it writes the lines (see Region table
+       fields). Software that writes the lines earlier meets those ops in grant order
    * - a core beat and an EVICTING line
      - the beat waits until the line is replaced, invalidated or cleaned, unless an open MSHR holds the
        beat's line (see Memory beats)
@@ -1659,10 +1664,12 @@ and a row read then would return them. The walk therefore waits for these access
 op:
 
 - The point of the wait is the cycle in which an unlock removes the active entry, or the cycle after a
-  lock's start. When accesses left by a walk aborted in its wait are still unanswered, the unlock's removal
-  and the lock's point move to the first cycle in which none is (an abort meanwhile makes the unlock
-  remove its entry at once). Lookups up to and including the cycle of the removal use the old entry, and
-  later ones fault as usual.
+  lock's start. When accesses left by a walk aborted in its wait, or looked up before a register commit
+  while ``ART_COMMIT.DRAINING`` reads 1, are still unanswered, the unlock's removal and the lock's point
+  move to the first cycle in which none is (an abort meanwhile makes the unlock remove its entry at once).
+  Lookups up to and including the cycle of the removal use the old entry, and later ones fault as usual.
+  A register commit made while the walk waits, or between the move and the removal, extends the wait
+  to the accesses looked up until ``ART_COMMIT.DRAINING`` would fall for it.
 - The walk issues its first line op only once every access whose lookup was made up to and including the
   cycle of the point has been answered by its bank (read, written or refused). A packet counts from its
   lookup until its last row, and for an RDATA its counter add, is answered. A burst counts from its first
@@ -1912,7 +1919,7 @@ ignored.
      - ART_COMMIT
      - RW
      - 0
-     - [0] COMMIT (write 1, reads 0)
+     - [0] COMMIT (write 1, reads 0), [1] DRAINING (read-only)
    * - 0x024
      - ART_ACTIVE_LO
      - RO
@@ -2093,6 +2100,40 @@ Region table fields
 Writes to ``ART_BASE_LO``, ``ART_BASE_HI`` and ``ART_CONTROL`` change only the shadow entry at ``ART_INDEX``;
 reads return it. ``ART_COMMIT.COMMIT`` copies the whole shadow entry at ``ART_INDEX`` into the active table
 in one step. A lookup sees the old entry or the new one, never a mix.
+
+``ART_COMMIT.DRAINING`` tells software when the accesses looked up before a commit are answered. The
+accesses are those that a reconfiguration walk waits for, each counted from its lookup as listed under
+Reconfiguration and maintenance: core loads and stores to scratchpad regions, the rows of WRITE, READ and
+RDATA packets and of direct DRAM bursts, the counter adds of ACK and RDATA packets and of DRAM transfers,
+transfer sources and drained counter lines. The rules are:
+
+- A read of ``ART_COMMIT`` that returns DRAINING = 0 means that every such access whose lookup was made up
+  to and including the cycle in which the last commit before the read took effect has been answered by its
+  bank (read, written or refused). The first APB access after the write of ``ART_COMMIT.COMMIT`` already
+  sees that commit. A commit of the reconfiguration walk counts like a register commit.
+- DRAINING may read 1 for accesses looked up after the commit. The table follows two epochs, so a commit
+  made while DRAINING reads 1 first waits for the accesses of the earlier commit, and DRAINING then also
+  covers the accesses looked up meanwhile.
+- The accesses wait on nothing that waits for software (see Reconfiguration and maintenance), so DRAINING
+  falls once they are answered, unless further commits are made meanwhile.
+- Cacheable and non-cacheable accesses, core remote ops and queue deliveries of parked reads are not
+  covered.
+
+DRAINING reads the same in both builds, and a reconfiguration walk's fence sets it as well, so it may read
+1 while a walk waits. Writes to it are ignored.
+
+To hand a scratchpad region to a new owner while the old owner's accesses may be in flight, software:
+
+1. writes the entry with the new owner and permissions into the shadow registers and sets
+   ``ART_COMMIT.COMMIT``. Once the commit takes effect (see Lookup), unprivileged lookups of the old owner
+   fault with SLVERR or a failure reply and a ``LOCAL_ACCESS`` or ``REMOTE_ACCESS`` log entry;
+2. reads ``ART_COMMIT`` until DRAINING is 0. The old owner's accesses that had matched the entry land in
+   the lines or are answered meanwhile;
+3. zeroes or fills the lines, as the new owner or privileged;
+4. tells the new owner that the region is its own.
+
+An entry can also be made invalid in step 1 and committed for the new owner after step 3, which keeps
+both owners out while the lines are zeroed.
 
 Reconfiguration and maintenance fields
 --------------------------------------

@@ -676,6 +676,18 @@ Miss unit and reconfiguration (cache build)
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``unlanded_loads_by_epoch``;
        ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_reads_by_epoch``; ``dv/unit/ni_out/tb_ni_out.py``
        ``test_source_unlanded_by_epoch``
+   * - RC-15
+     - register commits and walk fences at random while the three ports report accesses of both epochs: a
+       commit flips the epoch only while the other epoch is empty and otherwise leaves a pending flip, the
+       table stays busy in the cycle after a commit that has an unanswered access looked up before it, and
+       whenever it is not busy every access looked up up to the last commit is answered.
+       ``ART_COMMIT.DRAINING`` reads the table's flag, also for a second commit while the first drains. In
+       the spm top, a peer's WRITE is held after two data flits for 1,500 cycles while software commits its
+       region to another domain, reads DRAINING until 0 and zeroes the lines: DRAINING falls only after the
+       last flit arrived, the new owner reads zero, and the peer gets one ACK of the packet's length
+     - directed, random
+     - exists, ``dv/unit/art/tb_art.py`` ``fence_epochs``, ``commit_drain``; ``dv/unit/csr/tb_csr.py``
+       ``commit_draining``; ``dv/top/tb_spm_top.py`` ``SpmHandoverMidNetworkWrite``
 
 
 Top-level tests
