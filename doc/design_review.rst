@@ -504,6 +504,6 @@ contain.
        epoch, and the walk waits on the same flag. The specification gives the rule and a driver sequence
        for handing a region to a new owner.
      - spm top ``SpmHandoverMidNetworkWrite`` and region table ``fence_epochs``, ``commit_drain``, which
-       failed before the fix; register block ``commit_draining``; region table checker
-       ``a_flip_on_empty_epoch``, ``a_commit_flips_or_waits``; reconfiguration checker
-       ``a_no_op_over_pending_access``
+       failed before the fix; register block ``commit_draining``; cache top
+       ``RelockCommitInWaitMidNetworkWrite``; region table checker ``a_flip_on_empty_epoch``,
+       ``a_commit_flips_or_waits``; reconfiguration checker ``a_no_op_over_pending_access``

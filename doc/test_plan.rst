@@ -684,10 +684,13 @@ Miss unit and reconfiguration (cache build)
        ``ART_COMMIT.DRAINING`` reads the table's flag, also for a second commit while the first drains. In
        the spm top, a peer's WRITE is held after two data flits for 1,500 cycles while software commits its
        region to another domain, reads DRAINING until 0 and zeroes the lines: DRAINING falls only after the
-       last flit arrived, the new owner reads zero, and the peer gets one ACK of the packet's length
+       last flit arrived, the new owner reads zero, and the peer gets one ACK of the packet's length. In the
+       cache top, a commit of an unrelated entry while an unlock waits for a held WRITE reads DRAINING = 1
+       and does not shorten the walk's wait
      - directed, random
      - exists, ``dv/unit/art/tb_art.py`` ``fence_epochs``, ``commit_drain``; ``dv/unit/csr/tb_csr.py``
-       ``commit_draining``; ``dv/top/tb_spm_top.py`` ``SpmHandoverMidNetworkWrite``
+       ``commit_draining``; ``dv/top/tb_spm_top.py`` ``SpmHandoverMidNetworkWrite``;
+       ``dv/top/tb_relock.py`` ``RelockCommitInWaitMidNetworkWrite``
 
 
 Top-level tests
@@ -779,7 +782,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        error set; one ACK of the packet's length to the peer)
      - directed
      - exists, ``dv/top/tb_relock.py`` ``RelockMidDramBurst``, ``RelockMidNetworkWrite``,
-       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``; the known issues are listed in
+       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``,
+       ``RelockCommitInWaitMidNetworkWrite`` (see RC-15); the known issues are listed in
        ``dv/top/test_relock.py``
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles

@@ -13,7 +13,7 @@ from dv.net.packet import OP_ACK, OP_WRITE, Header
 from .env import SETS, TILE_ID, last_flit_cycle, send_held, window
 from .memory import DMA_IDS
 from .tb_cache_memory import UNCACHED_BASE
-from .tb_direct_dram import OTHER_DOMAIN, PEER, RECONF_START, RECONF_UNLOCK, DirectTest
+from .tb_direct_dram import OTHER_DOMAIN, PEER, PEER_INDEX, RECONF_START, RECONF_UNLOCK, DirectTest
 from .tb_cache_top import ALIAS, DOMAIN
 
 REGION_INDEX = 28
@@ -34,9 +34,11 @@ class RelockTest(DirectTest):
     the write has reached its bank, so RECONF_STATUS.BUSY stays high through the stall, and no byte of the
     write may appear in the region of the new owner, whose lines were zeroed by the lock. In the by_commit
     variants software removes the entry with a commit instead, and the lock walk that follows must wait the
-    same way before its first line op."""
+    same way before its first line op. In the commit_in_wait variant software commits an unrelated entry again
+    while the unlock waits, and the flip that commit asks for must not end the walk's wait early."""
 
     by_commit = False
+    commit_in_wait = False
 
     async def destination(self):
         region = await self.open_remote_scratchpad(REGION_INDEX, REGION_OFFSET, REGION_WAY, size_log2=REGION_LOG2)
@@ -71,6 +73,10 @@ class RelockTest(DirectTest):
             await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_START)
         else:
             await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_UNLOCK | RECONF_START)
+        if self.commit_in_wait:
+            await env.regs.commit(PEER_INDEX)
+            draining = await env.regs.read(reg.ART_COMMIT) & reg.ART_COMMIT_DRAINING
+            assert draining, "ART_COMMIT.DRAINING read 0 after a commit made while the WRITE is held"
         stall_end = env.port.cycle + STALL_CYCLES
         fell = None
         while env.port.cycle < stall_end:
@@ -208,3 +214,8 @@ class RelockByCommitMidDramBurst(RelockMidDramBurst):
 @pyuvm.test()
 class RelockByCommitMidNetworkWrite(RelockMidNetworkWrite):
     by_commit = True
+
+
+@pyuvm.test()
+class RelockCommitInWaitMidNetworkWrite(RelockMidNetworkWrite):
+    commit_in_wait = True

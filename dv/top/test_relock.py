@@ -10,6 +10,7 @@ TESTS = [
     "RelockMidNetworkWrite",
     "RelockByCommitMidDramBurst",
     "RelockByCommitMidNetworkWrite",
+    "RelockCommitInWaitMidNetworkWrite",
 ]
 
 # Known issues of the RTL under test, one reason each
