@@ -679,6 +679,21 @@ Miss unit and reconfiguration (cache build)
      - exists, ``dv/unit/core_port/tb_core_port.py`` ``unlanded_loads_by_epoch``;
        ``dv/unit/ni_in/tb_ni_in.py`` ``unlanded_reads_by_epoch``; ``dv/unit/ni_out/tb_ni_out.py``
        ``test_source_unlanded_by_epoch``
+   * - RC-15
+     - register commits and walk fences at random while the three ports report accesses of both epochs: a
+       commit flips the epoch only while the other epoch is empty and otherwise leaves a pending flip, the
+       table stays busy in the cycle after a commit that has an unanswered access looked up before it, and
+       whenever it is not busy every access looked up up to the last commit is answered.
+       ``ART_COMMIT.DRAINING`` reads the table's flag, also for a second commit while the first drains. In
+       the spm top, a peer's WRITE is held after two data flits for 1,500 cycles while software commits its
+       region to another domain, reads DRAINING until 0 and zeroes the lines: DRAINING falls only after the
+       last flit arrived, the new owner reads zero, and the peer gets one ACK of the packet's length. In the
+       cache top, a commit of an unrelated entry while an unlock waits for a held WRITE reads DRAINING = 1
+       and does not shorten the walk's wait
+     - directed, random
+     - exists, ``dv/unit/art/tb_art.py`` ``fence_epochs``, ``commit_drain``; ``dv/unit/csr/tb_csr.py``
+       ``commit_draining``; ``dv/top/tb_spm_top.py`` ``SpmHandoverMidNetworkWrite``;
+       ``dv/top/tb_relock.py`` ``RelockCommitInWaitMidNetworkWrite``
    * - RC-16
      - stores to both rows merge into a refill of way 0 of an empty set and a load of row 1 waits behind them;
        way 0's tag entry turns uncorrectable while the refill is out, and a lock of way 0 follows at once: the
@@ -782,7 +797,8 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        error set; one ACK of the packet's length to the peer)
      - directed
      - exists, ``dv/top/tb_relock.py`` ``RelockMidDramBurst``, ``RelockMidNetworkWrite``,
-       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``
+       ``RelockByCommitMidDramBurst``, ``RelockByCommitMidNetworkWrite``,
+       ``RelockCommitInWaitMidNetworkWrite`` (see RC-15)
    * - TOP-REMOTE
      - core remote loads and stores, non-posted, one per line in flight, across four tiles
      - random

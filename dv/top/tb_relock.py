@@ -10,10 +10,10 @@ from dv.model.params import OKAY, ST_SCRATCHPAD
 from dv.model.tile import Region, region_for
 from dv.net.packet import OP_ACK, OP_WRITE, Header
 
-from .env import SETS, TILE_ID, window
+from .env import SETS, TILE_ID, last_flit_cycle, send_held, window
 from .memory import DMA_IDS
 from .tb_cache_memory import UNCACHED_BASE
-from .tb_direct_dram import OTHER_DOMAIN, PEER, RECONF_START, RECONF_UNLOCK, DirectTest
+from .tb_direct_dram import OTHER_DOMAIN, PEER, PEER_INDEX, RECONF_START, RECONF_UNLOCK, DirectTest
 from .tb_cache_top import ALIAS, DOMAIN
 
 REGION_INDEX = 28
@@ -34,9 +34,11 @@ class RelockTest(DirectTest):
     the write has reached its bank, so RECONF_STATUS.BUSY stays high through the stall, and no byte of the
     write may appear in the region of the new owner, whose lines were zeroed by the lock. In the by_commit
     variants software removes the entry with a commit instead, and the lock walk that follows must wait the
-    same way before its first line op."""
+    same way before its first line op. In the commit_in_wait variant software commits an unrelated entry again
+    while the unlock waits, and the flip that commit asks for must not end the walk's wait early."""
 
     by_commit = False
+    commit_in_wait = False
 
     async def destination(self):
         region = await self.open_remote_scratchpad(REGION_INDEX, REGION_OFFSET, REGION_WAY, size_log2=REGION_LOG2)
@@ -71,6 +73,10 @@ class RelockTest(DirectTest):
             await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_START)
         else:
             await env.regs.write(reg.RECONF_CONTROL, REGION_INDEX << 8 | RECONF_UNLOCK | RECONF_START)
+        if self.commit_in_wait:
+            await env.regs.commit(PEER_INDEX)
+            draining = await env.regs.read(reg.ART_COMMIT) & reg.ART_COMMIT_DRAINING
+            assert draining, "ART_COMMIT.DRAINING read 0 after a commit made while the WRITE is held"
         stall_end = env.port.cycle + STALL_CYCLES
         fell = None
         while env.port.cycle < stall_end:
@@ -180,22 +186,10 @@ class RelockMidNetworkWrite(RelockTest):
         ack = window(PEER) + 0x40
         header = Header(dest_tile=TILE_ID, source_tile=PEER, opcode=OP_WRITE, length=PACKET_BYTES - 1,
                         domain=DOMAIN, target=target, ack_addr=ack)
-        pause = env.network.pause(lambda head: head.opcode == OP_WRITE and head.source_tile == PEER, after=3)
-        env.peer.send(header, rng.randbytes(PACKET_BYTES))
-        for _ in range(2000):
-            if pause.packet is not None and len(pause.packet.delivered_cycles) == 3:
-                break
-            await RisingEdge(env.dut.clk_i)
-        assert pause.packet is not None and len(pause.packet.delivered_cycles) == 3, "the WRITE did not reach the tile"
-        await ClockCycles(env.dut.clk_i, 100)
+        pause = await send_held(env.dut.clk_i, env.network, env.peer.send, header, rng.randbytes(PACKET_BYTES))
 
         async def last_flit():
-            for _ in range(2000):
-                if pause.packet.delivered:
-                    # the network counts its own cycles from the first reset
-                    return pause.packet.delivered_cycles[-1] + env.port.cycle - env.network.cycle
-                await RisingEdge(env.dut.clk_i)
-            raise AssertionError("the WRITE's last flit never reached the tile")
+            return await last_flit_cycle(env.dut.clk_i, env.network, pause, lambda: env.port.cycle)
 
         def resume():
             env.network.resume(pause)
@@ -220,3 +214,8 @@ class RelockByCommitMidDramBurst(RelockMidDramBurst):
 @pyuvm.test()
 class RelockByCommitMidNetworkWrite(RelockMidNetworkWrite):
     by_commit = True
+
+
+@pyuvm.test()
+class RelockCommitInWaitMidNetworkWrite(RelockMidNetworkWrite):
+    commit_in_wait = True
