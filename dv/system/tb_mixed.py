@@ -357,7 +357,8 @@ class SpmTileResetInTraffic(FourTileTest):
         await mixed_setup(env)
         victim = env.tiles[3]
         cut_dest = window(1) + 0x1000
-        await fill(victim, window(3), random_bytes(rng, 2048))
+        pushed = random_bytes(rng, 2048)
+        await fill(victim, window(3), pushed)
         for tile in (0, 1, 2):
             await fill(env.tiles[tile], window(tile) + 0x800, random_bytes(rng, 256))
         line, ack_line = event_line(3, 0), event_line(3, 1)
@@ -419,8 +420,13 @@ class SpmTileResetInTraffic(FourTileTest):
         assert resp == OKAY and bytes(got) == env.tiles[0].reference.read(window(0) + 0x800, 64)
         await local_traffic(victim, random.Random(rng.random()), 40, window(3) + 0x1000, 0x800)
         await settle(env)
-        # the cut push may have written part of its destination on tile 1
-        env.tiles[1].reference.write(cut_dest, await read_back(env.tiles[1], cut_dest, 2048))
+        # the cut push may have written part of its destination on tile 1, so each byte holds its old value
+        # or the pushed one
+        landed = await read_back(env.tiles[1], cut_dest, 2048)
+        before = env.tiles[1].reference.read(cut_dest, 2048)
+        stray = [offset for offset, value in enumerate(landed) if value not in (before[offset], pushed[offset])]
+        assert not stray, f"cut push left {len(stray)} bytes that are neither old nor pushed, first at {stray[0]:#x}"
+        env.tiles[1].reference.write(cut_dest, landed)
         await everywhere(*[check_region(agent, window(agent.tile), WAY_BYTES) for agent in env.tiles])
         for tile in (0, 1, 2):
             status, logged = await error_log(env.tiles[tile])
