@@ -28,7 +28,8 @@ $(WORK)/%/netlist.v: $(wildcard $(SCN_ROOT)/rtl/*.f $(SCN_ROOT)/rtl/*/*.sv) $(SC
 	ln -sf $(call NETLIST,$*) $@
 
 # SIMULATION
-# The reset check from X and one top-level test share one Icarus build of the netlist.
-gates-%: $(WORK)/%/netlist.v
+# The reset check from X and one top-level test share one Icarus build of the netlist. A static pattern,
+# because make searches no pattern rule for a phony target and would skip the simulation.
+$(addprefix gates-,$(GATE_BUILDS)): gates-%: $(WORK)/%/netlist.v
 	python3 $(SCN_ROOT)/dv/gates/run_gates.py --build $* --netlist $< --stat $(call REPORTS,$*)/synth_stat.txt \
 	  --out $(WORK)/$*/sim
