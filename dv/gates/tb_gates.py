@@ -91,22 +91,23 @@ async def reset_from_x(dut):
         await FallingEdge(dut.clk_i)
         for name in always:
             if not known(getattr(dut, name)):
-                unknown.setdefault(name, cycle)
+                unknown.setdefault(name, [cycle, cycle])[1] = cycle
         for valid, fields in qualified.items():
             if str(getattr(dut, valid).value) == "1":
                 for name in fields:
                     if not known(getattr(dut, name)):
-                        unknown.setdefault(name, cycle)
+                        unknown.setdefault(name, [cycle, cycle])[1] = cycle
         if opened is None and str(dut.s_axi_arready.value) == "1" and str(dut.s_axi_awready.value) == "1":
             opened = cycle
         cycle += 1
         await RisingEdge(dut.clk_i)
 
-    for name, first in sorted(unknown.items(), key=lambda item: item[1]):
-        cocotb.log.error("%s unknown in cycle %d after reset", name, first)
+    for name, (first, last) in sorted(unknown.items(), key=lambda item: item[1]):
+        cocotb.log.error("%s unknown from cycle %d to cycle %d after reset", name, first, last)
+    known_from = max((last + 1 for _, last in unknown.values()), default=0)
     cocotb.log.info("core port open %s cycles after reset, %d cycles checked",
                     "never within" if opened is None else opened, cycle)
     print(f"gates {BUILD}: core port open after {opened} cycles, {cycle} cycles checked, "
-          f"{len(unknown)} outputs unknown")
+          f"{len(unknown)} outputs unknown, all known from cycle {known_from}")
     assert not unknown, f"outputs unknown after reset: {sorted(unknown)}"
     assert opened is not None, f"core port still closed {OPEN_LIMIT} cycles after reset"
