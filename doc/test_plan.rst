@@ -1635,8 +1635,9 @@ reset is a flop without reset as well, so it starts known here and is not caught
 draws whose control outputs are compared cycle by cycle would catch it, and ``make gates`` does not run
 them yet.
 
-Results of the steps of ``make gates``, run one build at a time on the eight-core build host at a load of
-about 40:
+Results of ``make gates`` with flops without reset starting at 0 or 1, on the eight-core build host at a
+load of 12 to 22. The two syntheses ran side by side and the Icarus steps one build at a time. Memory is
+the peak resident size of Yosys and of the Icarus compiler:
 
 .. list-table::
    :header-rows: 1
@@ -1648,18 +1649,21 @@ about 40:
      - ``reset_from_x``
      - Top-level test
    * - cache
-     - 1,067,719
-     - 2 h (7,193 s)
-     - 225 s, about 10.6 GB
-     - passed, core port open 17 cycles after reset, 217 cycles checked, 323 s
-     - ``HitLatency`` passed, 6 cycles, 273 s
+     - 969,491
+     - 48 min (2,892 s), 2.0 GiB
+     - 128 s, 9.0 GiB
+     - passed, every output known from the first cycle, core port open 17 cycles after reset, 217
+       cycles checked, 115 s
+     - ``HitLatency`` passed, 6 cycles, 143 s
    * - spm
-     - not finished
-     - not finished
-     - not run
-     - not run (fails)
-     - not run (fails)
+     - 703,741
+     - 35 min (2,112 s), 1.5 GiB
+     - 96 s, 6.4 GiB
+     - passed, every output known from the first cycle, core port open 257 cycles after reset, 457
+       cycles checked, 113 s
+     - ``SpmAbsentUnits`` passed, 95 s
 
-The times of the two checks include loading the compiled netlist, about three minutes for each, and a run
-took up to 3.8 GB. The spm build's synthesis had not finished at the time of these runs, so its checks
-count as failed until ``make gates`` runs them.
+The times of the two checks include loading the compiled netlist, and a run took up to 3.2 GiB. With
+every flop starting at X, the cache build passed both checks as well. The spm build failed both. Its
+``s_axi_rvalid`` was unknown from cycle 265 after reset to the end of the check, and ``SpmAbsentUnits``
+stopped on an unknown ``noc_out_valid`` during its first register writes.
