@@ -49,5 +49,14 @@ export PLACE_DENSITY ?= 0.55
 # queue 1.2 ps below zero at the fast corner where the estimate before routing had been met.
 export HOLD_SLACK_MARGIN ?= 10
 
+# The crossbar queue writes its entries straight from its input ports, so about 730 flops are up to 18 ps
+# short of hold at the fast corner. Their repair takes about 1,600 buffers, more than the resizer's default
+# limit of a fifth of the instances, so its repair after clock tree synthesis runs from a hook with a higher
+# limit.
+ifeq ($(DESIGN_NAME),scn_xbar_queue_pnr)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SCN_ROOT)/syn/cts_repair.tcl
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SCN_ROOT)/syn/pnr_report.tcl
