@@ -800,12 +800,15 @@ until placement.
 
 Most units are placed at 35% utilization. The crossbar's arbiters, the network output's notifier, the network
 input's follow-on engine and the miss unit's AXI master and maintenance walker have more ports than such a die
-has pin slots on its edge, so they are placed at 5%, and the miss slice at 15%. Hold is repaired to a margin
-of 10 ps, because the crossbar queue, repaired to zero, ended 1.2 ps short at the fast corner once the routed
-parasitics were extracted. The crossbar queue writes its entries straight from its ports, so about 730 of its
-flops need hold buffers, about 1,600 in all (``make pnr``). That is more than the resizer's default limit of a
-fifth of the instances, so its repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``)
-with a limit of half.
+has pin slots on its edge, so they are placed at 5%, and the miss slice at 15%. The crossbar's return arbiter,
+with 2,468 ports for about 2,500 cells, is placed at 2% with its ports unbuffered, the settings with which it
+routed clean in ``make pnr``. At 5% with port buffers its router's first pass left 2,635 violations and was
+not run further, so whether it needs them is not known. Hold is repaired to a margin of 10 ps, because the
+crossbar queue, repaired to zero, ended 1.2 ps short at the fast corner once the routed parasitics were
+extracted. The crossbar queue writes its entries straight from its ports, so about 730 of its flops need hold
+buffers, about 1,600 in all (``make pnr``). That is more than the resizer's default limit of a fifth of the
+instances, so its repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``) with a limit of
+half.
 
 
 Protocol models

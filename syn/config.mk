@@ -35,7 +35,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # These units have more ports than a die at the usual utilization has pin slots on its edge.
 UTILIZATION_scn_xbar_arbiter_pnr = 5
-UTILIZATION_scn_xbar_return_pnr = 5
+UTILIZATION_scn_xbar_return_pnr = 2
 UTILIZATION_scn_ni_out_notifier = 5
 UTILIZATION_scn_ni_in_follow = 5
 UTILIZATION_scn_miss_axi_pnr = 5
@@ -43,6 +43,15 @@ UTILIZATION_scn_miss_maint = 5
 UTILIZATION_scn_miss_slice_pnr = 15
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
+
+# The return arbiter has 2,468 ports for about 2,500 cells. At 5% with a buffer on every port, 87% of its
+# cells were placed within a tenth of the die's width of its edge, and the detailed router left 2,635
+# violations after its first pass, nearly all on M2, and was stopped there. With its ports unbuffered on a
+# 2% die it routed clean in eight passes, although its first pass still left 2,986. The earlier settings
+# were not run to the end, so this is the setting that is known to route, not a proven need.
+ifeq ($(DESIGN_NAME),scn_xbar_return_pnr)
+export DONT_BUFFER_PORTS = 1
+endif
 
 # TIMING REPAIR
 # Hold is repaired to 10 ps above zero, because the extracted parasitics after routing took the crossbar
