@@ -164,9 +164,10 @@ should end within an hour.
 
 ## Release 1.0
 
-This is release 1.0. Every feature of the requirements is in the RTL and has a top-level or four-tile test
-whose expected values come from the reference model, and what is tested only in a unit bench is listed in
-the known issues. For the release we ran `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and
+This is release 1.0. Every feature of the requirements is in the RTL. We mapped each feature of the
+requirements and the specification to the top-level and four-tile tests by the test plan, the test names
+and their docstrings, reading about a dozen of those tests in full, and wrote a test for each gap found.
+What is tested only in a unit bench is listed in the known issues. For the release we ran `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and
 the planted faults) on this version, and `make test-slow`, `make synth` and `make gates` on the version
 before its last four RTL changes, repeating the two long runs that had failed once their fix was in. The
 protocol models of `make model` do not depend on the RTL and were last run on an earlier version. One
