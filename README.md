@@ -171,7 +171,7 @@ What is tested only in a unit bench is listed in the known issues. For the relea
 the planted faults) on this version, and `make test-slow`, `make synth` and `make gates` on the version
 before its last four RTL changes, repeating the two long runs that had failed once their fix was in. The
 protocol models of `make model` do not depend on the RTL and were last run on an earlier version. One
-target is missed: only 4 of the 29 units have been laid out (known issues). The data losses in the known
+target is missed: only 6 of the 29 units have been laid out (known issues). The data losses in the known
 issues follow an uncorrectable ECC error or a memory error and are logged, and none of them is a hang.
 
 ## Measured results
@@ -189,7 +189,7 @@ issues follow an uncorrectable ECC error or a memory error and are logged, and n
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per unit for layout | cache build 1,033,697, spm build 764,908; the crossbar 123,316 in the cache build and 89,705 in the spm build, down from 261,790 in the cache build before its queues were cut from four ops to two | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +210 ps (NI-out, from the memory port's read ID into the DRAM read path), spm build +222 ps (NI-in's reply path through the region lookup), no failing endpoint in either, before the last four RTL changes (see known issues) | `make synth` |
-| layout at 128 KiB, both corners, every unit | every net routed, no DRC violation, no negative setup or hold slack | 4 of 29 units laid out, all passed with 0 DRC and 0 unrouted nets (setup and hold at slow / fast): crossbar bank arbiter, cache build, 2,935 cells, setup +281 / +656 ps, hold +51 / +8 ps, before the 10 ps hold margin; crossbar bank arbiter, spm build, 2,099 cells, +351 / +692 ps, +62 / +11 ps; crossbar core queue, 5,375 cells, +1,185 / +1,528 ps, +51 / +9 ps; crossbar core return arbiter, 2,340 cells, +142 / +562 ps, +28 / +8 ps; the other 25 not laid out (see known issues) | `make pnr PNR_UNITS="xbar_arbiter-cache xbar_arbiter-spm xbar_queue-cache xbar_return-cache"` |
+| layout at 128 KiB, both corners, every unit | every net routed, no DRC violation, no negative setup or hold slack | 6 of 29 units laid out, all passed with 0 DRC and 0 unrouted nets (setup and hold at slow / fast): crossbar bank arbiter, cache build, 2,935 cells, setup +281 / +656 ps, hold +51 / +8 ps, before the 10 ps hold margin; crossbar bank arbiter, spm build, 2,099 cells, +351 / +692 ps, +62 / +11 ps; crossbar core queue, 5,375 cells, +1,185 / +1,528 ps, +51 / +9 ps; crossbar core return arbiter, 2,340 cells, +142 / +562 ps, +28 / +8 ps; miss unit maintenance walker, 690 cells, +830 / +956 ps, +54 / +10 ps; reconfiguration, 5,501 cells, +421 / +768 ps, +40 / +7 ps; the other 23 not laid out (see known issues) | `make pnr PNR_UNITS="xbar_arbiter-cache xbar_arbiter-spm xbar_queue-cache xbar_return-cache miss_maint-cache reconfig-cache"` |
 | gate-level netlist at 128 KiB from unknown state, Icarus | control outputs known after reset, one top-level test passes | cache build (969,491 cells): passed, every control output known from the first cycle after reset, `HitLatency` at 6 cycles; spm build (703,741 cells): passed, `SpmAbsentUnits` passes; flops without reset start at 0 or 1 (see known issues), before the last four RTL changes | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines (4,553 of 4,570), 99.5% of branches (1,667 of 1,676), four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
@@ -203,9 +203,9 @@ may be up to two cycles late.
   holes. Those four changes add a pending-flip flop to the region table, a term to the tag decode's rewrite
   flag, a held index to the miss unit's arbiters and an error request to NI-out's core remote ops, and were
   not timed at full size.
-- Layout misses its target: `make pnr` lists 29 units of both builds at 128 KiB and has laid out four, the
-  crossbar's bank arbiters of both builds, its core queue and its core return arbiter, and all four passed.
-  The other 25 stopped after synthesis (cells per unit in the architecture note, Synthesis and layout),
+- Layout misses its target: `make pnr` lists 29 units of both builds at 128 KiB and has laid out six, the
+  crossbar's bank arbiters of both builds, its core queue and its core return arbiter, the miss unit's
+  maintenance walker and the reconfiguration walk, and all six passed. The other 23 stopped after synthesis (cells per unit in the architecture note, Synthesis and layout),
   because a unit takes 10 to 40 minutes and up to 8.5 GB and the runs go one at a time. The register block
   was last routed before its newer ports. The core queue needs about 1,600 hold buffers, because its
   entries are written straight from its ports and the 50 ps clock uncertainty applies to hold against a
@@ -278,13 +278,12 @@ may be up to two cycles late.
   partitions (`dv/formal/m44_equivalence.eqy`), and is waived in `dv/mutants_waived.txt`. M54 is killed by
   the miss bench's cycle watchdog, which `make mutants-ci` sets to 30,000 cycles (the longest drain of the
   unmutated miss tests is 9,499 cycles; their own runs keep 150,000).
-- A rehearsal of `.ci/run` on a clean clone of this version's RTL with an empty HOME, on eight cores
-  beside a layout and a gate-level run (load 13 to 21), passed in 1,710 s, within the half-hour aim:
-  the model builds 880 s, the tests 729 s (264 passed), the planted faults 828 s beside the tests (56 of 57
-  killed, M44 waived, 2,336 s of CPU, 1,506 of 1,646 C++ compiles from the compiler cache), `make coverage`
-  7 s, and lint (206 s), elaboration (236 s) and the proofs (43 s) beside the model builds. A planted-fault
-  row that needs several miss unit tests before its kill still takes 250 to 500 s, which ccache does not
-  shorten.
+- A rehearsal of `.ci/run` on a clean clone of this version with an empty HOME, on eight cores beside a
+  layout run (load 11 to 21), passed in 1,633 s, within the half-hour aim: the model builds 703 s, the tests
+  846 s (264 passed), the planted faults 928 s beside the tests (56 of 57 killed, M44 waived, 2,779 s of
+  CPU, 1,506 of 1,646 C++ compiles from the compiler cache), `make coverage` 7 s, and lint (112 s),
+  elaboration (171 s) and the proofs (49 s) beside the model builds. A planted-fault row that needs several
+  miss unit tests before its kill still takes 250 to 500 s, which ccache does not shorten.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
