@@ -1662,6 +1662,16 @@ line INVALID and leaves any other line as it is. An op on a COUNTER line is refu
 is idle, and then frees the slot. An op on a QUEUE line is refused and retried while reads are parked. When
 every line is done, allocation into the way resumes.
 
+A counter line of the region can still fire after the removal, because adds looked up before it are
+answered during the wait. The drain of such a fire, and of any fire still pending, looks up a line that no
+active entry holds. A drain whose lookup finds no active entry is matched against the entry removed by the
+last unlock walk and takes that entry's owner domain and way, so it reads the counter line and sends its
+notification as before the removal. Every fire of the region's counter lines therefore notifies, and the
+walk, whose op on each COUNTER line waits until the slot is idle, ends after the last of those drains. The
+removed entry is matched for drains only, and only until the next walk starts. After an aborted unlock the
+region's remaining COUNTER lines keep draining under it, and software that recovers commits the entry again
+before it starts another walk.
+
 An access can look a region up once and reach the banks later. A WRITE or RDATA packet at the network
 input looks up its target at the head and writes its rows as the data flits arrive, an RDATA or ACK adds to
 its counter after it, a direct DRAM burst looks up after its first beat and writes its rows as the later
@@ -2157,7 +2167,9 @@ neither is refused. ``SET_WAY`` selects the set and way form, with the set from 
 from ``MAINT_CONTROL.WAY``.
 
 In the status registers, ``BUSY`` is set while the command runs, ``DONE`` when it finished, and ``REFUSED``
-when it was refused. A start clears DONE and REFUSED. A start while BUSY is refused. A command is refused
+when it was refused. A start clears DONE and REFUSED, and a reconfiguration start also ABORTED, whether the
+start is accepted or refused. A start while BUSY is refused and leaves the running command alone. Its
+REFUSED stays set when that command ends, beside DONE or ABORTED, and only the next start clears it. A command is refused
 when its unit is not built in this build or release, when another command runs, for a reconfiguration
 entry that breaks the rules under Reconfiguration and maintenance, and for a maintenance start with neither
 operation.
