@@ -22,19 +22,20 @@ Results of ``make model`` on the project's build host (eight threads, shared wit
    * - scn_msg
      - 13,055,820
      - 53,447,036
-     - 187 s
+     - 49 s
      - no error
    * - scn_pipe
      - 925,922
      - 2,966,384
-     - 85 s
+     - 9 s
      - no error
 
-Both times are from one ``make model`` run of this version's models at a host load of about 19, within
-the limit of 300 s for each model. On a less loaded host scn_pipe took 18 to 25 s. In an earlier run at a
-load of about 40, scn_msg took 547 s by hand, and ``make model`` stopped it at its limit after 6.2 million
-states. Before the remote core dequeue was added, the model had 14,577,489 states and took 95 to 159 s in
-``make model``.
+Both times are from one ``make model`` run of this version's models at a host load of about 7 (two layout
+runs beside it), well within the limit of 300 s for each model, and the whole run took 127 s with its
+compiles and 1.9 GB of memory at most. Earlier runs of the same models at a load of about 19 took 187 s
+(scn_msg) and 85 s (scn_pipe). At a load of about 40, scn_msg took 547 s by hand, and ``make model``
+stopped it at its limit after 6.2 million states, so the limit holds only on a host that is not
+overloaded.
 
 Message classes
 ---------------
