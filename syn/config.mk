@@ -58,14 +58,13 @@ endif
 # queue 1.2 ps below zero at the fast corner where the estimate before routing had been met.
 export HOLD_SLACK_MARGIN ?= 10
 
-# The crossbar queue writes its entries straight from its input ports, so about 730 flops are up to 18 ps
-# short of hold at the fast corner. Their repair takes about 1,600 buffers, more than the resizer's default
-# limit of a fifth of the instances, so its repair after clock tree synthesis runs from a hook with a higher
-# limit.
-ifeq ($(DESIGN_NAME),scn_xbar_queue_pnr)
+# A unit laid out alone sees its input ports 20 ps after the clock at its own flops, against a hold
+# uncertainty of 50 ps, so every input bit that reaches a flop needs hold buffers. Units with wide data
+# ports need more than the resizer's default limit of a fifth of the instances (the crossbar queue about
+# 1,600 for 5,375 cells, the NI-out source buffer over 2,878 for 12,572), so the repair after clock tree
+# synthesis runs from a hook with a limit of half, for every unit.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SCN_ROOT)/syn/cts_repair.tcl
-endif
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SCN_ROOT)/syn/pnr_report.tcl
