@@ -11,6 +11,7 @@ module scn_art
 );
 
   localparam int unsigned NumPorts = 3;
+  localparam int unsigned NiOutPort = 2;
   localparam int unsigned RegionW = $bits(region_t);
 
   typedef struct packed {
@@ -203,12 +204,11 @@ module scn_art
   logic        [NumRegions-1:0] match        [NumPorts];
   logic        [NumRegions-1:0] winner       [NumPorts];
 
-  assign lookup_addr[0]       = core_lookup.addr;
-  assign lookup_addr[1]       = ni_in_lookup.addr;
-  assign lookup_addr[2]       = ni_out_lookup.addr;
-  assign core_lookup.result   = lookup_result[0];
-  assign ni_in_lookup.result  = lookup_result[1];
-  assign ni_out_lookup.result = lookup_result[2];
+  assign lookup_addr[0]         = core_lookup.addr;
+  assign lookup_addr[1]         = ni_in_lookup.addr;
+  assign lookup_addr[NiOutPort] = ni_out_lookup.addr;
+  assign core_lookup.result     = lookup_result[0];
+  assign ni_in_lookup.result    = lookup_result[1];
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     logic        [RegionBaseW-1:0] addr_base;
@@ -252,5 +252,35 @@ module scn_art
     end
 
   end
+
+  // REMOVED ENTRY
+  // A counter drain that finds no active entry is matched against the entry of the last unlock, so
+  // fires of its counter lines that are still pending read their line and notify. Drains come
+  // only from NI-out, and no other lookup matches the removed entry.
+  region_t                       removed;
+  logic        [RegionBaseW-1:0] removed_compared;
+  logic        [RegionBaseW-1:0] drain_base;
+  logic                          removed_match;
+  logic                          removed_hit;
+  region_hit_t                   removed_result;
+
+  assign removed = art_config.removed_entry;
+  assign removed_compared = compared_bits(removed.size_log2);
+  assign drain_base = lookup_addr[NiOutPort][PaddrW-1:RegionMinLog2];
+  assign removed_match = art_config.removed_valid && ni_out_lookup.counter_drain
+      && (((drain_base ^ removed.base) & removed_compared) == '0);
+  assign removed_hit = removed_match && (match[NiOutPort] == '0);
+
+  always_comb begin
+    removed_result.hit = 1'b1;
+    removed_result.index = art_config.removed_index;
+    removed_result.region = removed;
+    removed_result.region.base = drain_base & removed_compared;
+  end
+
+  assign ni_out_lookup.result = removed_hit ? removed_result : lookup_result[NiOutPort];
+
+  logic unused_drain;
+  assign unused_drain = core_lookup.counter_drain ^ ni_in_lookup.counter_drain;
 
 endmodule

@@ -24,8 +24,17 @@ module scn_art_checker
     input logic                          flip,
     input logic                          flip_pending_q,
     input logic                          earlier_unlanded,
-    input logic                          fence_busy
+    input logic                          fence_busy,
+    input logic        [RegionBaseW-1:0] drain_base,
+    input logic                          counter_drain,
+    input logic                          removed_valid,
+    input logic        [ RegionIdxW-1:0] removed_index,
+    input region_t                       removed_entry,
+    input logic                          removed_hit,
+    input region_hit_t                   drain_result
 );
+
+  localparam int unsigned NiOutPort = 2;
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
   // has an initial value on purpose: it is testbench state, never synthesized.
@@ -85,6 +94,43 @@ module scn_art_checker
     assert property (@(posedge clk_i) disable iff (!checks_on)
         !lookup_result[port].hit |-> lookup_result[port] == '0);
   end
+
+  // REMOVED ENTRY
+  // Only a counter drain that finds no active entry is answered with the entry of the last unlock,
+  // and every such drain into that entry's region is.
+  logic    [RegionBaseW-1:0] removed_compared;
+  logic                      in_removed;
+  region_t                   removed_region;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < RegionBaseW; bit_index++) begin
+      removed_compared[bit_index] = 32'(removed_entry.size_log2) <= bit_index + RegionMinLog2;
+    end
+  end
+
+  assign in_removed = ((drain_base ^ removed_entry.base) & removed_compared) == '0;
+
+  always_comb begin
+    removed_region      = removed_entry;
+    removed_region.base = drain_base & removed_compared;
+  end
+
+  a_removed_for_drains_only :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      removed_hit |-> counter_drain && removed_valid && match[NiOutPort] == '0 && in_removed);
+
+  a_removed_drain_answered :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      counter_drain && removed_valid && match[NiOutPort] == '0 && in_removed |-> removed_hit);
+
+  a_removed_result :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      removed_hit |-> drain_result.hit && drain_result.index == removed_index
+      && drain_result.region == removed_region);
+
+  a_active_result :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      !removed_hit |-> drain_result == lookup_result[NiOutPort]);
 
   // COMMITS
   // The table has the committed entry only from the last shadow write or the last read index.
@@ -172,5 +218,12 @@ bind scn_art scn_art_checker u_art_checker (
     .flip              (flip),
     .flip_pending_q    (flip_pending_q),
     .earlier_unlanded  (earlier_unlanded),
-    .fence_busy        (art_config.fence_busy)
+    .fence_busy        (art_config.fence_busy),
+    .drain_base        (drain_base),
+    .counter_drain     (ni_out_lookup.counter_drain),
+    .removed_valid     (art_config.removed_valid),
+    .removed_index     (art_config.removed_index),
+    .removed_entry     (art_config.removed_entry),
+    .removed_hit       (removed_hit),
+    .drain_result      (ni_out_lookup.result)
 );

@@ -29,7 +29,10 @@ module scn_reconfig_checker
     input logic                     unlock_q,
     input logic                     fence,
     input logic                     fence_busy,
-    input logic                     line_op
+    input logic                     line_op,
+    input logic                     removed_valid,
+    input logic    [RegionIdxW-1:0] removed_index,
+    input region_t                  removed_entry
 );
 
   // The initial value only holds the checks off until the first reset; it is not design state.
@@ -132,6 +135,20 @@ module scn_reconfig_checker
   a_no_op_over_pending_access :
   assert property (line_op |-> drained_q);
 
+  // REMOVED ENTRY
+  // Valid from the removal of an unlock until the next walk starts, through an abort, and the
+  // entry stays as the walk checked it meanwhile.
+  a_removed_by_unlock :
+  assert property (!removed_valid ##1 removed_valid |-> $past(own_commit && unlock_q));
+  a_removed_of_unlock :
+  assert property (removed_valid |-> unlock_q);
+  a_removed_until_start :
+  assert property (removed_valid && !accept |=> removed_valid);
+  a_removed_ends_at_start :
+  assert property (accept |=> !removed_valid);
+  a_removed_entry_held :
+  assert property (removed_valid && !accept |=> $stable(removed_index) && $stable(removed_entry));
+
 endmodule
 
 bind scn_reconfig scn_reconfig_checker u_reconfig_checker (
@@ -162,5 +179,8 @@ bind scn_reconfig scn_reconfig_checker u_reconfig_checker (
     .unlock_q        (unlock_q),
     .fence           (art_config.fence),
     .fence_busy      (art_config.fence_busy),
-    .line_op         (bank_req.valid)
+    .line_op         (bank_req.valid),
+    .removed_valid   (art_config.removed_valid),
+    .removed_index   (art_config.removed_index),
+    .removed_entry   (art_config.removed_entry)
 );

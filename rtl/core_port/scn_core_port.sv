@@ -293,6 +293,8 @@ module scn_core_port
     end
   end
 
+  assign lookup.counter_drain = 1'b0;
+
   // LOOKUP STAGE
   // The next beat is looked up in the cycle before it issues, in its handshake cycle when the
   // queues are empty. A waiting beat keeps its result through table commits, so a bank request

@@ -415,6 +415,9 @@ module scn_csr
 
   // The table fences with every commit
   assign art_config.fence = 1'b0;
+  assign art_config.removed_valid = 1'b0;
+  assign art_config.removed_index = '0;
+  assign art_config.removed_entry = '0;
 
   // REGISTERS
   always_ff @(posedge clk_i) begin

@@ -17,6 +17,12 @@ interface scn_art_config_if;
   logic                     fence;  // flip the epoch, as every commit does
   logic                     fence_busy;  // a flip waits, or an earlier epoch's access is unanswered
 
+  // REMOVED ENTRY
+  // The entry removed by the last unlock walk, matched by counter drains while valid
+  logic                     removed_valid;
+  logic    [RegionIdxW-1:0] removed_index;
+  region_t                  removed_entry;
+
   modport csr(
       output shadow_write,
       output shadow_index,
@@ -27,7 +33,10 @@ interface scn_art_config_if;
       input read_shadow,
       input read_active,
       output fence,
-      input fence_busy
+      input fence_busy,
+      output removed_valid,
+      output removed_index,
+      output removed_entry
   );
   modport table_port(
       input shadow_write,
@@ -39,6 +48,9 @@ interface scn_art_config_if;
       output read_shadow,
       output read_active,
       input fence,
-      output fence_busy
+      output fence_busy,
+      input removed_valid,
+      input removed_index,
+      input removed_entry
   );
 endinterface

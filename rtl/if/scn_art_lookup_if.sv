@@ -3,6 +3,7 @@ interface scn_art_lookup_if;
   import scn_pkg::*;
 
   logic        [PaddrW-1:0] addr;
+  logic                     counter_drain;  // a drain's lookup of its counter line
   region_hit_t              result;
 
   // WRITE FENCE
@@ -11,6 +12,6 @@ interface scn_art_lookup_if;
   logic                     epoch;
   logic        [       1:0] unlanded;
 
-  modport client(output addr, output unlanded, input result, input epoch);
-  modport table_port(input addr, input unlanded, output result, output epoch);
+  modport client(output addr, output counter_drain, output unlanded, input result, input epoch);
+  modport table_port(input addr, input counter_drain, input unlanded, output result, output epoch);
 endinterface

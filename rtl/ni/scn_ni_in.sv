@@ -259,6 +259,7 @@ module scn_ni_in
   logic [1:0] reply_unlanded;
 
   assign art_lookup.unlanded = request_unlanded | reply_unlanded;
+  assign art_lookup.counter_drain = 1'b0;
 
   // REQUEST CLASS
   scn_ni_in_request u_request (

@@ -52,6 +52,7 @@ module scn_ni_out
   logic                            sched_lookup;
   logic        [       PaddrW-1:0] sched_addr;
   logic                            notify_lookup;
+  logic                            notify_line_lookup;
   logic        [       PaddrW-1:0] notify_addr;
   logic        [LookupClients-1:0] lookup_grant;
   logic                            packet_valid;
@@ -211,6 +212,7 @@ module scn_ni_out
       .notify_done_o     (command.notify_done),
       .notify_done_slot_o(command.notify_done_slot),
       .lookup_o          (notify_lookup),
+      .lookup_line_o     (notify_line_lookup),
       .lookup_addr_o     (notify_addr),
       .lookup_grant_i    (lookup_grant[2]),
       .lookup_result_i   (lookup.result),
@@ -481,6 +483,8 @@ module scn_ni_out
       lookup.addr = check_addr;
     end
   end
+
+  assign lookup.counter_drain = lookup_grant[2] && notify_line_lookup;
 
   // BANK PORT
   // The notifier goes first, then the counter adds, and the direct path and the source rows take turns.

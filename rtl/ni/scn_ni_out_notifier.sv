@@ -16,6 +16,7 @@ module scn_ni_out_notifier
 
     // REGION LOOKUP
     output logic                     lookup_o,
+    output logic                     lookup_line_o,    // of the counter line
     output logic        [PaddrW-1:0] lookup_addr_o,
     input  logic                     lookup_grant_i,
     input  region_hit_t              lookup_result_i,
@@ -88,8 +89,11 @@ module scn_ni_out_notifier
   assign two_flits = (target[RowOffsetW-1:0] > 5'(RowBytes - WordBytes));
 
   // LOOKUPS
-  // The line first, for its way and owner, then each notification address with that owner.
+  // The line first, for its way and owner, then each notification address with that owner. The
+  // table may answer the line's lookup with the entry of the last unlock, which no address lookup
+  // may use.
   assign lookup_o = (state_q == NotifyLine) || ((state_q == NotifyAddress) && (target != '0));
+  assign lookup_line_o = (state_q == NotifyLine);
   assign lookup_addr_o = (state_q == NotifyLine) ? line_q : target;
 
   scn_ni_out_permit u_permit (

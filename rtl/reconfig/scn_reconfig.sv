@@ -116,8 +116,10 @@ module scn_reconfig
       || (step_q == StepClearCommit));
   assign csr_config.fence_busy = writes_pending;
 
-  logic unused_fence;
-  assign unused_fence = csr_config.fence;
+  logic unused_register_side;
+  assign unused_register_side = ^{
+    csr_config.fence, csr_config.removed_valid, csr_config.removed_index, csr_config.removed_entry
+  };
 
   always_comb begin
     step_d = step_q;
@@ -214,6 +216,26 @@ module scn_reconfig
   assign block_way_o      = entry_q.way;
   assign block_set_o      = set_base_q;
   assign block_set_mask_o = set_mask_q;
+
+  // REMOVED ENTRY
+  // The entry an unlock removes stays matched for counter drains until the next walk starts, also
+  // after an abort, so fires of its counter lines that are still pending notify. The walk checked
+  // it at its start, and index and entry change only with the next start.
+  logic removed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      removed_q <= 1'b0;
+    end else if (accept) begin
+      removed_q <= 1'b0;
+    end else if (own_commit && unlock_q) begin
+      removed_q <= 1'b1;
+    end
+  end
+
+  assign art_config.removed_valid = removed_q;
+  assign art_config.removed_index = index_q;
+  assign art_config.removed_entry = entry_q;
 
   // SHADOW WRITES
   always_comb begin

@@ -246,6 +246,9 @@ module scn_tile
     assign csr_art_config.read_active = art_config.read_active;
     assign art_config.fence = csr_art_config.fence;
     assign csr_art_config.fence_busy = art_config.fence_busy;
+    assign art_config.removed_valid = csr_art_config.removed_valid;
+    assign art_config.removed_index = csr_art_config.removed_index;
+    assign art_config.removed_entry = csr_art_config.removed_entry;
 
     // Start and unlock are refused in this build.
     assign reconf_busy = 1'b0;

@@ -11,6 +11,7 @@ module scn_art_pnr
     input  logic        [PaddrW-1:0] ni_in_addr_i,
     output region_hit_t              ni_in_result_o,
     input  logic        [PaddrW-1:0] ni_out_addr_i,
+    input  logic                     ni_out_counter_drain_i,
     output region_hit_t              ni_out_result_o,
 
     // CONFIGURATION
@@ -21,7 +22,10 @@ module scn_art_pnr
     input  logic    [RegionIdxW-1:0] commit_index_i,
     input  logic    [RegionIdxW-1:0] read_index_i,
     output region_t                  read_shadow_o,
-    output region_t                  read_active_o
+    output region_t                  read_active_o,
+    input  logic                     removed_valid_i,
+    input  logic    [RegionIdxW-1:0] removed_index_i,
+    input  region_t                  removed_entry_i
 );
 
   scn_art_lookup_if core_lookup ();
@@ -29,21 +33,26 @@ module scn_art_pnr
   scn_art_lookup_if ni_out_lookup ();
   scn_art_config_if art_config ();
 
-  assign core_lookup.addr        = core_addr_i;
-  assign core_result_o           = core_lookup.result;
-  assign ni_in_lookup.addr       = ni_in_addr_i;
-  assign ni_in_result_o          = ni_in_lookup.result;
-  assign ni_out_lookup.addr      = ni_out_addr_i;
-  assign ni_out_result_o         = ni_out_lookup.result;
+  assign core_lookup.addr            = core_addr_i;
+  assign core_result_o               = core_lookup.result;
+  assign ni_in_lookup.addr           = ni_in_addr_i;
+  assign ni_in_result_o              = ni_in_lookup.result;
+  assign ni_out_lookup.addr          = ni_out_addr_i;
+  assign ni_out_result_o             = ni_out_lookup.result;
 
-  assign art_config.shadow_write = shadow_write_i;
-  assign art_config.shadow_index = shadow_index_i;
-  assign art_config.shadow_entry = shadow_entry_i;
-  assign art_config.commit       = commit_i;
-  assign art_config.commit_index = commit_index_i;
-  assign art_config.read_index   = read_index_i;
-  assign read_shadow_o           = art_config.read_shadow;
-  assign read_active_o           = art_config.read_active;
+  assign art_config.shadow_write     = shadow_write_i;
+  assign art_config.shadow_index     = shadow_index_i;
+  assign art_config.shadow_entry     = shadow_entry_i;
+  assign art_config.commit           = commit_i;
+  assign art_config.commit_index     = commit_index_i;
+  assign art_config.read_index       = read_index_i;
+  assign read_shadow_o               = art_config.read_shadow;
+  assign read_active_o               = art_config.read_active;
+
+  assign ni_out_lookup.counter_drain = ni_out_counter_drain_i;
+  assign art_config.removed_valid    = removed_valid_i;
+  assign art_config.removed_index    = removed_index_i;
+  assign art_config.removed_entry    = removed_entry_i;
 
   scn_art u_art (
       .clk_i        (clk_i),

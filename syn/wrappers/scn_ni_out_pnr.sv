@@ -36,6 +36,7 @@ module scn_ni_out_pnr
 
     // REGION LOOKUP
     output logic [PaddrW-1:0] lookup_addr_o,
+    output logic lookup_counter_drain_o,
     input region_hit_t lookup_result_i,
 
     // BANK REQUESTS
@@ -120,6 +121,7 @@ module scn_ni_out_pnr
   assign core_reply.data = core_reply_data_i;
 
   assign lookup_addr_o = lookup.addr;
+  assign lookup_counter_drain_o = lookup.counter_drain;
   assign lookup.result = lookup_result_i;
 
   assign bank_req_valid_o = bank_req.valid;

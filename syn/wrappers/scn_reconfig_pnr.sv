@@ -33,6 +33,9 @@ module scn_reconfig_pnr
     output logic [RegionIdxW-1:0] art_config_read_index_o,
     input region_t art_config_read_shadow_i,
     input region_t art_config_read_active_i,
+    output logic art_config_removed_valid_o,
+    output logic [RegionIdxW-1:0] art_config_removed_index_o,
+    output region_t art_config_removed_entry_o,
 
     // BANK REQUESTS
     output logic bank_req_valid_o,
@@ -72,6 +75,9 @@ module scn_reconfig_pnr
   assign art_config_read_index_o = art_config.read_index;
   assign art_config.read_shadow = art_config_read_shadow_i;
   assign art_config.read_active = art_config_read_active_i;
+  assign art_config_removed_valid_o = art_config.removed_valid;
+  assign art_config_removed_index_o = art_config.removed_index;
+  assign art_config_removed_entry_o = art_config.removed_entry;
 
   assign bank_req_valid_o = bank_req.valid;
   assign bank_req_bank_o = bank_req.bank;
