@@ -1,12 +1,21 @@
 """Region table: random lookups, commit atomicity and reset against the model."""
 
 import random
+from dataclasses import replace
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from dv.model.art import NUM_REGIONS, PADDR_W, REGION_MIN_LOG2, Region, RegionTable
+from dv.model.art import (
+    KIND_SCRATCHPAD,
+    NUM_REGIONS,
+    PADDR_W,
+    REGION_MIN_LOG2,
+    Region,
+    RegionTable,
+    pack_hit,
+)
 
 PERIOD_NS = 10
 PORTS = ("core", "ni_in", "ni_out")
@@ -55,6 +64,7 @@ class Bench:
         self.anchors = [self.rng.getrandbits(PADDR_W) for _ in range(6)]
         self.last_read = 0
         self.last_write = None
+        self.removed = None  # (index, entry) of the last unlock while drains may match it
         self.idle()
 
     def idle(self):
@@ -68,7 +78,25 @@ class Bench:
         for port in PORTS:
             getattr(dut, f"{port}_addr").value = 0
             getattr(dut, f"{port}_unlanded").value = 0
+            getattr(dut, f"{port}_counter_drain").value = 0
         dut.fence.value = 0
+        self.set_removed(None)
+
+    def set_removed(self, removed):
+        """Entry of the last unlock as the reconfiguration unit presents it, or None."""
+        self.removed = removed
+        self.dut.removed_valid.value = int(removed is not None)
+        self.dut.removed_index.value = removed[0] if removed else 0
+        self.dut.removed_entry.value = removed[1].pack() if removed else 0
+
+    def expected(self, port, addr, drain):
+        """A counter drain on NI-out that finds no active entry takes the entry of the last unlock."""
+        hit, _, _ = self.model.lookup(addr)
+        if port != "ni_out" or not drain or hit or self.removed is None or not self.removed[1].covers(addr):
+            return self.model.lookup_packed(addr)
+        index, region = self.removed
+        shift = min(max(region.size_log2, REGION_MIN_LOG2), PADDR_W)
+        return pack_hit(1, index, replace(region, base=((addr >> shift) << shift) >> REGION_MIN_LOG2))
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_NS, unit="ns").start())
@@ -82,6 +110,7 @@ class Bench:
         self.last_read = 0
         self.last_write = None
         self.dut.rst_ni.value = 1
+        self.set_removed(None)
 
     def commit_choice(self):
         """A commit names the entry read or written in the cycle before."""
@@ -89,7 +118,7 @@ class Bench:
             return self.last_write
         return self.last_read
 
-    async def cycle(self, shadow_write=None, commit=None, addrs=None, read_index=0):
+    async def cycle(self, shadow_write=None, commit=None, addrs=None, read_index=0, drains=(0, 0, 0)):
         """Drive one cycle, check the lookups and the readback of the last read index."""
         dut = self.dut
         if commit is not None:
@@ -103,15 +132,16 @@ class Bench:
         dut.read_index.value = read_index
         if addrs is None:
             addrs = [random_addr(self.rng, self.model, self.anchors) for _ in PORTS]
-        for port, addr in zip(PORTS, addrs):
+        for port, addr, drain in zip(PORTS, addrs, drains):
             getattr(dut, f"{port}_addr").value = addr
+            getattr(dut, f"{port}_counter_drain").value = drain
         await ReadOnly()
-        for port, addr in zip(PORTS, addrs):
+        for port, addr, drain in zip(PORTS, addrs, drains):
             got = int(getattr(dut, f"{port}_result").value)
-            expected = self.model.lookup_packed(addr)
+            expected = self.expected(port, addr, drain)
             assert got == expected, (
-                f"{port} lookup {addr:#012x}: got {got:#x}, expected {expected:#x} "
-                f"({self.model.lookup(addr)})"
+                f"{port} lookup {addr:#012x} (drain {drain}): got {got:#x}, expected {expected:#x} "
+                f"({self.model.lookup(addr)}, removed {self.removed})"
             )
         assert int(dut.read_shadow.value) == self.model.shadow[self.last_read].pack(), "shadow readback"
         assert int(dut.read_active.value) == self.model.active[self.last_read].pack(), "active readback"
@@ -304,3 +334,95 @@ async def commit_drain(dut):
             if rng.random() < rate:
                 open_accesses.append(Access(port, epoch, cycle))
     assert busy_after_commit > 50 and drains > 50, (busy_after_commit, drains)
+
+
+def region_addr(rng, region):
+    """Random address inside a region."""
+    shift = min(max(region.size_log2, REGION_MIN_LOG2), PADDR_W)
+    return ((region.base << REGION_MIN_LOG2) | rng.getrandbits(shift)) & ((1 << PADDR_W) - 1)
+
+
+def scratchpad_entry(rng, size_log2, way, owner):
+    addr = (1 << 39) | rng.randrange(0, 1 << 38, 1 << size_log2)
+    return Region(valid=1, kind=KIND_SCRATCHPAD, size_log2=size_log2, base=addr >> REGION_MIN_LOG2, way=way,
+                  owner=owner, local_read=1, local_write=1, remote_read=1)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def removed_entry_drains(dut):
+    """After an unlock removes its entry, a counter drain on NI-out into the region takes the removed entry with
+    its owner and way, while a lookup that is not a drain, on any port, misses. An active entry still wins over
+    it, an address outside it misses, and once the reconfiguration unit drops it the drain misses too."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    rng = bench.rng
+    empty = Region()
+    removed = scratchpad_entry(rng, 14, way=9, owner=5)
+    await bench.cycle(shadow_write=(3, removed), read_index=3)
+    await bench.cycle(commit=3, read_index=3)
+    inside = region_addr(rng, removed)
+    outside = inside ^ (1 << 20)
+    assert bench.model.lookup(inside)[:2] == (1, 3)
+
+    # the removal, with the entry presented from the next edge on
+    await bench.cycle(shadow_write=(3, empty), read_index=3)
+    await bench.cycle(commit=3, addrs=[inside] * 3, drains=(1, 1, 1), read_index=3)
+    bench.set_removed((3, removed))
+    for _ in range(40):
+        addr = region_addr(rng, removed)
+        await bench.cycle(addrs=[addr, addr, addr], drains=(0, 0, 1))
+        got = int(dut.ni_out_result.value)
+        expected = bench.expected("ni_out", addr, 1)
+        assert got == expected and expected >> 57 & 1, "drain missed the removed entry"
+        assert bench.model.lookup(addr)[0] == 0
+    await bench.cycle(addrs=[inside, inside, inside], drains=(1, 1, 0))
+    assert int(dut.ni_out_result.value) == 0 and int(dut.core_result.value) == 0, "lookup other than a drain hit"
+    await bench.cycle(addrs=[outside, outside, outside], drains=(1, 1, 1))
+    assert int(dut.ni_out_result.value) == 0, "drain outside the removed region hit"
+
+    # an active entry over part of the region wins
+    over = Region(valid=1, kind=KIND_SCRATCHPAD, size_log2=10, base=inside >> REGION_MIN_LOG2, way=4, owner=2)
+    await bench.cycle(shadow_write=(1, over), read_index=1)
+    await bench.cycle(commit=1, read_index=1)
+    await bench.cycle(addrs=[inside, inside, inside], drains=(1, 1, 1))
+    assert (int(dut.ni_out_result.value) >> 51) & 0x3F == 1, "removed entry won over an active one"
+    await bench.cycle(addrs=[inside, inside, inside ^ (1 << 11)], drains=(1, 1, 1))
+    assert (int(dut.ni_out_result.value) >> 51) & 0x3F == 3
+
+    # the next walk's start drops the entry
+    bench.set_removed(None)
+    for _ in range(10):
+        addr = region_addr(rng, removed) | (1 << 13)
+        await bench.cycle(addrs=[addr, addr, addr], drains=(1, 1, 1))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def random_drains_over_removed(dut):
+    """Random lookups, commits and drains while removed entries come and go. Commits that remove an entry hand
+    it to the table as the entry of the last unlock, often under addresses of other active entries."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    await bench.fill()
+    rng = bench.rng
+    removals = 0
+    for _ in range(4000):
+        shadow_write = None
+        commit = None
+        if rng.random() < 0.1:
+            index = rng.randrange(8)
+            entry = Region() if rng.random() < 0.5 else random_region(rng, bench.anchors)
+            shadow_write = (index, entry)
+        if rng.random() < 0.1:
+            commit = bench.commit_choice()
+        addrs = [random_addr(rng, bench.model, bench.anchors) for _ in PORTS]
+        if bench.removed is not None and rng.random() < 0.6:
+            addrs[2] = region_addr(rng, bench.removed[1])
+        drains = tuple(int(rng.random() < 0.5) for _ in PORTS)
+        before = bench.model.active[commit] if commit is not None else None
+        await bench.cycle(shadow_write, commit, addrs=addrs, read_index=rng.randrange(8), drains=drains)
+        if commit is not None and before.valid and not bench.model.active[commit].valid:
+            bench.set_removed((commit, before))
+            removals += 1
+        elif rng.random() < 0.01:
+            bench.set_removed(None)
+    assert removals > 20, removals
