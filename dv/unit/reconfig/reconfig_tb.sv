@@ -36,6 +36,9 @@ module reconfig_tb
     output logic    [RegionIdxW-1:0] art_read_index,
     output logic                     art_fence,
     input  logic                     art_fence_busy,
+    output logic                     art_removed_valid,
+    output logic    [RegionIdxW-1:0] art_removed_index,
+    output region_t                  art_removed_entry,
 
     // BANK SIDE
     output logic                req_valid,
@@ -69,15 +72,18 @@ module reconfig_tb
   scn_bank_rsp_if bank_rsp ();
 
   // REGISTER SIDE
-  assign csr_config.shadow_write = soft_shadow_write;
-  assign csr_config.shadow_index = soft_shadow_index;
-  assign csr_config.shadow_entry = soft_shadow_entry;
-  assign csr_config.commit       = soft_commit;
-  assign csr_config.commit_index = soft_commit_index;
-  assign csr_config.read_index   = soft_read_index;
-  assign soft_read_shadow        = csr_config.read_shadow;
-  assign soft_read_active        = csr_config.read_active;
-  assign csr_config.fence        = 1'b0;
+  assign csr_config.shadow_write  = soft_shadow_write;
+  assign csr_config.shadow_index  = soft_shadow_index;
+  assign csr_config.shadow_entry  = soft_shadow_entry;
+  assign csr_config.commit        = soft_commit;
+  assign csr_config.commit_index  = soft_commit_index;
+  assign csr_config.read_index    = soft_read_index;
+  assign soft_read_shadow         = csr_config.read_shadow;
+  assign soft_read_active         = csr_config.read_active;
+  assign csr_config.fence         = 1'b0;
+  assign csr_config.removed_valid = 1'b0;
+  assign csr_config.removed_index = '0;
+  assign csr_config.removed_entry = '0;
 
   // TABLE
   region_t shadow[NumRegions];
@@ -110,6 +116,9 @@ module reconfig_tb
   assign art_read_index = art_config.read_index;
   assign art_fence = art_config.fence;
   assign art_config.fence_busy = art_fence_busy;
+  assign art_removed_valid = art_config.removed_valid;
+  assign art_removed_index = art_config.removed_index;
+  assign art_removed_entry = art_config.removed_entry;
 
   // BANK SIDE
   assign req_valid = bank_req.valid;

@@ -192,6 +192,9 @@ class Bench:
         self.p_write = 0.0
         self.write_delay = (1, 40)
         self.held_walks = 0
+        # Entry of the last unlock, matched by counter drains from its removal until the next walk starts
+        self.removed = None
+        self.removed_cycles = 0
         dut.rst_ni.value = 0
         self.idle()
 
@@ -353,10 +356,12 @@ class Bench:
         self.start_request = None
         self.soft_write_plan = []
         self.soft_commit_plan = []
+        self.removed = None
         # Outputs are flops reset by the first edge of the reset.
         if self.reset_run >= 2:
             assert int(dut.req_valid.value) == 0
             assert int(dut.busy_o.value) == 0
+            assert int(dut.art_removed_valid.value) == 0
 
     def _sample(self, start, soft_write, soft_commit, ready, presented):
         dut = self.dut
@@ -386,6 +391,13 @@ class Bench:
             assert int(dut.soft_read_shadow.value) == self.table.shadow[self.read_index].pack()
             assert int(dut.soft_read_active.value) == self.table.active[self.read_index].pack()
 
+        # Removed entry, as left by the edges before this cycle
+        assert int(dut.art_removed_valid.value) == int(self.removed is not None), f"removed entry at {now}"
+        if self.removed is not None:
+            self.removed_cycles += 1
+            assert int(dut.art_removed_index.value) == self.removed[0], "removed index"
+            assert int(dut.art_removed_entry.value) == self.removed[1].pack(), "removed entry"
+
         # Start answer
         if start is not None:
             unlock, index = start
@@ -394,6 +406,7 @@ class Bench:
             assert refused == int(not accept), f"start {start} refused={refused}, expected {not accept}"
             if accept:
                 self.walk = Walk(unlock, index, entry, self.sets, now)
+                self.removed = None
             else:
                 self.refused += 1
         else:
@@ -418,6 +431,8 @@ class Bench:
             assert art_commit == walk.index, f"own commit missing at {now}"
             walk.own_commit = now
             self.own_commit_seen += 1
+            if walk.phase == "clear":
+                self.removed = (walk.index, walk.entry)
             walk.phase = "walk" if walk.phase == "clear" else "committed"
             assert self.held_commit is None
             if soft_commit is not None:
@@ -881,3 +896,60 @@ async def abort_while_writes_pending(dut):
     while bench.walk is not None:
         await bench.cycle()
     assert bench.aborted[-1] is walk and not bench.table.active[12].valid
+
+
+@cocotb.test()
+async def removed_entry_for_drains(dut):
+    """The table gets the entry an unlock removes, from the removal until the next walk starts. It stays
+    through an abort of that unlock and a refused start, the next lock's start drops it, and reset clears it."""
+    bench = Bench(dut, 23)
+    await bench.begin(30000)
+    rng = bench.rng
+    region = scratchpad_region(rng, bench.sets, size_log2=11, way=7, owner=6)
+    await lock(bench, 5, region)
+    assert bench.removed is None
+    walk = await unlock(bench, 5)
+    assert bench.removed == (5, region) and walk.own_commit < walk.first_request
+    await bench.idle_cycles(20)
+    assert int(dut.art_removed_valid.value) == 1
+
+    # An unlock aborted while its counter lines stay busy keeps its entry for their drains
+    second = scratchpad_region(rng, bench.sets, size_log2=10, way=3, owner=2)
+    await lock(bench, 8, second)
+    assert bench.removed is None, "lock start kept the removed entry"
+    for set_index in region_sets(second, bench.sets):
+        bench.bank.line(set_index, second.way).busy = 10000
+    bench.request_start(1, 8)
+    while bench.walk is None or bench.walk.first_request is None:
+        await bench.cycle()
+    assert bench.removed == (8, second)
+    bench.abort_request = True
+    while bench.walk is not None:
+        await bench.cycle()
+    assert bench.aborted[-1].index == 8
+    await bench.idle_cycles(30)
+    assert bench.removed == (8, second), "abort dropped the removed entry"
+
+    # A refused start is no walk
+    bench.request_start(1, 8)
+    await bench.idle_cycles(6)
+    assert bench.refused > 0 and bench.removed == (8, second)
+
+    # The next walk's start drops it
+    for set_index in region_sets(second, bench.sets):
+        bench.bank.line(set_index, second.way).busy = 0
+    third = scratchpad_region(rng, bench.sets, size_log2=10, way=11, owner=1)
+    await make_region(bench, 20, third)
+    bench.request_start(0, 20)
+    while bench.walk is None:
+        await bench.cycle()
+    await bench.cycle()
+    assert bench.removed is None
+    await bench.run_until_done()
+
+    # Reset clears it
+    walk = await unlock(bench, 20)
+    assert bench.removed == (20, third)
+    await bench.reset(3, keep_table=True)
+    await bench.idle_cycles(3)
+    assert bench.removed is None and bench.removed_cycles > 100
