@@ -46,6 +46,7 @@ class NiOutModel:
         self.spm = spm
         self.memory_tile = memory_tile
         self.regions = regions  # list of dv.model.art.Region, lowest index wins
+        self.removed = None  # entry removed by the last unlock, while drains may match it
         self.incarnation = 0
         self.inc_table = [0] * 128
 
@@ -55,6 +56,13 @@ class NiOutModel:
             if region.covers(addr):
                 return region
         return None
+
+    def drain_lookup(self, line_addr):
+        """A drain that finds no active entry takes the entry removed by the last unlock."""
+        region = self.lookup(line_addr)
+        if region is None and self.removed is not None and self.removed.covers(line_addr):
+            return self.removed
+        return region
 
     def allowed(self, addr, domain, write, dram=False):
         """Unprivileged local check of an address with a domain; DRAM space only where a transfer may use it."""
@@ -174,7 +182,7 @@ class NiOutModel:
     # NOTIFICATIONS
     def notify(self, line_addr, memory):
         """(packets, refused addresses) of one drain of the counter line at line_addr."""
-        region = self.lookup(line_addr)
+        region = self.drain_lookup(line_addr)
         if region is None:
             return [], [line_addr]
         owner = region.owner

@@ -43,6 +43,8 @@ module ni_out_tb
     input logic                            inc_we,
     input logic [               TileW-1:0] inc_index,
     input logic [        IncarnationW-1:0] inc_value,
+    input logic                            removed_valid,
+    input logic [     $bits(region_t)-1:0] removed_value,
 
     // BANKS
     output logic                bank_req_valid,
@@ -106,7 +108,11 @@ module ni_out_tb
 
     // WRITE FENCE
     input  logic       lookup_epoch,
-    output logic [1:0] lookup_unlanded
+    output logic [1:0] lookup_unlanded,
+
+    // LOOKUPS, observed
+    output logic [PaddrW-1:0] lookup_addr,
+    output logic              lookup_counter_drain
 );
 
   // The spm build of the unit comes from a define, as the test builds take no parameters.
@@ -136,6 +142,8 @@ module ni_out_tb
 
   assign lookup.epoch = lookup_epoch;
   assign lookup_unlanded = lookup.unlanded;
+  assign lookup_addr = lookup.addr;
+  assign lookup_counter_drain = lookup.counter_drain;
   scn_bank_req_if bank_req ();
   scn_bank_rsp_if bank_rsp ();
   scn_flit_if request_out ();
@@ -161,8 +169,21 @@ module ni_out_tb
     end
   end
 
+  // A counter drain that finds no entry takes the removed entry when it covers the line, as index 63.
+  region_t removed;
+  logic    removed_covers;
+
+  assign removed = region_t'(removed_value);
+  assign removed_covers = removed_valid
+      && ((lookup.addr >> removed.size_log2) == ({removed.base, {RegionMinLog2{1'b0}}} >> removed.size_log2));
+
   always_comb begin
     lookup.result = '0;
+    if (lookup.counter_drain && removed_covers) begin
+      lookup.result.hit = 1'b1;
+      lookup.result.index = '1;
+      lookup.result.region = removed;
+    end
     for (int entry = TableEntries - 1; entry >= 0; entry--) begin
       logic [5:0] shift;
       logic [PaddrW-1:0] base;

@@ -160,6 +160,8 @@ class Bench:
         self.outstanding = 0
         self.packet = []
         self.drain_active = None
+        self.drain_line = None
+        self.drain_lookups = 0
         self.drain_done = deque()
         self.notify_expected = deque()
         self.guards = {}  # guard -> dict(op, expected, sent, reply_cycle)
@@ -182,6 +184,7 @@ class Bench:
         dut.remote_timeout_i.value = 0
         dut.incarnation_i.value = self.model.incarnation
         self.idle_inputs()
+        self.set_removed(None)
         dut.region_we.value = 0
         dut.inc_we.value = 0
         for index, entry in enumerate(self.regions):
@@ -239,6 +242,12 @@ class Bench:
         for name in ("ar_ready", "r_valid", "r_data", "r_tag", "r_last", "r_error", "aw_ready", "w_ready", "b_valid",
                      "b_tag", "b_error"):
             getattr(dut, "dma_" + name).value = 0
+
+    def set_removed(self, entry):
+        """Entry of the last unlock as the region table holds it, or None."""
+        self.model.removed = entry
+        self.dut.removed_valid.value = int(entry is not None)
+        self.dut.removed_value.value = entry.pack() if entry is not None else 0
 
     # TRAFFIC
     def command(self, size, source, dest, ack, owner=OWNER):
@@ -338,12 +347,14 @@ class Bench:
         if self.notify_presented is not None and int(dut.notify_ready.value):
             slot, line = self.notify_presented
             packets, refused = self.model.notify(line, self.memory)
-            region = self.model.lookup(line)
+            region = self.model.drain_lookup(line)
             owner = region.owner if region else 0
             for addr in refused:
                 self.errors_expected.append((ERR_COMMAND_REFUSED, addr, err_source(TILE, owner)))
             assert self.drain_active is None, f"{where}: second drain taken while one runs"
             self.drain_active = slot
+            self.drain_line = line
+            self.drain_lookups = 0
             self.notify_expected.extend(packets)
             self.notify_presented = None
 
@@ -359,6 +370,12 @@ class Bench:
             if int(inner.packet_valid.value) and int(inner.packet_ready.value):
                 header = Header.unpack(int(inner.packet_header.value))
                 dut._log.info(f"c{self.cycle} push [{header}] source {int(inner.packet_source.value):#x}")
+
+        # Only the drain's lookup of its counter line is marked, once per drain
+        if int(dut.lookup_counter_drain.value):
+            assert self.drain_active is not None, f"{where}: drain lookup with no drain taken"
+            assert int(dut.lookup_addr.value) == self.drain_line & ~63, f"{where}: drain lookup of another address"
+            self.drain_lookups += 1
 
         # Bank reads
         if int(dut.bank_req_valid.value) and int(dut.bank_req_ready.value):
@@ -393,6 +410,7 @@ class Bench:
             assert self.drain_active is not None, f"{where}: drain done with none taken"
             assert not self.notify_expected, f"{where}: drain done before its notifications left"
             assert int(dut.notify_done_slot.value) == self.drain_active, f"{where}: drain done slot"
+            assert self.drain_lookups == 1, f"{where}: {self.drain_lookups} drain lookups for one drain"
             self.drain_active = None
 
         if int(dut.remote_rsp_valid.value):
@@ -518,6 +536,8 @@ class Bench:
         assert int(dut.bank_req_op.value) == 0, f"{where}: op is not a read"
         assert int(dut.bank_req_cached.value) == 0, f"{where}: cached read"
         entry = self.model.lookup(addr)
+        if entry is None and self.drain_active is not None and addr & ~63 == self.drain_line & ~63:
+            entry = self.model.drain_lookup(addr)
         assert entry is not None and entry.kind == KIND_SCRATCHPAD, f"{where}: {addr:#x} outside scratchpad"
         assert int(dut.bank_req_way.value) == entry.way, f"{where}: way of {addr:#x}"
         assert int(dut.bank_req_owner.value) == entry.owner, f"{where}: owner of {addr:#x}"
@@ -860,6 +880,43 @@ async def test_notifications(dut):
             bench.command(*random_command(rng, "local_to_remote"))
     await bench.run()
     bench.check_errors()
+
+
+@cocotb.test()
+async def test_drains_after_unlock(dut):
+    """Counter lines of a region whose entry an unlock removed: a drain takes the removed entry's owner and way,
+    reads its line and notifies, while a notification address inside the removed region is refused, as its
+    lookup is no drain. A line outside the removed entry, and every line once the entry is dropped at the next
+    walk's start, is refused as before."""
+    regions = list(REGIONS)
+    regions[1] = Region()  # own(0x0000), 32 KiB, removed
+    bench = await start_bench(dut, 31, regions=regions)
+    bench.set_removed(region(own(0x0000), 15, KIND_SCRATCHPAD, OWNER, way=6))
+    lines = counter_lines(bench, 8, base=0x4000)
+    special = own(0x7FC0)
+    bench.memory.write(special + 16, (0x1122334455667788).to_bytes(8, "little"))
+    targets = [remote(REMOTE, 0x40), own(0x0200), 0, own(0x9008)]
+    bench.memory.write(special + 32, b"".join(addr.to_bytes(8, "little") for addr in targets))
+    for number, line in enumerate(lines + [special]):
+        bench.drain(number, line)
+    bench.drain(20, own(0x20000))  # active entry of another owner and way
+    bench.drain(21, own(0x18040))  # outside the removed entry
+    await bench.run()
+    bench.check_errors()
+    sent = [header for _, header, _ in bench.sent_packets]
+    assert any(header.target == remote(REMOTE, 0x40) for header in sent), "drain of the removed region sent nothing"
+    expected_refused = (ERR_COMMAND_REFUSED, own(0x0200), err_source(TILE, OWNER))
+    assert expected_refused in bench.errors_seen, "address in the removed region was not refused"
+
+    # The next walk's start drops the entry: the same lines are refused
+    bench.set_removed(None)
+    bench.errors_expected = []
+    bench.errors_seen = []
+    for number, line in enumerate(lines[:3]):
+        bench.drain(number, line)
+    await bench.run()
+    bench.check_errors()
+    assert len(bench.errors_seen) == 3
 
 
 @cocotb.test()
