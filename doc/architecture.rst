@@ -571,6 +571,13 @@ locked are never victims, and the unlock that software runs next leaves the cach
 reached, DIRTY or not, as they are. A register commit in the same cycle as the walk's own commit is held for
 one cycle.
 
+An unlock's region can still have counter fires after the removal, pending ones and those of adds looked up
+before it. The unit therefore keeps the entry it removed, with its index, from the removal until the next
+walk starts, and an abort leaves it in place. The region table answers a counter drain with it when no
+active entry matches (see Region table and error log), and the walk's op on a COUNTER line waits until the
+slot is idle, so the walk ends after the last of those drains. The spm build has no walk and never holds a
+removed entry.
+
 Accesses that look a region up and reach the banks later are fenced by an epoch bit in the region table,
 which every lookup takes. Each lookup port reports, per epoch, whether a read or write it looked up is still
 unanswered:
@@ -613,6 +620,15 @@ the winning entry's attributes with the base as matched (address bits at and abo
 below and on a miss). The shadow entries, and a copy of the active entries as committed, sit in two 64x64
 register files, since only readback and commit read them. Flops per entry say which entries were written
 or committed since reset, and the others read as zero.
+
+NI-out's port has one more comparator, against the entry removed by the last unlock. The notifier marks its
+lookup of a counter line as a drain's, and only such a lookup that matches no active entry is answered with
+the removed entry, its owner, way and index included. Lookups of notification addresses and of every other
+access never see it. The entry comes from flops of the reconfiguration unit, so its size decode is off the
+address path, and the result gains one 2:1 multiplexer after the active match. The table alone (35,168
+cells), synthesized through its layout wrapper with the layout's config and SDC and timed before placement
+at the slow corner, keeps +168 ps of setup slack at 360 MHz on the NI-out result and +138 ps on the NI-in
+result, which has no such comparator. The full-size ``make synth`` has not been run with it.
 
 The table reads both register files at ``read_index`` every cycle and answers in the next cycle, with the
 shadow write and the commit of that cycle bypassed. A commit takes its entry from the shadow write of the

@@ -534,3 +534,21 @@ contain.
        arbiters share the module.
      - cache top ``CachedRandomLong`` seeds 21 and 22 (``make test-slow``), which stopped on the crossbar
        checker's ``a_request_held`` before the fix; crossbar checker ``a_request_held``
+   * - R57
+     - A counter line of a scratchpad region has pending fires, or an add looked up before the unlock is
+       still in flight and makes the line fire during the walk's wait. The unlock removes the active entry
+       first. The notifier's drain then looks the line up, finds no active entry and reports
+       COMMAND_REFUSED. The slot is freed, the walk's op on the line succeeds, and the notification of that
+       zero crossing is never sent.
+     - wrong result
+     - The reconfiguration unit keeps the entry its unlock removed, with its index, from the removal until
+       the next walk starts, an abort included, and hands it to the region table. The table compares it
+       with NI-out's lookups that the notifier marks as a drain's lookup of its counter line, and when no
+       active entry matches, answers with the removed entry, whose owner and way the drain then reads the
+       line with. Lookups of notification addresses and of every other access never match it. The rule is
+       in Reconfiguration and maintenance of the specification.
+     - region table ``removed_entry_drains``, ``random_drains_over_removed``; reconfiguration
+       ``removed_entry_for_drains``; network output ``test_drains_after_unlock``; region table checker
+       ``a_removed_for_drains_only``, ``a_removed_drain_answered``, ``a_removed_result``; reconfiguration
+       checker ``a_removed_by_unlock``, ``a_removed_until_start``, ``a_removed_ends_at_start``; cache top
+       ``UnlockWaitsForFires``
