@@ -36,6 +36,15 @@ module scn_art_checker
 
   localparam int unsigned NiOutPort = 2;
 
+  // Base bits at and above the region size
+  function automatic logic [RegionBaseW-1:0] size_bits(logic [SizeLog2W-1:0] size_log2);
+    logic [RegionBaseW-1:0] bits;
+    for (int unsigned bit_index = 0; bit_index < RegionBaseW; bit_index++) begin
+      bits[bit_index] = 32'(size_log2) <= bit_index + RegionMinLog2;
+    end
+    return bits;
+  endfunction
+
   // Checks start with the first reset, so the random state before it is never judged. The flag
   // has an initial value on purpose: it is testbench state, never synthesized.
   /* verilator lint_off PROCASSINIT */
@@ -102,12 +111,7 @@ module scn_art_checker
   logic                      in_removed;
   region_t                   removed_region;
 
-  always_comb begin
-    for (int unsigned bit_index = 0; bit_index < RegionBaseW; bit_index++) begin
-      removed_compared[bit_index] = 32'(removed_entry.size_log2) <= bit_index + RegionMinLog2;
-    end
-  end
-
+  assign removed_compared = size_bits(removed_entry.size_log2);
   assign in_removed = ((drain_base ^ removed_entry.base) & removed_compared) == '0;
 
   always_comb begin
@@ -142,11 +146,7 @@ module scn_art_checker
   logic [RegionBaseW-1:0] compared;
   logic [AttributesW-1:0] committed_attributes;
 
-  always_comb begin
-    for (int unsigned bit_index = 0; bit_index < RegionBaseW; bit_index++) begin
-      compared[bit_index] = 32'(committed_q.size_log2) <= bit_index + RegionMinLog2;
-    end
-  end
+  assign compared = size_bits(committed_q.size_log2);
 
   assign committed_attributes = {
     committed_q.valid,
