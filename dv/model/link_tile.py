@@ -455,26 +455,30 @@ class LinkTileModel(QueueTileModel):
         slot = line.meta & COUNTER_SLOT_MASK
         before = self.pending[slot]
         super()._add(addr, line, amount)
+        line_addr = addr - addr % LINE_BYTES
         if self.notifications_held:
-            owner = self.regions.lookup(addr - addr % LINE_BYTES)[1].owner
-            self.slot_lines[slot] = (addr - addr % LINE_BYTES, line, owner)
+            self.slot_lines[slot] = line_addr
         elif self.release.network and self.pending[slot] > before:
-            self.drain(slot)
-            self._notify(addr, line)
+            self._drain_notify(slot, line_addr)
 
     def release_notifications(self):
-        """The output flows again: every pending fire leaves as the notifications of its line as it stands,
-        with the owner it had when it fired, also when an unlock has removed the line's entry since."""
+        """The output flows again: every pending fire drains."""
         self.notifications_held = False
-        for slot, (addr, line, owner) in self.slot_lines.items():
-            while self.drain(slot):
-                self._notify(addr, line, owner)
+        for slot, line_addr in self.slot_lines.items():
+            self._drain_notify(slot, line_addr)
         self.slot_lines = {}
 
-    def _notify(self, addr, line, owner=None):
-        """Notification word to each nonzero address of row 1, checked as the line owner's store."""
-        if owner is None:
-            owner = self.regions.lookup(addr - addr % LINE_BYTES)[1].owner
+    def _drain_notify(self, slot, line_addr):
+        while self.drain(slot):
+            self._notify(line_addr)
+
+    def _notify(self, line_addr):
+        """The drain reads the counter line under its lookup, which matches the entry an unlock removed when no
+        active entry holds the line, and sends the notification word to each nonzero address of row 1, checked
+        as the owner's store."""
+        region = self.drain_region(line_addr)
+        owner = region.owner
+        line = self.line(line_addr, region.way)
         word = bytes(line.data[16:24])
         for index in range(4):
             target = int.from_bytes(line.data[32 + 8 * index : 40 + 8 * index], "little") & ADDR_MASK

@@ -311,11 +311,12 @@ class Registers:
         if not (entry.valid and entry.kind == 1 and entry.way != 0 and tile.scratchpad_entry_legal(entry)):
             self.reconf_status = COMMAND_REFUSED
             return
+        # drains match the entry of the last unlock only until the next walk starts
+        tile.unlocked = Region()
         if self.hold_walks:
             # an unlock removes its entry before the walk, a lock commits only at its end
             if unlock:
-                tile.regions.active[index] = Region()
-                tile.regions.shadow[index] = Region()
+                tile.remove_entry(index)
             self.held_walk = (index, unlock, entry)
             self.reconf_status = COMMAND_BUSY
             return
@@ -331,13 +332,13 @@ class Registers:
         self.held_walk = None
         tile = self.tile
         if unlock:
-            tile.regions.active[index] = entry
-            tile.unlock_region(index)
+            tile.unlock_lines(entry)
         else:
             # the walk writes the entry it checked back into the shadow and commits it
             tile.regions.shadow[index] = entry
             tile.lock_region(index)
-        self.reconf_status = COMMAND_DONE
+        # DONE beside the REFUSED of a start refused meanwhile
+        self.reconf_status = (self.reconf_status & COMMAND_REFUSED) | COMMAND_DONE
 
     def _abort_reconfig(self):
         """An abort ends a held walk with nothing committed. Lines the walk reached before the abort are not
@@ -350,6 +351,7 @@ class Registers:
 
     def _start_maintenance(self, value):
         if self.maint_status & COMMAND_BUSY:
+            self.maint_status = COMMAND_BUSY | COMMAND_REFUSED
             return
         if not self.tile.release.miss or self.tile.spm:
             self.maint_status = COMMAND_REFUSED

@@ -190,3 +190,22 @@ def test_scratchpad_to_dram():
     assert transfer.kind == "tile_to_dram"
     tile.finish_transfer(transfer)
     assert tile.dram_bytes(UNCACHED + 3, 100) == b"\x42" * 100
+
+
+def test_maintenance_start_refused_while_busy():
+    tile, _ = cached_tile()
+    registers = CachedRegisters(tile)
+    registers.hold_maintenance = True
+    registers.write(reg.MAINT_ADDR_LO, CACHED)
+    registers.write(reg.MAINT_CONTROL, 0b011)
+    assert registers.read(reg.MAINT_STATUS)[0] == reg.COMMAND_BUSY
+    registers.write(reg.MAINT_CONTROL, 0b101)
+    assert registers.read(reg.MAINT_STATUS)[0] == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
+    registers.finish_maintenance()
+    assert registers.read(reg.MAINT_STATUS)[0] == reg.COMMAND_DONE | reg.COMMAND_REFUSED
+    assert len(tile.maintenance) == 1
+    registers.hold_maintenance = False
+    registers.write(reg.MAINT_CONTROL, 0b011)
+    assert registers.read(reg.MAINT_STATUS)[0] == reg.COMMAND_DONE
+    registers.write(reg.MAINT_CONTROL, 1)
+    assert registers.read(reg.MAINT_STATUS)[0] == reg.COMMAND_REFUSED

@@ -1,8 +1,23 @@
+import pytest
+
+from dv.model import registers as reg
 from dv.model.link_tile import LinkTileModel, QueueOrder, queue_fields, queue_meta
-from dv.model.params import ERR_LOCAL_ACCESS, ERR_REMOTE_ACCESS, ERR_REPLY_DROPPED, OKAY, SLVERR, ST_COUNTER, ST_QUEUE, ST_SCRATCHPAD
+from dv.model.params import (
+    ERR_COMMAND_REFUSED,
+    ERR_LOCAL_ACCESS,
+    ERR_REMOTE_ACCESS,
+    ERR_REPLY_DROPPED,
+    KIND_NONCACHEABLE,
+    OKAY,
+    SLVERR,
+    ST_COUNTER,
+    ST_INVALID,
+    ST_QUEUE,
+    ST_SCRATCHPAD,
+)
 from dv.model.registers import Registers
 from dv.model.spm import SpmTileModel
-from dv.model.tile import Release, region_for
+from dv.model.tile import Region, Release, region_for
 from dv.net.packet import OP_ACK, OP_RDATA, OP_WRITE, Header
 
 TILE = 5
@@ -182,3 +197,105 @@ def test_dequeue_packet_with_ack_fails_as_access_error():
     assert ack.header.failure == 1 and ack.header.error == 1
     assert tile.errors.first[ERR_REMOTE_ACCESS].addr == WINDOW + 8
     assert tile.queue_state(WINDOW, 3)[1] == 0
+
+
+# DRAINS AFTER AN UNLOCK
+
+
+def counter_tile():
+    """A counter line notifying a peer region, with one zero crossing per add of -1 after a set of 1."""
+    tile = LinkTileModel(TILE, 128, Release(reconfig=True, network=True))
+    registers = Registers(tile)
+    tile.registers = registers
+    tile.regions.shadow[1] = region_for(WINDOW, 13, 8, DOMAIN)
+    registers.write(reg.RECONF_CONTROL, 1 << 8 | 1)
+    tile.regions.active[3] = Region(1, KIND_NONCACHEABLE, 32, PEER, 0, DOMAIN, 1, 1)
+    counter = WINDOW + 0x2C0
+    store(tile, counter | ALIAS, ST_COUNTER)
+    store(tile, counter + 16, 0xC0DE)
+    store(tile, counter + 32, PEER + 0x100)
+    return tile, registers, counter
+
+
+def crossings(tile, counter, count):
+    for _ in range(count):
+        store(tile, counter + 8, 1)
+        store(tile, counter, -1)
+
+
+def notified(tile):
+    found = [(sent.header.target, sent.header.domain, int.from_bytes(sent.payload, "little"))
+             for sent in tile.sent if sent.header.opcode == OP_WRITE]
+    tile.sent.clear()
+    return found
+
+
+def test_drains_after_the_removal_match_the_removed_entry():
+    tile, registers, counter = counter_tile()
+    tile.notifications_held = True
+    crossings(tile, counter, 12)
+    registers.hold_walks = True
+    registers.write(reg.RECONF_CONTROL, 1 << 8 | 1 << 1 | 1)
+    assert not tile.regions.active[1].valid
+    tile.release_notifications()
+    assert notified(tile) == [(PEER + 0x100, DOMAIN, 0xC0DE)] * 12
+    assert tile.errors.count[ERR_COMMAND_REFUSED] == 0
+    registers.finish_walk()
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_DONE
+    assert tile.state_of(counter, 8) == ST_INVALID and not tile.slots_used
+
+
+def test_aborted_unlock_keeps_draining_until_the_next_walk():
+    tile, registers, counter = counter_tile()
+    region = tile.regions.active[1]
+    tile.notifications_held = True
+    crossings(tile, counter, 3)
+    registers.hold_walks = True
+    registers.write(reg.RECONF_CONTROL, 1 << 8 | 1 << 1 | 1)
+    registers.write(reg.RECONF_CONTROL, reg.RECONF_ABORT)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_ABORTED
+    tile.release_notifications()
+    assert len(notified(tile)) == 3
+    # a refused start is no walk, an accepted one ends the match
+    registers.write(reg.RECONF_CONTROL, 9 << 8 | 1)
+    assert tile.unlocked == region
+    tile.regions.shadow[2] = region_for(WINDOW + 0x4000, 13, 9, DOMAIN)
+    registers.write(reg.RECONF_CONTROL, 2 << 8 | 1)
+    assert not tile.unlocked.valid
+    with pytest.raises(NotImplementedError):
+        tile.drain_region(counter)
+
+
+# STATUS REGISTERS
+
+
+def test_start_refused_while_busy_stays_refused_until_the_next_start():
+    tile, registers, counter = counter_tile()
+    tile.regions.shadow[2] = region_for(WINDOW + 0x4000, 13, 8, DOMAIN + 1)
+    registers.hold_walks = True
+    registers.write(reg.RECONF_CONTROL, 2 << 8 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_BUSY
+    registers.write(reg.RECONF_CONTROL, 2 << 8 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
+    registers.write(reg.RECONF_CONTROL, reg.RECONF_ABORT)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_ABORTED | reg.COMMAND_REFUSED
+    # a refused start clears ABORTED
+    registers.write(reg.RECONF_CONTROL, 9 << 8 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_REFUSED
+    registers.write(reg.RECONF_CONTROL, 2 << 8 | 1)
+    registers.write(reg.RECONF_CONTROL, 1 << 8 | 1 << 1 | 1)
+    registers.finish_walk()
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_DONE | reg.COMMAND_REFUSED
+    registers.hold_walks = False
+    registers.write(reg.RECONF_CONTROL, 2 << 8 | 1 << 1 | 1)
+    assert registers.read(reg.RECONF_STATUS)[0] == reg.COMMAND_DONE
+
+
+def test_spm_starts_are_refused():
+    tile = SpmTileModel(TILE, 128, Release(network=True))
+    registers = Registers(tile)
+    for offset, control in ((reg.RECONF_CONTROL, 1), (reg.RECONF_CONTROL, 1 << 1 | 1), (reg.MAINT_CONTROL, 0b111)):
+        registers.write(offset, control)
+        status = reg.RECONF_STATUS if offset == reg.RECONF_CONTROL else reg.MAINT_STATUS
+        assert registers.read(status)[0] == reg.COMMAND_REFUSED
+    assert not registers.read(reg.STATUS)[0] & reg.STATUS_RECONF_BUSY

@@ -187,6 +187,8 @@ class TileModel:
         """Tile reset: no line valid, table invalid, slots free, log empty. Data RAM contents are kept."""
         self.regions.reset()
         self.errors.reset()
+        # Entry removed by the last unlock walk, which drains of its counter lines still match
+        self.unlocked = Region()
         kept = getattr(self, "lines", {})
         self.lines = {}
         for key, line in kept.items():
@@ -243,9 +245,10 @@ class TileModel:
     def unlock_region(self, index):
         """Scratchpad-to-cache reconfiguration of the active entry at index, run to completion. The entry is
         removed first, then every locked line of its way in its sets becomes INVALID; other lines stay."""
-        region = self.regions.active[index]
-        self.regions.active[index] = Region()
-        self.regions.shadow[index] = Region()
+        self.unlock_lines(self.remove_entry(index))
+
+    def unlock_lines(self, region):
+        """The unlock walk's line ops over a removed entry."""
         for addr in range(region.base, region.limit, LINE_BYTES):
             line = self.line(addr, region.way)
             if line.state < ST_SCRATCHPAD:
@@ -255,6 +258,23 @@ class TileModel:
             line.meta = 0
             line.poison.clear()
             line.tag_poison = False
+
+    def remove_entry(self, index):
+        """An unlock's removal: shadow and active invalid, and the entry kept for the drains of its lines."""
+        region = self.regions.active[index]
+        self.regions.active[index] = Region()
+        self.regions.shadow[index] = Region()
+        self.unlocked = region
+        return region
+
+    def drain_region(self, line_addr):
+        """Entry a drain reads its counter line under: the active one, else the one the last unlock removed."""
+        hit = self.regions.lookup(line_addr)
+        if hit is not None:
+            return hit[1]
+        if self.unlocked.covers(line_addr):
+            return self.unlocked
+        raise NotImplementedError(f"a drain of {line_addr:#x} matches no entry, which the specification leaves open")
 
     # ECC
     # Single flipped bits change no answer and are not modelled. Uncorrectable words and entries are.
