@@ -1,5 +1,5 @@
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.model import registers as reg
 from dv.model.params import (
@@ -12,9 +12,10 @@ from dv.model.params import (
     ST_COUNTER,
 )
 from dv.model.tile import Region, region_for
+from dv.net.packet import OP_RDATA, Header
 from dv.net.packet import window as tile_window
 
-from .env import SETS, TILE_ID, window
+from .env import SETS, TILE_ID, send_held, window
 from .link_env import LinkTest
 from .tb_cache_top import ALIAS, DOMAIN, CoreTest
 
@@ -25,14 +26,15 @@ PEER_INDEX = 3
 NOTIFY_TARGET = tile_window(PEER) + 0x100
 NOTIFY_WORD = 0x5EED_0000_0000_C0DE
 PENDING_MAX = 63
+RDATA_BYTES = 128
 
 
 class BusySlotTest(LinkTest, CoreTest):
     """A counter whose notifications the network does not take, so its slot stays busy."""
 
-    async def open_regions(self, way, index=1, offset=0):
+    async def open_regions(self, way, index=1, offset=0, remote_write=0):
         env = self.env
-        region = region_for(window() + offset, WAY_LOG2, way, DOMAIN, 1, 1)
+        region = region_for(window() + offset, WAY_LOG2, way, DOMAIN, 1, 1, 0, remote_write)
         await env.make_scratchpad(index, region)
         env.require_locked(region)
         await env.regs.program(PEER_INDEX, Region(1, KIND_NONCACHEABLE, 32, tile_window(PEER), 0, DOMAIN, 1, 1))
@@ -91,6 +93,49 @@ class BusySlotTest(LinkTest, CoreTest):
             peer.received.clear()
         return len(received)
 
+    async def check_drains(self, limit=20000):
+        """Every fire has sent its notification as the model has it, and no refused command is logged."""
+        env = self.env
+        expected = len(env.model.sent)
+        for _ in range(limit):
+            await RisingEdge(env.dut.clk_i)
+            if len(env.received()) >= expected and env.network.idle():
+                break
+        seen = len(env.received())
+        status = await env.regs.read(reg.ERR_STATUS, check=False)
+        refused = await env.regs.read(reg.err_count(ERR_COMMAND_REFUSED), check=False)
+        env.log.info("%d notifications of %d, ERR_STATUS %#x, %d refused commands", seen, expected, status, refused)
+        assert (seen, refused) == (expected, 0), f"{seen} notifications of {expected}, {refused} refused commands"
+        await env.check_sent()
+        await env.regs.read(reg.ERR_STATUS)
+        await env.regs.read(reg.err_count(ERR_COMMAND_REFUSED))
+
+    async def unlock_with_fires(self, way, offset, fires):
+        """A counter line of region A with fires held at the output, then an unlock of A held busy by them."""
+        env = self.env
+        region = await self.open_regions(way=way)
+        line = region.base + offset
+        await self.make_counter(line)
+        await self.write(region.base, bytes(range(64)))
+        self.hold_output()
+        await self.fire(line, fires)
+        env.registers.hold_walks = True
+        await self.reconfigure(1, unlock=True)
+        await ClockCycles(env.dut.clk_i, 20)
+        await env.regs.read(reg.ART_ACTIVE_CTL)
+        answer = await self.read(region.base, 32)
+        assert answer.resp == SLVERR, "a region being unlocked still answered"
+        await self.check_error_log(ERR_LOCAL_ACCESS, addr=region.base)
+        return region, line
+
+    async def lock_again(self, region, line):
+        """The way is cache again: a new lock over it reads zero, and a counter line takes a slot."""
+        await self.env.make_scratchpad(1, region)
+        await self.read(region.base, 64)
+        await self.read(line, 64)
+        await self.store_word(line | ALIAS, ST_COUNTER)
+        await self.read(line | ALIAS, 8, size=3)
+
     async def clear_class(self, cls):
         await self.env.regs.write(reg.err_count(cls), 0)
         await self.env.regs.write(reg.ERR_STATUS, 0xFFF)
@@ -138,9 +183,7 @@ class AbortStuckLock(BusySlotTest):
         assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
         await self.hold_busy(300)
         await self.reconfigure(2, abort=True)
-        # whether the abort also clears the REFUSED of the start refused meanwhile is not specified
-        status = await self.wait_walk(check=False)
-        assert status & ~reg.COMMAND_REFUSED == reg.COMMAND_ABORTED, f"RECONF_STATUS {status:#x} after the abort"
+        assert await self.wait_walk() == reg.COMMAND_ABORTED | reg.COMMAND_REFUSED
         await regs.read(reg.ART_ACTIVE_CTL)
         await regs.read(reg.STATUS)
         answer = await self.read(other.base + 0x1C0, 32, domain=DOMAIN + 1)
@@ -193,47 +236,130 @@ class ShadowRewrittenByLock(BusySlotTest):
 
 @pyuvm.test()
 class UnlockWaitsForFires(BusySlotTest):
-    """RC-2 at the top: an unlock over a COUNTER line with pending fires removes its entry at once and then
-    waits while the output is held; once it flows every fire drains and the walk ends."""
+    """RC-2 and RC-17 at the top: an unlock over a COUNTER line with pending fires removes its entry at once and
+    then waits while the output is held. Once it flows, every fire drains under the removed entry and sends its
+    notification, none is refused, and the walk ends."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        region, line = await self.unlock_with_fires(8, 0x2C0, 12)
+        await self.hold_busy(2000)
+        env.registers.hold_walks = False
+        self.release_output()
+        env.registers.finish_walk()
+        assert await self.wait_walk() == reg.COMMAND_DONE
+        await self.check_drains()
+        await env.regs.read(reg.STATUS)
+        await self.lock_again(region, line)
+        await env.settle()
+
+
+@pyuvm.test()
+class UnlockCrossingInWait(BusySlotTest):
+    """RC-17: a peer's RDATA crediting a counter line of region A is held by the network after its head and
+    two data flits, so its counter add was looked up before the unlock's removal. The walk waits for it, and
+    once the rest arrives its add crosses zero during the wait. The walk ends DONE, and the fire drains under
+    the removed entry and sends its notification, with no refused command."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        region = await self.open_regions(way=6, remote_write=1)
+        line = region.base + 0x240
+        await self.make_counter(line)
+        await self.store_word(line + 8, -RDATA_BYTES)
+        header = Header(dest_tile=TILE_ID, source_tile=PEER, opcode=OP_RDATA, length=RDATA_BYTES - 1,
+                        domain=DOMAIN, target=region.base, ack_addr=line)
+        pause = await send_held(env.dut.clk_i, env.network, env.send, header, bytes(range(RDATA_BYTES)))
+        assert len(env.model.sent) == 1, "the model sends one notification for the RDATA's crossing"
+        env.registers.hold_walks = True
+        await self.reconfigure(1, unlock=True)
+        await ClockCycles(env.dut.clk_i, 20)
+        await env.regs.read(reg.ART_ACTIVE_CTL)
+        await self.hold_busy(1000)
+        assert not env.received(), "a notification left before the RDATA's add"
+        env.network.resume(pause)
+        env.registers.hold_walks = False
+        env.registers.finish_walk()
+        assert await self.wait_walk() == reg.COMMAND_DONE
+        await self.check_drains()
+        await self.lock_again(region, line)
+        await env.settle()
+
+
+@pyuvm.test()
+class UnlockAbortedWithFires(BusySlotTest):
+    """RC-17: the unlock of UnlockWaitsForFires is aborted while its fires wait at the held output. The walk
+    ends ABORTED with the entry removed; once the output flows, every fire still drains under the removed
+    entry and notifies. Software commits the entry again and unlocks it to DONE."""
 
     async def body(self):
         env = self.env
         regs = env.regs
         await env.reset()
-        region = await self.open_regions(way=8)
-        line = region.base + 0x2C0
-        await self.make_counter(line)
-        await self.write(region.base, bytes(range(64)))
-        self.hold_output()
-        await self.fire(line, 12)
-        env.registers.hold_walks = True
-        await self.reconfigure(1, unlock=True)
-        await ClockCycles(env.dut.clk_i, 20)
+        region, line = await self.unlock_with_fires(8, 0x2C0, 12)
+        await self.hold_busy(500)
+        await self.reconfigure(1, abort=True)
+        assert await self.wait_walk() == reg.COMMAND_ABORTED
         await regs.read(reg.ART_ACTIVE_CTL)
-        answer = await self.read(region.base, 32)
-        assert answer.resp == SLVERR, "a region being unlocked still answered"
-        await self.check_error_log(ERR_LOCAL_ACCESS, addr=region.base)
-        await self.hold_busy(2000)
+        env.registers.hold_walks = False
+        self.release_output()
+        await self.check_drains()
+        # recovery: the entry committed again, then unlocked
+        await regs.program(1, region)
+        await regs.commit(1)
+        await self.reconfigure(1, unlock=True)
+        assert await self.wait_walk() == reg.COMMAND_DONE
+        await regs.read(reg.ART_ACTIVE_CTL)
+        await self.lock_again(region, line)
+        await env.settle()
+
+
+@pyuvm.test()
+class RefusedStartStaysSet(BusySlotTest):
+    """RC-18: starts written while a lock is held BUSY by a busy COUNTER slot read BUSY and REFUSED and leave
+    the walk alone. REFUSED stays beside ABORTED after an abort and beside DONE when the walk ends, until the
+    next start: a refused one clears ABORTED, an accepted one clears DONE and REFUSED."""
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        await env.reset()
+        await self.busy_counter(7, 0x1C0)
+        await self.held_lock(7, 300)
+        await self.reconfigure(2)
+        assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
+        await self.hold_busy(300)
+        await self.reconfigure(2, abort=True)
+        assert await self.wait_walk() == reg.COMMAND_ABORTED | reg.COMMAND_REFUSED
+        await regs.read(reg.STATUS)
+        # a start refused for its entry, with no walk running
+        await self.reconfigure(9)
+        assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_REFUSED
+        # the same lock held again, and an unlock of A refused while it runs
+        await self.reconfigure(2)
+        assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_BUSY
+        await self.reconfigure(1, unlock=True)
+        assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
+        await self.hold_busy(300)
+        await regs.write(reg.ART_INDEX, 1)
+        await regs.read(reg.ART_ACTIVE_CTL)
         env.registers.hold_walks = False
         self.release_output()
         env.registers.finish_walk()
-        # A drain looked up after the removal finds no entry for the line. The specification gives no rule for
-        # it, so each fire must end as one notification as the model sends it or one refused command.
-        fires = len(env.model.sent)
-        assert await self.wait_walk() == reg.COMMAND_DONE
-        await ClockCycles(env.dut.clk_i, 200)
-        refused = await regs.read(reg.err_count(ERR_COMMAND_REFUSED), check=False)
-        seen = self.take_notifications()
-        env.log.info("unlock over %d pending fires: %d notifications, %d refused", fires, seen, refused)
-        assert seen + refused == fires, f"{seen} notifications, {refused} refused, {fires} fires"
-        await self.clear_class(ERR_COMMAND_REFUSED)
+        await env.check_sent()
+        assert await self.wait_walk() == reg.COMMAND_DONE | reg.COMMAND_REFUSED
+        await regs.read(reg.RECONF_STATUS)
         await regs.read(reg.STATUS)
-        # the way is cache again: a new lock over it reads zero, and a counter line takes a slot
-        await env.make_scratchpad(1, region)
-        await self.read(region.base, 64)
-        await self.read(line, 64)
-        await self.store_word(line | ALIAS, ST_COUNTER)
-        await self.read(line | ALIAS, 8, size=3)
+        # the next accepted start clears both
+        env.registers.hold_walks = True
+        await self.reconfigure(2, unlock=True)
+        assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_BUSY
+        env.registers.hold_walks = False
+        env.registers.finish_walk()
+        assert await self.wait_walk() == reg.COMMAND_DONE
+        await regs.read(reg.ART_ACTIVE_CTL)
         await env.settle()
 
 
