@@ -191,6 +191,30 @@ class CacheTest(CoreTest):
                 break
         return await regs.read(reg.MAINT_STATUS)
 
+    async def held_clean(self, lines, rng):
+        """The lines made DIRTY, then a clean of the first, which the model holds BUSY until
+        finish_maintenance. Returns the cycle of the start."""
+        regs = self.env.regs
+        self.fill_lines(lines, rng)
+        for line in lines:
+            await self.write(line + 16, rng.randrange(1 << 64).to_bytes(8, "little"), size=3)
+        await self.memory_quiet()
+        self.env.registers.hold_maintenance = True
+        await regs.write(reg.MAINT_ADDR_LO, lines[0] & 0xFFFFFFFF)
+        await regs.write(reg.MAINT_ADDR_HI, lines[0] >> 32)
+        start = self.env.port.cycle
+        await regs.write(reg.MAINT_CONTROL, maint_control(True, False))
+        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_BUSY
+        return start
+
+    async def maintenance_ended(self, limit=2000):
+        """Until MAINT_STATUS reads BUSY low; these reads are not checked, since the model ends a held command
+        only when the test says so."""
+        for _ in range(limit):
+            if not await self.env.regs.read(reg.MAINT_STATUS, check=False) & reg.COMMAND_BUSY:
+                return
+        raise AssertionError(f"maintenance still BUSY after {limit} reads")
+
     async def flush_sets(self, sets, invalidate=True):
         """Clean (and invalidate) every way of the sets by set and way, then check memory holds every line."""
         for set_index in sets:
@@ -558,30 +582,16 @@ class MaintenanceWhileBusy(CacheTest):
         regs = env.regs
         await env.reset()
         await self.open_dram()
-        rng = random.Random(env.seed + 29)
         lines = [cached_line(7, 0), cached_line(9, 1)]
-        self.fill_lines(lines, rng)
-        for line in lines:
-            await self.write(line + 16, rng.randrange(1 << 64).to_bytes(8, "little"), size=3)
-        await self.memory_quiet()
-        env.registers.hold_maintenance = True
-        await regs.write(reg.MAINT_ADDR_LO, lines[0] & 0xFFFFFFFF)
-        await regs.write(reg.MAINT_ADDR_HI, lines[0] >> 32)
-        start = env.port.cycle
-        await regs.write(reg.MAINT_CONTROL, maint_control(True, False))
-        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_BUSY
+        start = await self.held_clean(lines, random.Random(env.seed + 29))
         # an invalidate of the other dirty line while BUSY: refused, so its data stays cached
         await regs.write(reg.MAINT_ADDR_LO, lines[1] & 0xFFFFFFFF)
         await regs.write(reg.MAINT_CONTROL, maint_control(False, True))
         assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
-        for _ in range(2000):
-            status = await regs.read(reg.MAINT_STATUS, check=False)
-            if not status & reg.COMMAND_BUSY:
-                break
+        await self.maintenance_ended()
         busy = env.port.cycle - start
         env.registers.finish_maintenance()
-        # whether the end of the clean clears the REFUSED of the start refused meanwhile is not specified
-        assert status & ~reg.COMMAND_REFUSED == reg.COMMAND_DONE, f"MAINT_STATUS {status:#x} after the clean"
+        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_DONE | reg.COMMAND_REFUSED
         assert busy >= MEMORY_LATENCY, f"DONE {busy} cycles after the start, before the write response"
         assert len(env.port.writes_to(lines[0])) == 1
         assert not env.port.writes_to(lines[1]), "the refused invalidate wrote its line back"
@@ -590,6 +600,36 @@ class MaintenanceWhileBusy(CacheTest):
         env.registers.hold_maintenance = False
         assert await self.maintain(lines[1], True, True) == reg.COMMAND_DONE
         await self.flush_sets([7, 9])
+        self.check_memory_image()
+        await env.settle()
+
+
+@pyuvm.test()
+class MaintenanceRefusedStaysSet(CacheTest):
+    """RC-18: a start written while a clean waits on its write back reads BUSY and REFUSED and leaves the clean
+    alone. REFUSED stays beside DONE when the clean ends, until the next start: an accepted one clears both,
+    and one with neither operation reads REFUSED alone."""
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        await env.reset()
+        await self.open_dram()
+        lines = [cached_line(5, 0), cached_line(6, 1)]
+        await self.held_clean(lines, random.Random(env.seed + 31))
+        await regs.write(reg.MAINT_CONTROL, maint_control(True, True))
+        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_BUSY | reg.COMMAND_REFUSED
+        await self.maintenance_ended()
+        env.registers.hold_maintenance = False
+        env.registers.finish_maintenance()
+        assert await regs.read(reg.MAINT_STATUS) == reg.COMMAND_DONE | reg.COMMAND_REFUSED
+        assert len(env.port.writes_to(lines[0])) == 1
+        # the next accepted start clears both
+        assert await self.maintain(lines[1], True, False) == reg.COMMAND_DONE
+        assert await self.maintain(lines[1], False, False) == reg.COMMAND_REFUSED
+        await self.read(lines[0], 64)
+        await self.read(lines[1], 64)
+        await self.flush_sets([5, 6])
         self.check_memory_image()
         await env.settle()
 

@@ -153,6 +153,31 @@ class SpmAbsentUnits(SpmTest):
         await env.settle()
 
 
+@pyuvm.test()
+class SpmStartsRefused(SpmTest):
+    """RC-18 in the spm build: every start of a reconfiguration or maintenance command, legal in the cache build
+    or not, reads REFUSED with BUSY and DONE clear from the first read after it, and STATUS never shows a walk
+    busy. An abort changes nothing."""
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        await env.reset()
+        await regs.program(9, region_for(window() + 3 * WAY_BYTES, WAY_LOG2, 3, DOMAIN))
+        await regs.write(reg.MAINT_ADDR_LO, 0x40)
+        starts = [(reg.RECONF_CONTROL, reg.RECONF_STATUS, control) for control in (9 << 8 | 1, 9 << 8 | 3, 1)]
+        starts += [(reg.MAINT_CONTROL, reg.MAINT_STATUS, control) for control in (0x3, 0x7, 0x1, 0xF | 2 << 8)]
+        for control_offset, status_offset, control in starts:
+            await regs.write(control_offset, control)
+            for _ in range(3):
+                assert await regs.read(status_offset) == reg.COMMAND_REFUSED
+                await regs.read(reg.STATUS)
+        await regs.write(reg.RECONF_CONTROL, reg.RECONF_ABORT)
+        assert await regs.read(reg.RECONF_STATUS) == reg.COMMAND_REFUSED
+        await regs.read(reg.ART_ACTIVE_CTL)
+        await env.settle()
+
+
 class SpmRandom(SpmTest, RandomTraffic):
     """Scratchpad and counter traffic of every burst kind, random R and B ready, against the model."""
 

@@ -23,6 +23,7 @@ TESTS = [
     "StoreDuringCopyOut",
     "Maintenance",
     "MaintenanceWhileBusy",
+    "MaintenanceRefusedStaysSet",
     "LockUnderRefill",
     "CachedHitLatency",
     "MemoryErrors",

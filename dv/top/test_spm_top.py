@@ -9,6 +9,7 @@ RELEASE = "network"
 TESTS = [
     "SpmBringUp",
     "SpmAbsentUnits",
+    "SpmStartsRefused",
     "SpmRandomShort",
     "SpmEventLines",
     "SpmResetInTraffic",
