@@ -706,6 +706,27 @@ Miss unit and reconfiguration (cache build)
      - exists, ``dv/unit/miss/tb_miss.py`` ``StoresOverPoisonedRefill``; ``dv/top/tb_ecc_top.py``
        ``EccStoresOverPoisonedRefill``; the entry rewrite alone, ``dv/unit/tag_pipe/tb_tag_pipe.py``
        ``fill_rewrites_bad_entry``; all three failed before the fix
+   * - RC-17
+     - counter lines of a region whose unlock has removed its entry: twelve fires held at the output drain
+       under the removed entry once it flows; an RDATA whose head was looked up before the removal and whose
+       data flits the network holds crosses zero during the walk's wait; an unlock aborted while its fires
+       wait. Every fire sends its notification as the model does, no refused command is logged, the walk
+       ends DONE (or ABORTED), and after an abort software commits the entry again and unlocks it to DONE
+     - directed
+     - exists, ``dv/top/tb_busy_slots.py`` ``UnlockWaitsForFires``, ``UnlockCrossingInWait``,
+       ``UnlockAbortedWithFires``; the model's own checks in ``dv/model/test_link_tile.py``. All three fail on
+       the current RTL, which refuses the drains looked up after the removal: 5 of the 12 fires notify and 7
+       are logged as refused commands, and the RDATA's fire is refused
+   * - RC-18
+     - status registers around a start refused while BUSY: a lock held by a busy COUNTER slot and a clean
+       waiting on its write back each take a second start, which reads BUSY and REFUSED and leaves the
+       running command alone. REFUSED stays beside ABORTED after an abort and beside DONE when the command
+       ends. The next start clears it, a refused one also clearing ABORTED and an accepted one DONE. In the
+       spm build every start reads REFUSED with BUSY and DONE clear from the first read after it
+     - directed
+     - exists, ``dv/top/tb_busy_slots.py`` ``RefusedStartStaysSet``; ``dv/top/tb_cache_memory.py``
+       ``MaintenanceRefusedStaysSet``; ``dv/top/tb_spm_top.py`` ``SpmStartsRefused``; the model's own checks
+       in ``dv/model/test_link_tile.py`` and ``dv/model/test_cached.py``
 
 
 Top-level tests
@@ -1049,11 +1070,11 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - exists, ``dv/top/tb_busy_slots.py`` ``ShadowRewrittenByLock``
    * - TOP-WALK-FIRES
      - an unlock over a COUNTER line with twelve fires held: the entry is removed at once, BUSY stays high
-       while the fires wait, and once the output flows every fire ends as one notification of the model or
-       one refused command, then DONE; the way locked again reads zero
+       while the fires wait, and once the output flows every fire drains under the removed entry and sends
+       its notification as the model does, no refused command is logged, then DONE; the way locked again
+       reads zero (see RC-17)
      - directed
-     - exists, ``dv/top/tb_busy_slots.py`` ``UnlockWaitsForFires``; the tile sent 5 notifications and
-       refused 7 (drains looked up after the removal)
+     - exists, ``dv/top/tb_busy_slots.py`` ``UnlockWaitsForFires``
    * - TOP-FIRE-OVERFLOW
      - 100 zero crossings of one counter while the network takes no notification: FIRE_OVERFLOW logged at
        the counter line, lost fires and notifications add up to the crossings, at least 63 notifications
