@@ -714,9 +714,9 @@ Miss unit and reconfiguration (cache build)
        ends DONE (or ABORTED), and after an abort software commits the entry again and unlocks it to DONE
      - directed
      - exists, ``dv/top/tb_busy_slots.py`` ``UnlockWaitsForFires``, ``UnlockCrossingInWait``,
-       ``UnlockAbortedWithFires``; the model's own checks in ``dv/model/test_link_tile.py``. All three fail on
-       the current RTL, which refuses the drains looked up after the removal: 5 of the 12 fires notify and 7
-       are logged as refused commands, and the RDATA's fire is refused
+       ``UnlockAbortedWithFires``; the model's own checks in ``dv/model/test_link_tile.py``. Before review row
+       R57 all three failed: 5 of the 12 fires notified and 7 were logged as refused commands, and the RDATA's
+       fire was refused. With it all three pass
    * - RC-18
      - status registers around a start refused while BUSY: a lock held by a busy COUNTER slot and a clean
        waiting on its write back each take a second start, which reads BUSY and REFUSED and leaves the

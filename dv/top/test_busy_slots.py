@@ -15,16 +15,7 @@ TESTS = [
     "FireOverflow",
 ]
 
-# Known issues of the RTL under test, one reason each
-DRAIN_AFTER_REMOVAL = (
-    "a drain whose lookup finds no active entry is refused and logged as COMMAND_REFUSED instead of taking the "
-    "entry the last unlock removed, so fires drained after the removal send no notification"
-)
-KNOWN_ISSUES = {
-    "UnlockWaitsForFires": DRAIN_AFTER_REMOVAL,
-    "UnlockCrossingInWait": DRAIN_AFTER_REMOVAL,
-    "UnlockAbortedWithFires": DRAIN_AFTER_REMOVAL,
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(TESTS, KNOWN_ISSUES))
