@@ -257,15 +257,14 @@ may be up to two cycles late.
   the rest of the run, so after three resets part of each tile goes unchecked. Notifications, queue
   deliveries and counters reaching zero are checked by polling until the predicted value appears, so lateness
   within the limit is not caught.
-- A fire whose drain is looked up after an unlock has removed its counter line's entry is refused and logged
-  as COMMAND_REFUSED, so its notification is lost. The specification gives no rule for it, and the top-level
-  test `UnlockWaitsForFires` accepts either outcome for each fire. Whether REFUSED of a start refused while
-  BUSY is cleared when the command ends is not specified either.
+- During an unlock walk, drains of the region's counter lines take the entry the walk removed (review row
+  R57). That entry is the one the walk checked at its start, so if software commits the same index while the
+  unlock waits to remove it, the drains still use the walk's entry, which holds the lines being walked.
 - Not tested at the top level: ERR_COUNT saturating at 65,535 (unit test only), the scrubber's interval
   spacing, a counter-slot claim lost to another bank in the same cycle, and a retried beat holding the younger
   beats of its bank (unit tests only).
-- The rumur message model with the remote core dequeue (13,055,820 states) passed `make model` in 187 s
-  at a load of about 19, within its limit of 300 s; at a load of about 40 it had run past the limit. Its
+- The rumur message model with the remote core dequeue (13,055,820 states) passed `make model` in 49 s
+  at a load of about 7, within its limit of 300 s; at a load of about 40 it had run past the limit. Its
   counterexample, a reset of the queue's tile while a remote core dequeue waits in its input, leaves the
   core's store to complete only through `REMOTE_TIMEOUT`. The four-tile test `QueueDequeueLostToReset`
   shows it: the store answers SLVERR 2,007 cycles after issue, with `REMOTE_TIMEOUT` at 2,000.
