@@ -62,6 +62,7 @@ ni/scn_ni_in_err.sv
 ni/scn_ni_in_follow.sv
 ni/scn_ni_in_request.sv
 ni/scn_ni_in_reply.sv
+ni/scn_ni_in_arbiter.sv
 ni/scn_ni_in.sv
 ni/scn_ni_out_permit.sv
 ni/scn_ni_out_table.sv

@@ -251,7 +251,7 @@ bind scn_ni_in scn_ni_in_checker u_ni_in_checker (
     .bank                (bank_req.bank),
     .bank_req            (bank_req.req),
     .rsp_ready           (bank_rsp.ready),
-    .slot_free           (port_take),
+    .slot_free           (u_arbiter.port_take),
     .reply_op_valid      (reply_op_valid),
     .reply_op_taken      (reply_op_taken),
     .err_valid           (err.valid),
