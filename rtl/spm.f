@@ -75,6 +75,7 @@ ni/scn_ni_out_counter_add.sv
 ni/scn_ni_out_dma_direct.sv
 ni/scn_ni_out_dma_read.sv
 ni/scn_ni_out_dma_write.sv
+ni/scn_ni_out_arbiter.sv
 ni/scn_ni_out.sv
 miss/scn_miss_arbiter.sv
 miss/scn_miss_address.sv

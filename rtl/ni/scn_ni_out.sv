@@ -132,9 +132,6 @@ module scn_ni_out
   logic                         row_poison_in;
   logic        [           1:0] source_unlanded;
 
-  assign row_poison_in = (bank_rsp.rsp.resp != BrspOkay);
-  assign source_row_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && !bank_rsp.rsp.rtag[DmaBit];
-
   scn_ni_out_source #(
       .BufferRows(BufferRows)
   ) u_source (
@@ -169,9 +166,7 @@ module scn_ni_out
 
   logic  [FlitSources-1:0] flit_valid;
   logic  [FlitSources-1:0] flit_ready;
-  flit_t                   flits             [FlitSources];
-  logic                    packet_flit_valid;
-  logic                    packet_flit_ready;
+  flit_t                   flits      [FlitSources];
 
   scn_ni_out_packetizer u_packetizer (
       .clk_i             (clk_i),
@@ -185,8 +180,8 @@ module scn_ni_out
       .row_poison_i      (row_poison),
       .row_data_i        (row_data),
       .row_pop_o         (row_pop),
-      .flit_valid_o      (packet_flit_valid),
-      .flit_ready_i      (packet_flit_ready),
+      .flit_valid_o      (flit_valid[0]),
+      .flit_ready_i      (flit_ready[0]),
       .flit_o            (flits[0])
   );
 
@@ -199,6 +194,7 @@ module scn_ni_out
   logic                    notify_err_ready;
   err_report_t             notify_err_report;
   logic        [      1:0] notify_unlanded;
+  logic                    notify_row_valid;
 
   scn_ni_out_notifier u_notifier (
       .clk_i             (clk_i),
@@ -220,7 +216,7 @@ module scn_ni_out
       .bank_ready_i      (notify_bank_ready),
       .bank_o            (notify_bank),
       .bank_req_o        (notify_bank_req),
-      .row_valid_i       (bank_rsp.valid && bank_rsp.rsp.rtag[NotifyBit]),
+      .row_valid_i       (notify_row_valid),
       .row_index_i       (bank_rsp.rsp.rtag[0]),
       .row_poison_i      (row_poison_in),
       .row_data_i        (bank_rsp.rsp.data),
@@ -266,8 +262,6 @@ module scn_ni_out
   );
 
   // DRAM BURSTS
-  logic                     dram_route;
-  logic                     dram_route_q;
   logic                     dram_flit_valid;
   logic                     dram_flit_ready;
   logic                     add_lookup;
@@ -295,29 +289,6 @@ module scn_ni_out
 
   logic        [       1:0] direct_unlanded;
   logic        [       1:0] add_unlanded;
-
-  assign direct_rsp_valid = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && bank_rsp.rsp.rtag[DmaBit]
-      && bank_rsp.rsp.rtag[DirectBit];
-
-  // Transfer packets with a DRAM target leave as write bursts in the cache build.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      dram_route_q <= 1'b0;
-    end else if (packet_flit_valid && flits[0].head) begin
-      dram_route_q <= dram_route;
-    end
-  end
-
-  noc_header_t packet_flit_header;
-
-  assign packet_flit_header = noc_header_t'(flits[0].data);
-
-  logic unused_header;
-  assign unused_header = ^packet_flit_header;
-  assign dram_route = flits[0].head ? (!Spm && !packet_flit_header.target[TileBit]) : dram_route_q;
-  assign flit_valid[0] = packet_flit_valid && !dram_route;
-  assign dram_flit_valid = packet_flit_valid && dram_route;
-  assign packet_flit_ready = dram_route ? dram_flit_ready : flit_ready[0];
 
   if (Spm) begin : g_no_dma
     assign job_ready = 1'b0;
@@ -362,7 +333,7 @@ module scn_ni_out
     assign unused_dma = ^{job_valid, job, flit_ready[3], dram_flit_valid, dma_release_ready, read_err_ready,
         write_err_ready, add_bank_ready, direct_bank_ready, direct_rsp_valid, direct_err_ready, dma.ar_ready,
         dma.r_valid, dma.r_data, dma.r_tag, dma.r_error, dma.aw_ready, dma.w_ready, dma.b_valid, dma.b_tag,
-        dma.b_error};
+        dma.b_error, lookup_grant[4:3]};
   end else begin : g_dma
     scn_ni_out_dma_read #(
         .WriteTag((ReqTagW'(1) << DmaBit) | (ReqTagW'(1) << DirectBit)),
@@ -448,207 +419,91 @@ module scn_ni_out
     );
   end
 
-  // REGION LOOKUP PORT
-  // Rotating priority between the checker, the scheduler, the notifier, the counter adds and the direct path.
-  logic [LookupClients-1:0] lookup_request;
-  logic [LookupClients-1:0] lookup_mask_q;
-  logic [LookupClients-1:0] lookup_masked;
-  logic [LookupClients-1:0] lookup_candidates;
-
-  assign lookup_request = {direct_lookup, add_lookup, notify_lookup, sched_lookup, check_lookup};
-  assign lookup_masked = lookup_request & lookup_mask_q;
-  assign lookup_candidates = (lookup_masked != '0) ? lookup_masked : lookup_request;
-  assign lookup_grant = lookup_candidates & (~lookup_candidates + 1'b1);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      lookup_mask_q <= '1;
-    end else if (lookup_grant != '0) begin
-      lookup_mask_q <= ~(lookup_grant | (lookup_grant - 1'b1));
-    end
-  end
-
-  always_comb begin
-    if (lookup_grant[4]) begin
-      lookup.addr = direct_addr;
-    end else if (lookup_grant[3]) begin
-      lookup.addr = add_addr;
-    end else if (lookup_grant[2]) begin
-      lookup.addr = notify_addr;
-    end else if (lookup_grant[1]) begin
-      lookup.addr = sched_addr;
-    end else begin
-      lookup.addr = check_addr;
-    end
-  end
-
-  // BANK PORT
-  // The notifier goes first, then the counter adds, and the direct path and the source rows take turns.
-  // A request waiting for ready keeps the port.
-  logic bank_held_q;
-  logic bank_notify_q;
-  logic bank_add_q;
-  logic bank_direct_q;
-  logic bank_notify;
-  logic bank_add;
-  logic bank_direct;
-  logic bank_turn_q;  // the direct path wins the next conflict with the source rows
-
-  assign bank_notify = bank_held_q ? bank_notify_q : notify_bank_valid;
-  assign bank_add = bank_held_q ? bank_add_q : (!notify_bank_valid && add_bank_valid);
-  assign bank_direct = bank_held_q ? bank_direct_q
-      : (!notify_bank_valid && !add_bank_valid && direct_bank_valid && (!source_bank_valid || bank_turn_q));
-
-  always_comb begin
-    bank_req.valid = source_bank_valid;
-    bank_req.bank  = source_bank;
-    bank_req.req   = source_bank_req;
-    if (bank_notify) begin
-      bank_req.valid = notify_bank_valid;
-      bank_req.bank = notify_bank;
-      bank_req.req = notify_bank_req;
-      bank_req.req.rtag[NotifyBit] = 1'b1;
-    end else if (bank_add) begin
-      bank_req.valid = add_bank_valid;
-      bank_req.bank  = add_bank;
-      bank_req.req   = add_bank_req;
-    end else if (bank_direct) begin
-      bank_req.valid = direct_bank_valid;
-      bank_req.bank  = direct_bank;
-      bank_req.req   = direct_bank_req;
-    end
-  end
-
-  assign source_bank_ready = bank_req.ready && !bank_notify && !bank_add && !bank_direct;
-  assign notify_bank_ready = bank_req.ready && bank_notify;
-  assign add_bank_ready = bank_req.ready && bank_add;
-  assign direct_bank_ready = bank_req.ready && bank_direct;
-  assign bank_rsp.ready = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      bank_held_q   <= 1'b0;
-      bank_notify_q <= 1'b0;
-      bank_add_q    <= 1'b0;
-      bank_direct_q <= 1'b0;
-      bank_turn_q   <= 1'b0;
-    end else begin
-      bank_held_q   <= bank_req.valid && !bank_req.ready;
-      bank_notify_q <= bank_notify;
-      bank_add_q    <= bank_add;
-      bank_direct_q <= bank_direct;
-      if (bank_req.valid && bank_req.ready && direct_bank_valid && source_bank_valid) begin
-        bank_turn_q <= !bank_direct;
-      end
-    end
-  end
-
-  // UNLANDED COUNTER ADDS
-  // Adds carry the epoch of their lookup in bit 0 of the return tag and count until answered.
-  localparam int unsigned AddsW = 7;  // ops in flight through every bank queue and pipeline
-
-  logic       add_sent;
-  logic       add_answered;
-  logic [1:0] adds_unlanded;
-
-  assign add_sent = bank_req.valid && bank_req.ready && !bank_req.req.rtag[NotifyBit]
-      && bank_req.req.rtag[DmaBit] && !bank_req.req.rtag[DirectBit];
-  assign add_answered = bank_rsp.valid && !bank_rsp.rsp.rtag[NotifyBit] && bank_rsp.rsp.rtag[DmaBit]
-      && !bank_rsp.rsp.rtag[DirectBit];
-
-  scn_epoch_count #(
-      .CountW(AddsW)
-  ) u_adds_unlanded (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .add_i         (add_sent),
-      .add_epoch_i   (bank_req.req.rtag[0]),
-      .remove_i      (add_answered),
-      .remove_epoch_i(bank_rsp.rsp.rtag[0]),
-      .unlanded_o    (adds_unlanded)
+  // SHARED PORTS
+  scn_ni_out_arbiter #(
+      .Spm      (Spm),
+      .NotifyBit(NotifyBit),
+      .DmaBit   (DmaBit),
+      .DirectBit(DirectBit)
+  ) u_arbiter (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .check_lookup_i     (check_lookup),
+      .check_addr_i       (check_addr),
+      .sched_lookup_i     (sched_lookup),
+      .sched_addr_i       (sched_addr),
+      .notify_lookup_i    (notify_lookup),
+      .notify_addr_i      (notify_addr),
+      .add_lookup_i       (add_lookup),
+      .add_addr_i         (add_addr),
+      .direct_lookup_i    (direct_lookup),
+      .direct_addr_i      (direct_addr),
+      .lookup_grant_o     (lookup_grant),
+      .lookup_addr_o      (lookup.addr),
+      .table_unlanded_i   (table_unlanded),
+      .source_unlanded_i  (source_unlanded),
+      .notify_unlanded_i  (notify_unlanded),
+      .direct_unlanded_i  (direct_unlanded),
+      .add_unlanded_i     (add_unlanded),
+      .lookup_unlanded_o  (lookup.unlanded),
+      .source_bank_valid_i(source_bank_valid),
+      .source_bank_ready_o(source_bank_ready),
+      .source_bank_i      (source_bank),
+      .source_bank_req_i  (source_bank_req),
+      .notify_bank_valid_i(notify_bank_valid),
+      .notify_bank_ready_o(notify_bank_ready),
+      .notify_bank_i      (notify_bank),
+      .notify_bank_req_i  (notify_bank_req),
+      .add_bank_valid_i   (add_bank_valid),
+      .add_bank_ready_o   (add_bank_ready),
+      .add_bank_i         (add_bank),
+      .add_bank_req_i     (add_bank_req),
+      .direct_bank_valid_i(direct_bank_valid),
+      .direct_bank_ready_o(direct_bank_ready),
+      .direct_bank_i      (direct_bank),
+      .direct_bank_req_i  (direct_bank_req),
+      .bank_valid_o       (bank_req.valid),
+      .bank_ready_i       (bank_req.ready),
+      .bank_o             (bank_req.bank),
+      .bank_req_o         (bank_req.req),
+      .bank_rsp_valid_i   (bank_rsp.valid),
+      .bank_rsp_tag_i     (bank_rsp.rsp.rtag),
+      .bank_rsp_resp_i    (bank_rsp.rsp.resp),
+      .bank_rsp_ready_o   (bank_rsp.ready),
+      .source_row_valid_o (source_row_valid),
+      .notify_row_valid_o (notify_row_valid),
+      .direct_rsp_valid_o (direct_rsp_valid),
+      .row_poison_o       (row_poison_in),
+      .flit_valid_i       (flit_valid),
+      .flit_ready_o       (flit_ready),
+      .flits_i            (flits),
+      .dram_flit_valid_o  (dram_flit_valid),
+      .dram_flit_ready_i  (dram_flit_ready),
+      .out_valid_o        (request_out.valid),
+      .out_ready_i        (request_out.ready),
+      .out_flit_o         (request_out.flit),
+      .stale_valid_i      (stale_valid),
+      .stale_report_i     (stale_report),
+      .core_err_valid_i   (core_err_valid),
+      .core_err_ready_o   (core_err_ready),
+      .core_err_report_i  (core_err_report),
+      .table_err_valid_i  (table_err_valid),
+      .table_err_ready_o  (table_err_ready),
+      .table_err_report_i (table_err_report),
+      .notify_err_valid_i (notify_err_valid),
+      .notify_err_ready_o (notify_err_ready),
+      .notify_err_report_i(notify_err_report),
+      .read_err_valid_i   (read_err_valid),
+      .read_err_ready_o   (read_err_ready),
+      .read_err_report_i  (read_err_report),
+      .write_err_valid_i  (write_err_valid),
+      .write_err_ready_o  (write_err_ready),
+      .write_err_report_i (write_err_report),
+      .direct_err_valid_i (direct_err_valid),
+      .direct_err_ready_o (direct_err_ready),
+      .direct_err_report_i(direct_err_report),
+      .err_valid_o        (err.valid),
+      .err_report_o       (err.report)
   );
-
-  assign lookup.unlanded = table_unlanded | source_unlanded | notify_unlanded | direct_unlanded | add_unlanded
-      | adds_unlanded;
-
-  // REQUEST OUTPUT
-  // Rotating priority between packets; a packet keeps the output from its head to its tail.
-  logic [FlitSources-1:0] flit_mask_q;
-  logic [FlitSources-1:0] flit_masked;
-  logic [FlitSources-1:0] flit_candidates;
-  logic [FlitSources-1:0] flit_pick;
-  logic [FlitSources-1:0] flit_owner_q;
-  logic                   flit_locked_q;
-  logic                   flit_fire;
-
-  assign flit_masked = flit_valid & flit_mask_q;
-  assign flit_candidates = (flit_masked != '0) ? flit_masked : flit_valid;
-  assign flit_pick = flit_locked_q ? flit_owner_q : (flit_candidates & (~flit_candidates + 1'b1));
-
-  always_comb begin
-    request_out.valid = 1'b0;
-    request_out.flit  = flits[0];
-    for (int source = 0; source < FlitSources; source++) begin
-      if (flit_pick[source]) begin
-        request_out.valid = flit_valid[source];
-        request_out.flit  = flits[source];
-      end
-    end
-  end
-
-  assign flit_ready = flit_pick & {FlitSources{request_out.ready}};
-  assign flit_fire  = request_out.valid && request_out.ready;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      flit_locked_q <= 1'b0;
-      flit_owner_q  <= '0;
-      flit_mask_q   <= '1;
-    end else begin
-      flit_owner_q <= flit_pick;
-      if (flit_fire && request_out.flit.tail) begin
-        flit_locked_q <= 1'b0;
-        flit_mask_q   <= ~(flit_pick | (flit_pick - 1'b1));
-      end else if (request_out.valid || flit_locked_q) begin
-        flit_locked_q <= 1'b1;
-      end
-    end
-  end
-
-  // ERROR REPORTS
-  // Stale replies come from a port that never waits, so they go first.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err.valid <= 1'b0;
-    end else begin
-      err.valid <= stale_valid || core_err_valid || table_err_valid || notify_err_valid || read_err_valid
-          || write_err_valid || direct_err_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stale_valid) begin
-      err.report <= stale_report;
-    end else if (core_err_valid) begin
-      err.report <= core_err_report;
-    end else if (table_err_valid) begin
-      err.report <= table_err_report;
-    end else if (notify_err_valid) begin
-      err.report <= notify_err_report;
-    end else if (read_err_valid) begin
-      err.report <= read_err_report;
-    end else if (write_err_valid) begin
-      err.report <= write_err_report;
-    end else begin
-      err.report <= direct_err_report;
-    end
-  end
-
-  assign core_err_ready = !stale_valid;
-  assign table_err_ready = !stale_valid && !core_err_valid;
-  assign notify_err_ready = !stale_valid && !core_err_valid && !table_err_valid;
-  assign read_err_ready = !stale_valid && !core_err_valid && !table_err_valid && !notify_err_valid;
-  assign write_err_ready = read_err_ready && !read_err_valid;
-  assign direct_err_ready = write_err_ready && !write_err_valid;
 
 endmodule
