@@ -73,6 +73,7 @@ ni/scn_ni_out_core.sv
 ni/scn_ni_out_tag_fifo.sv
 ni/scn_ni_out_counter_add.sv
 ni/scn_ni_out_dma_direct.sv
+ni/scn_ni_out_dma_burst.sv
 ni/scn_ni_out_dma_read.sv
 ni/scn_ni_out_dma_write.sv
 ni/scn_ni_out_arbiter.sv

@@ -141,24 +141,23 @@ module scn_ni_out_dma_checker
 endmodule
 
 bind scn_ni_out_dma_read scn_ni_out_dma_checker #(
-    .BurstCountW   (BurstCountW),
-    .PrefetchCountW(PrefetchCountW)
+    .BurstCountW(BurstCountW)
 ) u_dma_checker (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .r_valid           (r_valid_i),
     .r_tag             (r_tag_i),
-    .burst_fire        (burst_fire),
-    .issue_tag         (issue_tag),
-    .seg_busy          (seg_busy_q),
-    .seg_rows          (seg_rows_q),
-    .seg_beats         (seg_beats_q),
-    .rows_pop          (rows_pop),
-    .rows_count        (rows_count_q),
-    .seg_direct        (seg_direct_q),
-    .feed_read         (feed_read),
-    .direct_read       (direct_read),
-    .direct_grant      (direct_grant),
+    .burst_fire        (u_burst.burst_fire),
+    .issue_tag         (u_burst.issue_tag),
+    .seg_busy          (u_burst.seg_busy_q),
+    .seg_rows          (u_burst.seg_rows_q),
+    .seg_beats         (u_burst.seg_beats_q),
+    .rows_pop          (u_burst.rows_pop),
+    .rows_count        (u_burst.rows_count_q),
+    .seg_direct        (u_burst.seg_direct_q),
+    .feed_read         (u_burst.feed_read),
+    .direct_read       (u_burst.direct_read_i),
+    .direct_grant      (u_burst.direct_grant_o),
     .start             (u_direct.start_i),
     .start_tag         (u_direct.start_tag_i),
     .direct_busy       (u_direct.busy_q),
