@@ -54,6 +54,7 @@ synth-spm:
 # the others.
 # PNR_STEP=synth stops every unit after synthesis, for its size.
 PNR_UNITS ?= xbar_queue-cache xbar_arbiter-spm xbar_arbiter-cache xbar_return-cache reconfig-cache \
+	ni_in_err-cache ni_in_arbiter-cache ni_out_arbiter-spm ni_out_arbiter-cache ni_out_dma_burst-cache \
 	ni_out_packetizer-cache ni_out_notifier-cache ni_out_core-cache ni_out_source-cache \
 	ni_out_dma_write-cache ni_out_dma_direct-cache ni_out_table-spm ni_out_table-cache csr-spm csr-cache \
 	counter_slots-cache queue_follow-cache ni_in_follow-cache ni_in_request-cache ni_in_reply-cache noc_if-cache \
