@@ -786,26 +786,35 @@ reorder slots, in a synthesis made before that change.
    * - network input
      - both
      - 50,663
-     - request class (35,207), reply class (10,051) and queue follow-on engine (1,992)
+     - request class (35,207), reply class (10,051), queue follow-on engine (1,992), shared ports (5,301) and
+       error arbiter (1,404)
    * - network output
      - cache, spm
      - 117,485 (cache)
      - transfer table (22,741; 22,969 in the spm build), source buffer with four 64x64 register files
-       (12,114), packetizer (8,554), notifier (2,757), core remote ops (4,587), and in the cache build the DRAM
-       writes (9,495) and the direct DRAM path (35,032)
+       (12,114), packetizer (8,554), notifier (2,757), core remote ops (4,587), shared ports (4,883; 4,846 in
+       the spm build), and in the cache build the DRAM read bursts with the 16 64x64 register files of their
+       stream buffer (22,006), the DRAM writes (9,495) and the direct DRAM path (35,032)
    * - miss unit
      - cache
      - 144,282
      - one bank slice (13,059), AXI master (2,200) and maintenance walker (484)
 
 The split leaves the parents' own logic out of the layout: the crossbar's push decode and the queues of the
-other requesters (the same module without replay), the network output's lookup, flit and bank arbitration
-and the read-burst logic of its DRAM path, the network input's lookup arbitration, two-entry bank port,
-reply-output selection and error arbiter, the event unit's two eight-way arbiters and its transfer-slot
-count, and the miss unit's request and answer arbiters and its other seven slices (the same module with
-another bank number). The DRAM read path of the
-network output is 62,907 cells with its direct path and packetizer, and it has no size parameter, so only
-those two submodules are laid out.
+other requesters (the same module without replay), the event unit's two eight-way arbiters and its
+transfer-slot count, and the miss unit's request and answer arbiters and its other seven slices (the same
+module with another bank number).
+
+The network output and the network input only connect their submodules, so every gate of theirs is laid out
+except three AND gates in the network output that close its command and remote ports in reset. The network
+output's region lookup, bank port, flit output and error arbitration are in its shared-ports module
+(``scn_ni_out_arbiter``), and the network input's region lookup, two-entry bank port and reply output are in
+its own (``scn_ni_in_arbiter``). The network input's error arbiter (``scn_ni_in_err``) has a run of its own. The DRAM read path (``scn_ni_out_dma_read``, 62,907 cells whole) only connects its
+read bursts (``scn_ni_out_dma_burst``: the job queues, the stream buffer, the packet cutter and the slot
+release), its direct path and its packetizer, and each of the three has its own run. The smaller submodules
+are laid out inside these runs: the permit check in the transfer table and the notifier, the tag FIFO and
+the counter add in the DRAM paths, the header decode and the trackers in both classes of the network input,
+the aligner in its request class and the add table in its reply class.
 
 Every data port has a maximum delay of 30% of the cycle and a minimum of 20 ps, in and out. They count from
 the clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid out alone has
