@@ -62,6 +62,7 @@ ni/scn_ni_in_err.sv
 ni/scn_ni_in_follow.sv
 ni/scn_ni_in_request.sv
 ni/scn_ni_in_reply.sv
+ni/scn_ni_in_arbiter.sv
 ni/scn_ni_in.sv
 ni/scn_ni_out_permit.sv
 ni/scn_ni_out_table.sv
@@ -72,8 +73,10 @@ ni/scn_ni_out_core.sv
 ni/scn_ni_out_tag_fifo.sv
 ni/scn_ni_out_counter_add.sv
 ni/scn_ni_out_dma_direct.sv
+ni/scn_ni_out_dma_burst.sv
 ni/scn_ni_out_dma_read.sv
 ni/scn_ni_out_dma_write.sv
+ni/scn_ni_out_arbiter.sv
 ni/scn_ni_out.sv
 miss/scn_miss_arbiter.sv
 miss/scn_miss_address.sv
