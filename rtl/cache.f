@@ -35,6 +35,7 @@ core_port/scn_core_port.sv
 xbar/scn_xbar_queue.sv
 xbar/scn_xbar_bank_arbiter.sv
 xbar/scn_xbar_return.sv
+xbar/scn_xbar_steer.sv
 xbar/scn_bank_xbar.sv
 bank/scn_row_encode.sv
 bank/scn_row_decode.sv

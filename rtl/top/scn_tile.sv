@@ -142,40 +142,37 @@ module scn_tile
   scn_bank_req_if walk_req ();
   scn_bank_rsp_if walk_rsp ();
 
-  logic [NumBanks-1:0] bank_ready;
-  logic [NumBanks-1:0] data_ready;
-  logic                init_done;
-
-  assign init_done = &bank_ready;
+  logic        [    NumBanks-1:0] data_ready;
+  logic                           init_done;
 
   // REGISTERS
-  logic reconf_start;
-  logic reconf_abort;
-  logic reconf_aborted;
-  logic reconf_busy;
-  logic reconf_done;
-  logic reconf_refused;
-  logic reconf_unlock;
-  logic [RegionIdxW-1:0] reconf_index;
-  logic maint_start;
-  logic maint_busy;
-  logic maint_done;
-  logic maint_refused;
-  logic maint_clean;
-  logic maint_invalidate;
-  logic maint_set_way;
-  logic [WayW-1:0] maint_way;
-  logic [PaddrW-1:0] maint_addr;
-  logic [IncarnationW-1:0] inc_read_data;
-  logic [TileW-1:0] inc_read_tile;
-  logic inc_read;
-  logic [IncarnationW-1:0] inc_follow_data;
-  logic [TileW-1:0] inc_follow_tile;
-  logic inc_follow_read;
-  logic [IncarnationW-1:0] inc_core_data;
-  logic [TileW-1:0] inc_core_tile;
-  logic inc_core_read;
-  csr_config_t csr_config;
+  logic                           reconf_start;
+  logic                           reconf_abort;
+  logic                           reconf_aborted;
+  logic                           reconf_busy;
+  logic                           reconf_done;
+  logic                           reconf_refused;
+  logic                           reconf_unlock;
+  logic        [  RegionIdxW-1:0] reconf_index;
+  logic                           maint_start;
+  logic                           maint_busy;
+  logic                           maint_done;
+  logic                           maint_refused;
+  logic                           maint_clean;
+  logic                           maint_invalidate;
+  logic                           maint_set_way;
+  logic        [        WayW-1:0] maint_way;
+  logic        [      PaddrW-1:0] maint_addr;
+  logic        [IncarnationW-1:0] inc_read_data;
+  logic        [       TileW-1:0] inc_read_tile;
+  logic                           inc_read;
+  logic        [IncarnationW-1:0] inc_follow_data;
+  logic        [       TileW-1:0] inc_follow_tile;
+  logic                           inc_follow_read;
+  logic        [IncarnationW-1:0] inc_core_data;
+  logic        [       TileW-1:0] inc_core_tile;
+  logic                           inc_core_read;
+  csr_config_t                    csr_config;
 
   scn_csr #(
       .Spm          (Spm),
@@ -358,17 +355,16 @@ module scn_tile
   scn_bank_xbar #(
       .NumReq(NumReq)
   ) u_xbar (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_if (bank_req),
-      .rsp_if (bank_rsp),
-      .bank_if(bank_port)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_if     (bank_req),
+      .rsp_if     (bank_rsp),
+      .bank_if    (bank_port),
+      .init_done_o(init_done)
   );
 
   // BANK PIPELINES
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign bank_ready[bank] = bank_port[bank].ready;
-
     scn_tag_pipe #(
         .Spm (Spm),
         .Bank(bank)

@@ -10,7 +10,9 @@ module scn_bank_xbar
 
     scn_bank_req_if.xbar  req_if [  NumReq],
     scn_bank_rsp_if.xbar  rsp_if [  NumReq],
-    scn_bank_port_if.xbar bank_if[NumBanks]
+    scn_bank_port_if.xbar bank_if[NumBanks],
+
+    output logic init_done_o
 );
 
   // REQUEST SIDE
@@ -36,12 +38,9 @@ module scn_bank_xbar
     assign req_valid[r] = req_if[r].valid;
     assign req_bank[r] = req_if[r].bank;
     assign req[r] = req_if[r].req;
-    assign req_ready[r] = space[r][req_bank[r]];
     assign req_if[r].ready = req_ready[r];
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_queue
-      assign push[b][r] = req_valid[r] && req_ready[r] && req_bank[r] == BankW'(b);
-
       scn_xbar_queue #(
           .Replay(r == int'(ReqCore))
       ) u_queue (
@@ -71,9 +70,11 @@ module scn_bank_xbar
   bank_rsp_t                bank_rsp      [NumBanks];
   logic      [NumBanks-1:0] pop           [  NumReq];
   logic      [NumBanks-1:0] rsp_pop;
+  logic      [NumBanks-1:0] bank_ready;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     assign bank_rsp_valid[b] = bank_if[b].rsp_valid;
+    assign bank_ready[b] = bank_if[b].ready;
     assign bank_rsp[b] = bank_if[b].rsp;
     assign bank_if[b].rsp_pop = rsp_pop[b];
 
@@ -92,7 +93,7 @@ module scn_bank_xbar
         .issue_o          (issue[b]),
         .core_retire_o    (core_retire[b]),
         .core_rewind_o    (core_rewind[b]),
-        .bank_ready_i     (bank_if[b].ready),
+        .bank_ready_i     (bank_ready[b]),
         .nack_i           (bank_if[b].nack),
         .rsp_pop_i        (rsp_pop[b]),
         .grant_o          (bank_if[b].grant),
@@ -124,12 +125,19 @@ module scn_bank_xbar
     );
   end
 
-  // Each FIFO head belongs to one requester, so at most one return arbiter pops it.
-  always_comb begin
-    rsp_pop = '0;
-    for (int r = 0; r < NumReq; r++) begin
-      rsp_pop = rsp_pop | pop[r];
-    end
-  end
+  // STEERING
+  scn_xbar_steer #(
+      .NumReq(NumReq)
+  ) u_steer (
+      .req_valid_i (req_valid),
+      .req_bank_i  (req_bank),
+      .space_i     (space),
+      .req_ready_o (req_ready),
+      .push_o      (push),
+      .pop_i       (pop),
+      .rsp_pop_o   (rsp_pop),
+      .bank_ready_i(bank_ready),
+      .init_done_o (init_done_o)
+  );
 
 endmodule

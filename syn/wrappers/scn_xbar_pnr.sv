@@ -25,7 +25,8 @@ module scn_xbar_pnr
     input  bank_rsp_t  [NumBanks-1:0] bank_rsp_i,
     input  logic       [NumBanks-1:0] scrub_request_i,
     input  logic       [NumBanks-1:0] scrub_row_i,
-    output logic       [NumBanks-1:0] scrub_grant_o
+    output logic       [NumBanks-1:0] scrub_grant_o,
+    output logic                      init_done_o
 );
 
   scn_bank_req_if req_if[NumRequesters] ();
@@ -59,11 +60,12 @@ module scn_xbar_pnr
   scn_bank_xbar #(
       .NumReq(NumRequesters)
   ) u_xbar (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_if (req_if),
-      .rsp_if (rsp_if),
-      .bank_if(bank_if)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_if     (req_if),
+      .rsp_if     (rsp_if),
+      .bank_if    (bank_if),
+      .init_done_o(init_done_o)
   );
 
 endmodule

@@ -93,11 +93,12 @@ module xbar_tb
   scn_bank_xbar #(
       .NumReq(NumReq)
   ) u_xbar (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_if (req_if),
-      .rsp_if (rsp_if),
-      .bank_if(bank_if)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_if     (req_if),
+      .rsp_if     (rsp_if),
+      .bank_if    (bank_if),
+      .init_done_o()
   );
 
 endmodule
