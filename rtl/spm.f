@@ -49,6 +49,7 @@ bank/scn_data_bank.sv
 event/scn_event_arbiter.sv
 event/scn_counter_slots.sv
 event/scn_queue_follow.sv
+event/scn_event_claims.sv
 event/scn_event.sv
 noc/scn_noc_fifo.sv
 noc/scn_noc_in_buffer.sv

@@ -252,7 +252,7 @@ bind scn_event scn_event_checker u_event_checker (
     .command_valid    (command_valid),
     .xfer_request     (xfer_request),
     .xfer_grant       (xfer_grant),
-    .xfer_free        (xfer_free),
+    .xfer_free        (u_claims.xfer_free),
     .in_use           (u_slots.in_use),
     .draining         (u_slots.draining),
     .pending          (u_slots.pending),

@@ -11,8 +11,6 @@ module scn_event
           scn_err_if.reporter            err
 );
 
-  localparam int unsigned XferCountW = $clog2(NumXferSlots + 1);
-
   // BANK SIGNALS
   logic          [    NumBanks-1:0] claim;
   logic          [      PaddrW-1:0] claim_line      [NumBanks];
@@ -21,6 +19,11 @@ module scn_event
   logic          [CounterSlotW-1:0] release_slot    [NumBanks];
   logic          [CounterSlotW-1:0] busy_slot       [NumBanks];
   logic          [    NumBanks-1:0] table_busy;
+  logic          [    NumBanks-1:0] busy;
+  logic          [    NumBanks-1:0] add_d1;
+  logic          [CounterSlotW-1:0] add_d1_slot     [NumBanks];
+  logic          [    NumBanks-1:0] add_d2;
+  logic          [CounterSlotW-1:0] add_d2_slot     [NumBanks];
   logic          [    NumBanks-1:0] xfer_request;
   logic          [    NumBanks-1:0] xfer_grant;
   logic          [    NumBanks-1:0] fire;
@@ -40,8 +43,6 @@ module scn_event
   logic          [    NumBanks-1:0] follow_pending;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic add_busy;
-
     assign claim[bank] = pipes[bank].slot_claim;
     assign claim_line[bank] = pipes[bank].slot_line;
     assign release_valid[bank] = pipes[bank].slot_free;
@@ -49,20 +50,19 @@ module scn_event
     assign busy_slot[bank] = pipes[bank].busy_slot;
     assign xfer_request[bank] = pipes[bank].xfer_claim;
     assign pipes[bank].slot_none_free = none_free;
+    assign add_d1[bank] = banks[bank].add_d1;
+    assign add_d1_slot[bank] = banks[bank].add_d1_slot;
+    assign add_d2[bank] = banks[bank].add_d2;
+    assign add_d2_slot[bank] = banks[bank].add_d2_slot;
     assign fire[bank] = banks[bank].fire;
     assign fire_slot[bank] = banks[bank].fire_slot;
     assign command_valid[bank] = banks[bank].command_valid;
     assign command_poison[bank] = banks[bank].command_poison;
     assign command[bank] = banks[bank].command;
 
-    // A counter line lives in one bank, so only that bank's adds can still fire its slot.
-    assign add_busy = (banks[bank].add_d1 && (banks[bank].add_d1_slot == busy_slot[bank]))
-        || (banks[bank].add_d2 && (banks[bank].add_d2_slot == busy_slot[bank]))
-        || (banks[bank].fire && (banks[bank].fire_slot == busy_slot[bank]));
-
     assign pipes[bank].slot_grant = claim_grant[bank];
     assign pipes[bank].slot_granted = free_slot;
-    assign pipes[bank].busy = table_busy[bank] || add_busy;
+    assign pipes[bank].busy = busy[bank];
     assign pipes[bank].xfer_grant = xfer_grant[bank];
 
     assign follow_claim[bank] = pipes[bank].follow_claim;
@@ -75,31 +75,40 @@ module scn_event
     assign pipes[bank].follow_pending = follow_pending[bank];
   end
 
-  // COUNTER SLOT CLAIMS
+  // SLOT CLAIMS AND COMMANDS
   logic              claim_any;
   logic [PaddrW-1:0] granted_line;
 
-  scn_event_arbiter #(
-      .Width(NumBanks)
-  ) u_claim_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(claim),
-      .enable_i (!none_free),
-      .grant_o  (claim_grant)
+  scn_event_claims u_claims (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .claim_i         (claim),
+      .claim_line_i    (claim_line),
+      .none_free_i     (none_free),
+      .claim_grant_o   (claim_grant),
+      .claim_any_o     (claim_any),
+      .granted_line_o  (granted_line),
+      .busy_slot_i     (busy_slot),
+      .table_busy_i    (table_busy),
+      .add_d1_i        (add_d1),
+      .add_d1_slot_i   (add_d1_slot),
+      .add_d2_i        (add_d2),
+      .add_d2_slot_i   (add_d2_slot),
+      .fire_i          (fire),
+      .fire_slot_i     (fire_slot),
+      .busy_o          (busy),
+      .xfer_request_i  (xfer_request),
+      .xfer_available_i(ni.xfer_available),
+      .xfer_released_i (ni.xfer_released),
+      .xfer_grant_o    (xfer_grant),
+      .command_valid_i (command_valid),
+      .command_poison_i(command_poison),
+      .command_i       (command),
+      .command_valid_o (ni.command_valid),
+      .command_o       (ni.command)
   );
 
-  assign claim_any = (claim_grant != '0);
-
-
-  always_comb begin
-    granted_line = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (claim_grant[bank]) begin
-        granted_line |= claim_line[bank];
-      end
-    end
-  end
+  assign ni.xfer_claimed = ni.command_valid;
 
   // SLOT TABLE
   logic              overflow;
@@ -131,54 +140,6 @@ module scn_event
   assign err.report.cls = ErrFireOverflow;
   assign err.report.addr = overflow_line;
   assign err.report.source = '0;
-
-  // TRANSFER SLOTS
-  // A claim holds a transfer slot until NI-out releases it; a poisoned command never reaches NI-out and
-  // hands its slot back here.
-  logic [XferCountW-1:0] xfer_free;
-  logic                  xfer_taken;
-  logic                  command_dropped;
-
-  scn_event_arbiter #(
-      .Width(NumBanks)
-  ) u_xfer_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(xfer_request),
-      .enable_i ((xfer_free != '0) && ni.xfer_available),
-      .grant_o  (xfer_grant)
-  );
-
-  assign xfer_taken = (xfer_grant != '0);
-  assign command_dropped = |(command_valid & command_poison);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      xfer_free <= XferCountW'(NumXferSlots);
-    end else begin
-      xfer_free <= xfer_free - XferCountW'(xfer_taken) + XferCountW'(ni.xfer_released)
-          + XferCountW'(command_dropped);
-    end
-  end
-
-  // COMMANDS
-  // Transfer claims are granted one a cycle and every pipe takes equally long from T2 to D3, so at most
-  // one command arrives per cycle.
-  logic [NumBanks-1:0] command_live;
-
-  assign command_live = command_valid & ~command_poison;
-
-  always_comb begin
-    ni.command = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (command_live[bank]) begin
-        ni.command |= command[bank];
-      end
-    end
-  end
-
-  assign ni.command_valid = (command_live != '0);
-  assign ni.xfer_claimed  = ni.command_valid;
 
   // QUEUE FOLLOW-ON ENTRIES
   scn_queue_follow u_follow (
