@@ -78,6 +78,9 @@ ni/scn_ni_out_dma_read.sv
 ni/scn_ni_out_dma_write.sv
 ni/scn_ni_out.sv
 miss/scn_miss_arbiter.sv
+miss/scn_miss_ops.sv
+miss/scn_miss_memory.sv
+miss/scn_miss_answers.sv
 miss/scn_miss_address.sv
 miss/scn_miss_axi.sv
 miss/scn_miss_slice.sv

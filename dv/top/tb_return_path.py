@@ -95,12 +95,12 @@ class MissAnswersUnderRemoteReads(CacheTest):
         self.env = ReturnPathEnv("env", self)
 
     async def watch_answers(self):
-        miss = self.env.dut.u_tile.g_miss.u_miss
+        answers = self.env.dut.u_tile.g_miss.u_miss.u_answers
         refused = 0
         while True:
             await RisingEdge(self.env.dut.clk_i)
             await ReadOnly()
-            if int(miss.answer_valid.value) and not int(miss.answer_take.value):
+            if int(answers.answer_valid.value) and not int(answers.answer_take.value):
                 refused += 1
                 self.longest = max(self.longest, refused)
             else:

@@ -254,4 +254,15 @@ module scn_miss_checker
 
 endmodule
 
-bind scn_miss scn_miss_checker u_miss_checker (.*);
+bind scn_miss scn_miss_checker u_miss_checker (
+    .*,
+    .load_claim          (u_answers.load_claim),
+    .load_valid_q        (u_answers.load_valid_q),
+    .answer_valid        (u_answers.answer_valid),
+    .answer_take         (u_answers.answer_take),
+    .op_grant_valid      (u_ops.op_grant_valid),
+    .op_take             (u_ops.op_take),
+    .op_grant            (u_ops.op_grant),
+    .read_report_valid_q (u_memory.read_report_valid_q),
+    .write_report_valid_q(u_memory.write_report_valid_q)
+);

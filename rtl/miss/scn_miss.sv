@@ -81,15 +81,7 @@ module scn_miss
 );
 
   localparam int unsigned Mshrs = MshrsPerBank;
-  localparam int unsigned LoadSlots = 16;  // the core port's read slots
-  localparam int unsigned LoadSlotW = $clog2(LoadSlots);
   localparam int unsigned WalkBit = ReqTagW - 1;
-  localparam int unsigned MaintBit = ReqTagW - 2;  // maintenance: engine op, or the end of a clean
-  localparam int unsigned Requesters = NumBanks + 2;  // slices, the walk, the maintenance engine
-  localparam int unsigned WriteOrderDepth = NumMshrs;
-  localparam int unsigned WriteOrderPtrW = $clog2(WriteOrderDepth);
-  localparam int unsigned WriteOrderCountW = $clog2(WriteOrderDepth + 1);
-  localparam int unsigned StoreIdBase = NumBanks;  // write IDs: 0-7 write-back lines, 8-15 stores
 
   // SLICE SIGNALS
   logic                     op_valid        [NumBanks];
@@ -153,39 +145,8 @@ module scn_miss
   logic      [   MshrW-1:0] miss_b_id;
   logic                     miss_b_error;
 
-  // RESPONSE ROUTING
-  // Answers the tag pipes sent here for waiting loads carry BrspMiss and are dropped.
-  logic                     own_rsp;
-  logic                     walk_rsp_hit;
-
-  assign bank_rsp.ready = 1'b1;
-  logic engine_rsp;
-  logic maint_rsp;
-
-  assign maint_rsp = bank_rsp.rsp.rtag[MaintBit] && (bank_rsp.rsp.rtag[1:0] == 2'b00);
-  assign own_rsp = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss) && !bank_rsp.rsp.rtag[WalkBit]
-      && !maint_rsp;
-  assign engine_rsp = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss) && !bank_rsp.rsp.rtag[WalkBit]
-      && maint_rsp;
-  assign walk_rsp_hit = bank_rsp.valid && (bank_rsp.rsp.resp != BrspMiss)
-      && bank_rsp.rsp.rtag[WalkBit];
-
-  assign walk_rsp.valid = walk_rsp_hit;
-
-  always_comb begin
-    walk_rsp.rsp = bank_rsp.rsp;
-    walk_rsp.rsp.rtag[WalkBit] = 1'b0;
-  end
-
-  logic unused_walk_ready;
-  assign unused_walk_ready = walk_rsp.ready;
-
   // SLICES
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_slice
-    assign op_rsp_valid[bank] = own_rsp && (bank_rsp.rsp.rtag[3+:BankW] == BankW'(bank));
-    assign r_valid[bank] = miss_r_valid && (miss_r_id[MshrW-1:MshrSelW] == BankW'(bank));
-    assign b_valid[bank] = miss_b_valid && (miss_b_id[BankW-1:0] == BankW'(bank));
-
     scn_miss_slice #(
         .Bank(bank)
     ) u_slice (
@@ -253,6 +214,7 @@ module scn_miss
   logic        [ NumWays-1:0] claim_blocked [NumBanks];
   logic        [    WayW-1:0] claim_way     [NumBanks];
   logic                       claim_uncached[NumBanks];
+  logic        [NumBanks-1:0] claim_walk;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_claim
     assign claim_valid[bank] = pipes[bank].claim;
@@ -267,25 +229,55 @@ module scn_miss
     assign claim_blocked[bank] = pipes[bank].blocked_ways;
     assign claim_way[bank] = pipes[bank].claim_info.victim_way;
     assign claim_uncached[bank] = pipes[bank].claim_info.uncached;
+    assign claim_walk[bank] = claim_rtag[bank][WalkBit];
   end
 
-  // MAINTENANCE ENGINE
+  // BANK OPS
   logic                  engine_valid;
   logic                  engine_ready;
   bank_req_t             engine_req;
   logic      [BankW-1:0] engine_bank;
+  logic                  engine_rsp;
   logic                  copy_started;
   logic                  copy_done;
+  logic                  unused_walk_ready;
 
-  always_comb begin
-    copy_started = 1'b0;
-    copy_done = 1'b0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      copy_started |= claim_valid[bank] && claim_maint[bank] && !claim_rtag[bank][WalkBit];
-      copy_done |= slice_maint_done[bank];
-    end
-  end
+  assign unused_walk_ready = walk_rsp.ready;
 
+  scn_miss_ops u_ops (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .op_valid_i        (op_valid),
+      .op_req_i          (op_req),
+      .op_ready_o        (op_ready),
+      .op_rsp_valid_o    (op_rsp_valid),
+      .slice_maint_done_i(slice_maint_done),
+      .claim_valid_i     (claim_valid),
+      .claim_maint_i     (claim_maint),
+      .claim_walk_i      (claim_walk),
+      .walk_valid_i      (walk_req.valid),
+      .walk_bank_i       (walk_req.bank),
+      .walk_req_i        (walk_req.req),
+      .walk_ready_o      (walk_req.ready),
+      .walk_rsp_valid_o  (walk_rsp.valid),
+      .walk_rsp_o        (walk_rsp.rsp),
+      .engine_valid_i    (engine_valid),
+      .engine_bank_i     (engine_bank),
+      .engine_req_i      (engine_req),
+      .engine_ready_o    (engine_ready),
+      .engine_rsp_valid_o(engine_rsp),
+      .copy_started_o    (copy_started),
+      .copy_done_o       (copy_done),
+      .bank_valid_o      (bank_req.valid),
+      .bank_ready_i      (bank_req.ready),
+      .bank_bank_o       (bank_req.bank),
+      .bank_req_o        (bank_req.req),
+      .bank_rsp_valid_i  (bank_rsp.valid),
+      .bank_rsp_i        (bank_rsp.rsp),
+      .bank_rsp_ready_o  (bank_rsp.ready)
+  );
+
+  // MAINTENANCE ENGINE
   scn_miss_maint u_maint (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -308,366 +300,80 @@ module scn_miss
       .copy_done_i   (copy_done)
   );
 
-  // BANK OP ARBITER, slices, the walk and the maintenance engine
-  localparam int unsigned GrantW = $clog2(Requesters);
-  localparam logic [GrantW-1:0] GrantWalk = GrantW'(NumBanks);
-  localparam logic [GrantW-1:0] GrantEngine = GrantW'(NumBanks + 1);
-
-  logic [Requesters-1:0] op_request;
-  logic                  op_grant_valid;
-  logic [    GrantW-1:0] op_grant;
-  logic                  op_take;
-
-  always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      op_request[bank] = op_valid[bank];
-    end
-    op_request[NumBanks]   = walk_req.valid;
-    op_request[NumBanks+1] = engine_valid;
-  end
-
-  scn_miss_arbiter #(
-      .Width(Requesters)
-  ) u_op_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(op_request),
-      .take_i   (op_take),
-      .valid_o  (op_grant_valid),
-      .index_o  (op_grant)
+  // MEMORY SIDE
+  scn_miss_memory u_memory (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .ar_valid_i        (ar_valid),
+      .ar_ready_o        (ar_ready),
+      .ar_mshr_i         (ar_mshr),
+      .ar_addr_i         (ar_addr),
+      .ar_line_i         (ar_line),
+      .r_valid_o         (r_valid),
+      .aw_valid_i        (aw_valid),
+      .aw_ready_o        (aw_ready),
+      .aw_store_i        (aw_store),
+      .aw_line_i         (aw_line),
+      .aw_addr_i         (aw_addr),
+      .wb_row_i          (wb_row),
+      .wb_strb_i         (wb_strb),
+      .store_data_i      (store_data),
+      .store_strb_i      (store_strb),
+      .b_valid_o         (b_valid),
+      .read_error_i      (read_error),
+      .read_error_addr_i (read_error_addr),
+      .write_error_i     (write_error),
+      .write_error_addr_i(write_error_addr),
+      .miss_ar_valid_o   (miss_ar_valid),
+      .miss_ar_ready_i   (miss_ar_ready),
+      .miss_ar_id_o      (miss_ar_id),
+      .miss_ar_addr_o    (miss_ar_addr),
+      .miss_ar_len_o     (miss_ar_len),
+      .miss_ar_cached_o  (miss_ar_cached),
+      .miss_aw_valid_o   (miss_aw_valid),
+      .miss_aw_ready_i   (miss_aw_ready),
+      .miss_aw_id_o      (miss_aw_id),
+      .miss_aw_addr_o    (miss_aw_addr),
+      .miss_aw_len_o     (miss_aw_len),
+      .miss_aw_cached_o  (miss_aw_cached),
+      .miss_w_valid_o    (miss_w_valid),
+      .miss_w_ready_i    (miss_w_ready),
+      .miss_w_data_o     (miss_w_data),
+      .miss_w_strb_o     (miss_w_strb),
+      .miss_w_last_o     (miss_w_last),
+      .miss_r_valid_i    (miss_r_valid),
+      .miss_r_bank_i     (miss_r_id[MshrW-1:MshrSelW]),
+      .miss_b_valid_i    (miss_b_valid),
+      .miss_b_bank_i     (miss_b_id[BankW-1:0]),
+      .read_err_valid_o  (read_err.valid),
+      .read_err_report_o (read_err.report),
+      .write_err_valid_o (write_err.valid),
+      .write_err_report_o(write_err.report)
   );
 
-  assign op_take = op_grant_valid && bank_req.ready;
-  assign bank_req.valid = op_grant_valid;
-
-  always_comb begin
-    if (op_grant == GrantWalk) begin
-      bank_req.bank = walk_req.bank;
-      bank_req.req = walk_req.req;
-      bank_req.req.rtag[WalkBit] = 1'b1;
-    end else if (op_grant == GrantEngine) begin
-      bank_req.bank = engine_bank;
-      bank_req.req = engine_req;
-      bank_req.req.rtag = '0;
-      bank_req.req.rtag[MaintBit] = 1'b1;
-    end else begin
-      bank_req.bank = op_grant[BankW-1:0];
-      bank_req.req  = op_req[op_grant[BankW-1:0]];
-    end
-  end
-
-  assign walk_req.ready = op_take && (op_grant == GrantWalk);
-  assign engine_ready   = op_take && (op_grant == GrantEngine);
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_op_ready
-    assign op_ready[bank] = op_take && (op_grant == GrantW'(bank));
-  end
-
-  // READ ADDRESS ARBITER
-  logic [NumBanks-1:0] ar_request;
-  logic                ar_grant_valid;
-  logic [   BankW-1:0] ar_grant;
-
-  always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      ar_request[bank] = ar_valid[bank];
-    end
-  end
-
-  scn_miss_arbiter #(
-      .Width(NumBanks)
-  ) u_ar_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(ar_request),
-      .take_i   (miss_ar_ready),
-      .valid_o  (ar_grant_valid),
-      .index_o  (ar_grant)
+  // CORE PORT ANSWERS
+  scn_miss_answers u_answers (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .claim_valid_i  (claim_valid),
+      .claim_write_i  (claim_write),
+      .claim_maint_i  (claim_maint),
+      .claim_mshr_i   (claim_mshr),
+      .claim_row_i    (claim_row),
+      .claim_rtag_i   (claim_rtag),
+      .answerable_i   (answerable),
+      .answer_error_i (answer_error),
+      .loads_pending_o(loads_pending),
+      .buffer_row_i   (buffer_row),
+      .store_done_i   (store_done),
+      .store_error_i  (store_error),
+      .store_rtag_i   (store_rtag),
+      .store_taken_o  (store_taken),
+      .valid_o        (core_rsp.valid),
+      .ready_i        (core_rsp.ready),
+      .rsp_o          (core_rsp.rsp)
   );
-
-  assign miss_ar_valid = ar_grant_valid;
-  assign miss_ar_id = {ar_grant, ar_mshr[ar_grant]};
-  assign miss_ar_addr = ar_addr[ar_grant];
-  assign miss_ar_len = ar_line[ar_grant] ? AxiLenW'(RowsPerLine - 1) : '0;
-  assign miss_ar_cached = ar_line[ar_grant];
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_ar_ready
-    assign ar_ready[bank] = miss_ar_ready && ar_grant_valid && (ar_grant == BankW'(bank));
-  end
-
-  // WRITE ADDRESS ARBITER
-  logic [NumBanks-1:0] aw_request;
-  logic                aw_grant_valid;
-  logic [   BankW-1:0] aw_grant;
-  logic                aw_take;
-
-  always_comb begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      aw_request[bank] = aw_valid[bank];
-    end
-  end
-
-  scn_miss_arbiter #(
-      .Width(NumBanks)
-  ) u_aw_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(aw_request),
-      .take_i   (aw_take),
-      .valid_o  (aw_grant_valid),
-      .index_o  (aw_grant)
-  );
-
-  assign aw_take = miss_aw_valid && miss_aw_ready;
-  assign miss_aw_valid = aw_grant_valid;
-  assign miss_aw_id = aw_store[aw_grant] ? MshrW'(StoreIdBase + aw_grant) : MshrW'(aw_grant);
-  assign miss_aw_addr = aw_addr[aw_grant];
-  assign miss_aw_len = aw_line[aw_grant] ? AxiLenW'(RowsPerLine - 1) : '0;
-  assign miss_aw_cached = aw_line[aw_grant];
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_aw_ready
-    assign aw_ready[bank] = aw_take && (aw_grant == BankW'(bank));
-  end
-
-  // WRITE DATA
-  // Writes leave in the order their addresses were taken; a line has two beats, a store one.
-  logic [           BankW-1:0] worder_bank_q  [WriteOrderDepth];
-  logic                        worder_store_q [WriteOrderDepth];
-  logic                        worder_line_q  [WriteOrderDepth];
-  logic [  WriteOrderPtrW-1:0] worder_head_q;
-  logic [  WriteOrderPtrW-1:0] worder_tail_q;
-  logic [WriteOrderCountW-1:0] worder_count_q;
-  logic                        w_beat_q;
-  logic                        w_pop;
-  logic [           BankW-1:0] w_bank;
-  logic                        w_store;
-  logic                        w_line;
-
-  assign w_bank = worder_bank_q[worder_head_q];
-  assign w_store = worder_store_q[worder_head_q];
-  assign w_line = worder_line_q[worder_head_q];
-  assign miss_w_valid = (worder_count_q != '0);
-  assign miss_w_data = w_store ? store_data[w_bank][w_beat_q] : wb_row[w_bank][w_beat_q];
-  assign miss_w_strb = w_store ? store_strb[w_bank][w_beat_q] : wb_strb[w_bank][w_beat_q];
-  assign miss_w_last = !w_line || w_beat_q;
-  assign w_pop = miss_w_valid && miss_w_ready && miss_w_last;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      worder_head_q  <= '0;
-      worder_tail_q  <= '0;
-      worder_count_q <= '0;
-      w_beat_q       <= 1'b0;
-    end else begin
-      worder_tail_q  <= worder_tail_q + WriteOrderPtrW'(aw_take);
-      worder_head_q  <= worder_head_q + WriteOrderPtrW'(w_pop);
-      worder_count_q <= worder_count_q + WriteOrderCountW'(aw_take) - WriteOrderCountW'(w_pop);
-      if (miss_w_valid && miss_w_ready) begin
-        w_beat_q <= !miss_w_last;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      worder_bank_q[worder_tail_q]  <= aw_grant;
-      worder_store_q[worder_tail_q] <= aw_store[aw_grant];
-      worder_line_q[worder_tail_q]  <= aw_line[aw_grant];
-    end
-  end
-
-  // WAITING LOADS
-  // One entry per core read slot, so a slot can wait at most once.
-  logic [LoadSlots-1:0] load_valid_q;
-  logic [    BankW-1:0] load_bank_q  [LoadSlots];
-  logic [ MshrSelW-1:0] load_mshr_q  [LoadSlots];
-  logic                 load_row_q   [LoadSlots];
-  logic [  ReqTagW-1:0] load_rtag_q  [LoadSlots];
-  logic [LoadSlots-1:0] load_ready;
-  logic [LoadSlots-1:0] load_claim   [ NumBanks];
-
-  // Load claims are registered before they take a slot, so the T2 decision ends here. The registered
-  // claim already holds its MSHR as a waiting load.
-  logic [ NumBanks-1:0] park_valid_q;
-  logic [ MshrSelW-1:0] park_mshr_q  [ NumBanks];
-  logic                 park_row_q   [ NumBanks];
-  logic [  ReqTagW-1:0] park_rtag_q  [ NumBanks];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      park_valid_q <= '0;
-    end else begin
-      park_valid_q <= claim_valid & ~claim_write & ~claim_maint;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      park_mshr_q[bank] <= claim_mshr[bank];
-      park_row_q[bank]  <= claim_row[bank];
-      park_rtag_q[bank] <= claim_rtag[bank];
-    end
-  end
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_load_claim
-    always_comb begin
-      load_claim[bank] = '0;
-      if (park_valid_q[bank]) begin
-        load_claim[bank][park_rtag_q[bank][LoadSlotW-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int slot = 0; slot < LoadSlots; slot++) begin
-      load_ready[slot] = load_valid_q[slot] && answerable[load_bank_q[slot]][load_mshr_q[slot]];
-    end
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      for (int m = 0; m < Mshrs; m++) begin
-        loads_pending[bank][m] = park_valid_q[bank] && (park_mshr_q[bank] == MshrSelW'(m));
-        for (int slot = 0; slot < LoadSlots; slot++) begin
-          if (load_valid_q[slot] && (load_bank_q[slot] == BankW'(bank))
-              && (load_mshr_q[slot] == MshrSelW'(m))) begin
-            loads_pending[bank][m] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // ANSWER ARBITER, waiting loads and non-cacheable stores
-  localparam int unsigned Answers = LoadSlots + NumBanks;
-  localparam int unsigned AnswerW = $clog2(Answers);
-
-  logic [  Answers-1:0] answer_request;
-  logic                 answer_valid;
-  logic [  AnswerW-1:0] answer_pick;
-  logic                 answer_take;
-  logic                 answer_load;
-  logic [LoadSlotW-1:0] answer_slot;
-  logic [    BankW-1:0] answer_bank;
-
-  always_comb begin
-    answer_request[LoadSlots-1:0] = load_ready;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      answer_request[LoadSlots+bank] = store_done[bank];
-    end
-  end
-
-  scn_miss_arbiter #(
-      .Width(Answers)
-  ) u_answer_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(answer_request),
-      .take_i   (answer_take),
-      .valid_o  (answer_valid),
-      .index_o  (answer_pick)
-  );
-
-  assign answer_take = answer_valid && core_rsp.ready;
-  assign answer_load = (answer_pick < AnswerW'(LoadSlots));
-  assign answer_slot = answer_pick[LoadSlotW-1:0];
-  assign answer_bank = BankW'(answer_pick - AnswerW'(LoadSlots));
-
-  assign core_rsp.valid = answer_valid;
-
-  always_comb begin
-    core_rsp.rsp = '0;
-    if (answer_load) begin
-      core_rsp.rsp.tag = load_rtag_q[answer_slot];
-      core_rsp.rsp.error = answer_error[load_bank_q[answer_slot]][load_mshr_q[answer_slot]];
-      core_rsp.rsp.data =
-          buffer_row[load_bank_q[answer_slot]][load_mshr_q[answer_slot]][load_row_q[answer_slot]];
-    end else begin
-      core_rsp.rsp.tag   = store_rtag[answer_bank];
-      core_rsp.rsp.error = store_error[answer_bank];
-    end
-  end
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_store_taken
-    assign store_taken[bank] = answer_take && !answer_load && (answer_bank == BankW'(bank));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      load_valid_q <= '0;
-    end else begin
-      for (int slot = 0; slot < LoadSlots; slot++) begin
-        logic claimed;
-        claimed = 1'b0;
-        for (int bank = 0; bank < NumBanks; bank++) begin
-          claimed |= load_claim[bank][slot];
-        end
-        if (claimed) begin
-          load_valid_q[slot] <= 1'b1;
-        end else if (answer_take && answer_load && (answer_slot == LoadSlotW'(slot))) begin
-          load_valid_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < LoadSlots; slot++) begin
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (load_claim[bank][slot]) begin
-          load_bank_q[slot] <= BankW'(bank);
-          load_mshr_q[slot] <= park_mshr_q[bank];
-          load_row_q[slot]  <= park_row_q[bank];
-          load_rtag_q[slot] <= park_rtag_q[bank];
-        end
-      end
-    end
-  end
-
-  // ERROR REPORT
-  // At most one read and one write response end per cycle, and each kind has its own reporter, so a
-  // bank whose refill and write-back fail together loses neither report.
-  logic              read_report_valid_q;
-  logic [PaddrW-1:0] read_report_addr_q;
-  logic              write_report_valid_q;
-  logic [PaddrW-1:0] write_report_addr_q;
-  logic [PaddrW-1:0] read_report_addr;
-  logic [PaddrW-1:0] write_report_addr;
-
-  always_comb begin
-    read_report_addr  = '0;
-    write_report_addr = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      read_report_addr |= {PaddrW{read_error[bank]}} & read_error_addr[bank];
-      write_report_addr |= {PaddrW{write_error[bank]}} & write_error_addr[bank];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_report_valid_q  <= 1'b0;
-      write_report_valid_q <= 1'b0;
-    end else begin
-      read_report_valid_q  <= |read_error;
-      write_report_valid_q <= |write_error;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_report_addr_q  <= read_report_addr;
-    write_report_addr_q <= write_report_addr;
-  end
-
-  assign read_err.valid = read_report_valid_q;
-  assign read_err.report = '{
-          cls: ErrLocalAccess,
-          addr: read_report_addr_q,
-          source: report_source(ReqMiss, tile_id_i, DomainW'(0))
-      };
-
-  assign write_err.valid = write_report_valid_q;
-  assign write_err.report = '{
-          cls: ErrLocalAccess,
-          addr: write_report_addr_q,
-          source: report_source(ReqMiss, tile_id_i, DomainW'(0))
-      };
 
   // MEMORY PORT
   scn_miss_axi u_axi (
