@@ -53,12 +53,24 @@ synth-spm:
 # 40,000-cell limit, so they are laid out as their submodules. Smallest first; a failed unit does not stop
 # the others.
 # PNR_STEP=synth stops every unit after synthesis, for its size.
-PNR_UNITS ?= xbar_queue-cache xbar_arbiter-spm xbar_arbiter-cache xbar_return-cache reconfig-cache \
+PNR_UNITS ?= xbar_steer-spm xbar_steer-cache xbar_queue-cache xbar_queue_plain-cache xbar_arbiter-spm \
+	xbar_arbiter-cache xbar_return-cache event_claims-cache mem_isolator-cache reconfig-cache \
 	ni_out_packetizer-cache ni_out_notifier-cache ni_out_core-cache ni_out_source-cache \
 	ni_out_dma_write-cache ni_out_dma_direct-cache ni_out_table-spm ni_out_table-cache csr-spm csr-cache \
 	counter_slots-cache queue_follow-cache ni_in_follow-cache ni_in_request-cache ni_in_reply-cache noc_if-cache \
-	art-cache core_port-spm core_port-cache bank-spm bank-cache miss_maint-cache miss_axi-cache miss_slice-cache
+	art-cache core_port-spm core_port-cache bank-spm bank-cache miss_maint-cache miss_axi-cache miss_ops-cache \
+	miss_memory-cache miss_slice-cache miss_answers-cache
 PNR_STEP ?= finish
+
+# Parents whose own logic was moved into submodules, the tile body and the tops are synthesized down to the
+# laid-out units, which are black boxes (blackbox.tcl), and must come out with no cells of their own. One
+# run per build from its top takes the tile, the crossbar, the event unit and the miss unit along. These
+# runs stop at the netlist, as the black boxes have no layout views.
+PNR_WIRING ?= cache_top-cache spm_top-spm
+WIRING_BLACKBOXES = scn_csr scn_reconfig scn_art scn_core_port scn_xbar_queue scn_xbar_bank_arbiter \
+	scn_xbar_return scn_xbar_steer scn_tag_pipe scn_data_bank scn_counter_slots scn_queue_follow scn_event_claims \
+	scn_noc_if scn_ni_in scn_ni_out scn_miss_slice scn_miss_ops scn_miss_memory scn_miss_answers scn_miss_maint \
+	scn_miss_axi scn_mem_isolator
 
 pnr:
 	@failed=; for unit in $(PNR_UNITS); do \
@@ -66,5 +78,12 @@ pnr:
 	  $(call FLOW,$$unit) DESIGN_NAME=$$top SCN_BUILD=$${unit##*-} SCN_SETS=128 $(PNR_STEP) \
 	    || failed="$$failed $$unit"; \
 	done; \
-	python3 $(SCN_ROOT)/syn/pnr_summary.py --work $(WORK) $(PNR_UNITS) || failed="$$failed summary"; \
+	for unit in $(PNR_WIRING); do \
+	  top=scn_$${unit%-*}; \
+	  $(call FLOW,$$unit) DESIGN_NAME=$$top SCN_BUILD=$${unit##*-} SCN_SETS=128 \
+	    SYNTH_CANONICALIZE_TCL=$(SCN_ROOT)/syn/blackbox.tcl SCN_BLACKBOXES="$(WIRING_BLACKBOXES)" \
+	    $(WORK)/$$unit/results/asap7/$$top/$$unit/1_2_yosys.v || failed="$$failed $$unit"; \
+	done; \
+	python3 $(SCN_ROOT)/syn/pnr_summary.py --work $(WORK) --root $(SCN_ROOT) --wiring $(PNR_WIRING) \
+	  --units $(PNR_UNITS) || failed="$$failed summary"; \
 	test -z "$$failed" || { echo "make pnr failed:$$failed"; exit 1; }
