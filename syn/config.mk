@@ -41,6 +41,12 @@ UTILIZATION_scn_ni_in_follow = 5
 UTILIZATION_scn_miss_axi_pnr = 5
 UTILIZATION_scn_miss_maint = 5
 UTILIZATION_scn_miss_slice_pnr = 15
+# Set from the port count against the bank arbiter's die at 5%, not yet laid out.
+UTILIZATION_scn_event_claims_pnr = 3
+UTILIZATION_scn_miss_ops_pnr = 3
+UTILIZATION_scn_miss_answers_pnr = 3
+UTILIZATION_scn_miss_memory_pnr = 2
+UTILIZATION_scn_mem_isolator = 15
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
 
