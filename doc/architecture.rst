@@ -747,81 +747,164 @@ not finished after half an hour.
 ``syn/config.mk`` and ``syn/constraint.sdc``, because a whole tile at that size is far past what one run
 takes. A unit with interfaces, unpacked array ports or parameters other than the tile's runs behind a top in
 ``syn/wrappers`` that brings them out as flat ports, and any other unit runs as its own module. RAM wrappers
-are laid out with their macros. Each unit has a flow folder of its own under ``build/syn``, named after the
-unit and the build, and ``syn/pnr_summary.py`` prints one line per unit from the flow's reports. A unit
-that does not depend on the build runs once, in the cache build.
+are laid out with their macros. Each run has a flow folder of its own under ``build/syn``, named after the
+unit and the build, and ``syn/pnr_summary.py`` prints one line per run from the flow's reports. A unit
+that does not depend on the build runs once, in the cache build, and a module instantiated several times
+with the same parameters is laid out once.
 
-A unit past 40,000 cells is laid out as its submodules, or at a smaller parameter where it has one. The
-cells below are counted after the flow's synthesis at 128 KiB (``make pnr PNR_STEP=synth``), in the cache
-build and then the spm build where they differ. The crossbar's figure is for ``scn_xbar_pnr``, the whole
-unit behind flat ports. Some figures were taken before the constraints passed the clock period to ABC and
-some after, so a new run can give slightly different counts. The core port has 44,476 cells with its 16
-reorder slots, in a synthesis made before that change.
+A unit past 40,000 cells is laid out as its submodules, or at a smaller parameter where it has one. A parent
+laid out as its submodules must keep no logic of its own, or that logic would be in no layout run. The
+crossbar, the event unit and the miss unit are split that way:
+
+- The crossbar's push decode, request ready and merged FIFO pops are in ``scn_xbar_steer``, which also
+  combines the banks' ready into the tile's ``init_done``. The queues of the requesters other than the core
+  are ``scn_xbar_queue`` without replay, a parameter set of their own, and get a run of their own.
+- The event unit's two eight-way arbiters, the busy answers to the tag pipes, the transfer-slot count and
+  the command merge are in ``scn_event_claims``.
+- The miss unit's bank op arbiter and answer routing are in ``scn_miss_ops``, its address arbiters, write
+  data order and error reports in ``scn_miss_memory``, and its waiting loads and answer arbiter in
+  ``scn_miss_answers``.
+
+The crossbar, the event unit and the miss unit, the tile body and both tops are then pure wiring. Two
+synthesis-only runs, ``cache_top-cache`` and ``spm_top-spm``, take each top down to the laid-out units,
+which are made black boxes after elaboration (``syn/blackbox.tcl``), and must map to nothing but those black
+boxes and the two constant drivers (one TIEHI, one TIELO) of tied inputs. The flow's own
+``SYNTH_BLACKBOXES`` is not used, because slang refuses it on instances with interface ports. In this
+version both runs map to no other cell. ``make pnr`` fails when a module of either build's file list is in no run, when a
+run's report is missing or does not parse, or when a wiring run has a cell of its own. A module counts as
+in a run when the flow's elaborated design of that run (``1_1_yosys_canonicalize.rtlil``) holds it, black
+boxes left out.
+
+Some modules differ between instances only by a constant, and one instance is laid out for all. The eight
+miss slices, tag pipes and data banks differ by their bank number, which only enters the line and error
+addresses they build, and the four return arbiters differ by the requester whose rows they take. The layout runs use bank
+0 and the core requester.
+
+The cells below are counted after the flow's synthesis at 128 KiB (``make pnr PNR_STEP=synth``), in the
+cache build and then the spm build where they differ. The network input and output rows keep figures from
+an earlier synthesis, some taken before the constraints passed the clock period to ABC. Whole, the crossbar
+has 122,565 cells (``scn_xbar_pnr``), the event unit 41,175 and the miss unit 144,282, in that earlier
+synthesis. The core port has 44,476 cells with its 16 reorder slots, in a synthesis made before that change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 16 54
+   :widths: 24 24 14 38
 
-   * - Unit
-     - Builds
-     - Cells, whole
-     - Laid out as (cells)
-   * - region table
-     - both
-     - 35,758
+   * - Run
+     - Size
+     - Cells
+     - Modules laid out in it
+   * - ``xbar_steer-cache``, ``xbar_steer-spm``
+     - as shipped, four and three requesters
+     - 116; 90
+     - ``scn_xbar_steer``
+   * - ``xbar_queue-cache``
+     - as shipped, the core requester's queue, with replay
+     - 3,265
+     - ``scn_xbar_queue``
+   * - ``xbar_queue_plain-cache``
+     - as shipped, the other requesters' queue, without replay
+     - 3,250
+     - ``scn_xbar_queue``
+   * - ``xbar_arbiter-cache``, ``xbar_arbiter-spm``
+     - one bank's arbiter, four and three requesters
+     - 1,221; 706
+     - ``scn_xbar_bank_arbiter``
+   * - ``xbar_return-cache``
+     - the core requester's return arbiter
+     - 2,529
+     - ``scn_xbar_return``
+   * - ``bank-cache``, ``bank-spm``
+     - one bank (bank 0) with its 13 macros
+     - 39,384; 35,816
+     - ``scn_tag_pipe``, ``scn_data_bank``, ``scn_tag_decode``, ``scn_queue_rule``, ``scn_miss_replace``,
+       ``scn_row_encode``, ``scn_row_decode``, ``scn_bank_fifo``, ``scn_scrubber``, ``scn_secded_encode``,
+       ``scn_secded_decode``, ``scn_ram_1p``
+   * - ``counter_slots-cache``
+     - as shipped
+     - 27,569
+     - ``scn_counter_slots``
+   * - ``queue_follow-cache``
+     - as shipped
+     - 10,973
+     - ``scn_queue_follow``
+   * - ``event_claims-cache``
+     - as shipped
+     - 2,319
+     - ``scn_event_claims``, ``scn_event_arbiter``
+   * - ``art-cache``
      - whole, with its two 64x64 register files
-   * - registers
-     - cache, spm
-     - 22,813; 22,762
+     - 34,919
+     - ``scn_art``, ``scn_ram_1r1w``
+   * - ``csr-cache``, ``csr-spm``
      - whole
-   * - reconfiguration
-     - cache
-     - 4,919
+     - 22,755; 22,673
+     - ``scn_csr``, ``scn_err_log``, ``scn_scrub_regs``
+   * - ``reconfig-cache``
      - whole
-   * - core port
-     - cache, spm
-     - 28,524; 28,105
-     - whole, with 8 reorder slots instead of 16
-   * - crossbar
-     - cache, spm
-     - 122,565 (cache)
-     - the core requester's queue, which has replay (3,265), one bank arbiter (1,221 for four requesters, 706
-       for three) and the core requester's return arbiter (2,529)
-   * - bank slice, tag pipe and data bank
-     - cache, spm
-     - 39,079; 35,670
-     - whole, one bank with its 13 macros
-   * - event unit
-     - both
-     - 41,175
-     - counter slots (27,569) and queue follow-on buffer (10,973)
-   * - network link
-     - both
+     - 4,978
+     - ``scn_reconfig``, ``scn_reconfig_walk``
+   * - ``core_port-cache``, ``core_port-spm``
+     - 8 reorder slots instead of 16
+     - 27,607; 27,871
+     - ``scn_core_port``, ``scn_core_burst``, ``scn_core_decode``, ``scn_core_rob``, ``scn_core_write``,
+       ``scn_epoch_count``
+   * - ``noc_if-cache``
+     - whole
      - 27,762
-     - whole
-   * - network input
-     - both
-     - 50,663
-     - request class (35,207), reply class (10,051) and queue follow-on engine (1,992)
-   * - network output
-     - cache, spm
-     - 117,485 (cache)
-     - transfer table (22,741; 22,969 in the spm build), source buffer with four 64x64 register files
-       (12,114), packetizer (8,554), notifier (2,757), core remote ops (4,587), and in the cache build the DRAM
-       writes (9,495) and the direct DRAM path (35,032)
-   * - miss unit
-     - cache
-     - 144,282
-     - one bank slice (13,059), AXI master (2,200) and maintenance walker (484)
-
-The split leaves the parents' own logic out of the layout: the crossbar's push decode and the queues of the
-other requesters (the same module without replay), the network output's lookup, flit and bank arbitration
-and the read-burst logic of its DRAM path, the network input's lookup arbitration, two-entry bank port,
-reply-output selection and error arbiter, the event unit's two eight-way arbiters and its transfer-slot
-count, and the miss unit's request and answer arbiters and its other seven slices (the same module with
-another bank number). The DRAM read path of the
-network output is 62,907 cells with its direct path and packetizer, and it has no size parameter, so only
-those two submodules are laid out.
+     - ``scn_noc_if``, ``scn_noc_fifo``, ``scn_noc_in_buffer``, ``scn_noc_in_merge``,
+       ``scn_noc_out_arbiter``
+   * - network input: ``ni_in_request-cache``, ``ni_in_reply-cache``, ``ni_in_follow-cache``
+     - as shipped
+     - 35,207; 10,051; 1,992
+     - ``scn_ni_in_request``, ``scn_ni_in_align``, ``scn_ni_in_decode``, ``scn_ni_in_tracker``;
+       ``scn_ni_in_reply``, ``scn_ni_in_adds``; ``scn_ni_in_follow``. In no run: ``scn_ni_in``,
+       ``scn_ni_in_err``
+   * - network output: ``ni_out_table-cache``, ``ni_out_table-spm``, ``ni_out_source-cache``,
+       ``ni_out_packetizer-cache``, ``ni_out_notifier-cache``, ``ni_out_core-cache``,
+       ``ni_out_dma_write-cache``, ``ni_out_dma_direct-cache``
+     - as shipped
+     - 22,741; 22,969; 12,114; 8,554; 2,757; 4,587; 9,495; 35,032
+     - ``scn_ni_out_table``, ``scn_ni_out_permit``; ``scn_ni_out_source``; ``scn_ni_out_packetizer``;
+       ``scn_ni_out_notifier``; ``scn_ni_out_core``; ``scn_ni_out_dma_write``, ``scn_ni_out_counter_add``,
+       ``scn_ni_out_tag_fifo``; ``scn_ni_out_dma_direct``. In no run: ``scn_ni_out``,
+       ``scn_ni_out_dma_read``
+   * - ``mem_isolator-cache``
+     - whole, with its two address slices and write slice
+     - 3,329
+     - ``scn_mem_isolator``, ``scn_mem_slice``
+   * - ``miss_slice-cache``
+     - one slice (bank 0)
+     - 13,048
+     - ``scn_miss_slice``
+   * - ``miss_ops-cache``
+     - as shipped
+     - 5,744
+     - ``scn_miss_ops``, ``scn_miss_arbiter``
+   * - ``miss_memory-cache``
+     - as shipped
+     - 17,539
+     - ``scn_miss_memory``
+   * - ``miss_answers-cache``
+     - as shipped
+     - 17,862
+     - ``scn_miss_answers``
+   * - ``miss_axi-cache``
+     - as shipped
+     - 2,200
+     - ``scn_miss_axi``, ``scn_miss_address``
+   * - ``miss_maint-cache``
+     - as shipped
+     - 484
+     - ``scn_miss_maint``
+   * - ``cache_top-cache``, synthesis only
+     - the units above as black boxes
+     - 0 of its own
+     - ``scn_cache_top``, ``scn_tile``, ``scn_bank_xbar``, ``scn_event``, ``scn_miss``
+   * - ``spm_top-spm``, synthesis only
+     - the units above as black boxes
+     - 0 of its own
+     - ``scn_spm_top``, ``scn_tile``, ``scn_bank_xbar``, ``scn_event``
 
 Every data port has a maximum delay of 30% of the cycle and a minimum of 20 ps, in and out. They count from
 the clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid out alone has
@@ -834,7 +917,10 @@ until placement.
 
 Most units are placed at 35% utilization. The crossbar's arbiters, the network output's notifier, the network
 input's follow-on engine and the miss unit's AXI master and maintenance walker have more ports than such a die
-has pin slots on its edge, so they are placed at 5%, and the miss slice at 15%. The crossbar's return arbiter,
+has pin slots on its edge, so they are placed at 5%, and the miss slice at 15%. The event unit's claims and
+the miss unit's bank ops and answers are set to 3%, its memory side to 2% and the memory-port isolator to 15%.
+These were estimated from their port counts against the bank arbiter's die and have not been laid out yet.
+The crossbar's return arbiter,
 with 2,468 ports for about 2,500 cells, is placed at 2% with its ports unbuffered, the settings with which it
 routed clean in ``make pnr``. At 5% with port buffers its router's first pass left 2,635 violations and was
 not run further, so whether it needs them is not known. Hold is repaired to a margin of 10 ps, because the
@@ -842,7 +928,7 @@ crossbar queue, repaired to zero, ended 1.2 ps short at the fast corner once the
 extracted. The crossbar queue writes its entries straight from its ports, so about 730 of its flops need hold
 buffers, about 1,600 in all (``make pnr``). That is more than the resizer's default limit of a fifth of the
 instances, so its repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``) with a limit of
-half.
+half. The queue without replay is written the same way and takes the same hook.
 
 
 Protocol models
