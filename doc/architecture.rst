@@ -834,19 +834,19 @@ synthesis. The core port has 44,476 cells with its 16 reorder slots, in a synthe
      - ``scn_event_claims``, ``scn_event_arbiter``
    * - ``art-cache``
      - whole, with its two 64x64 register files
-     - 34,919
+     - 35,168
      - ``scn_art``, ``scn_ram_1r1w``
    * - ``csr-cache``, ``csr-spm``
      - whole
-     - 22,755; 22,673
+     - 22,805; 22,887
      - ``scn_csr``, ``scn_err_log``, ``scn_scrub_regs``
    * - ``reconfig-cache``
      - whole
-     - 4,978
+     - 4,972
      - ``scn_reconfig``, ``scn_reconfig_walk``
    * - ``core_port-cache``, ``core_port-spm``
      - 8 reorder slots instead of 16
-     - 27,607; 27,871
+     - 28,048; 27,520
      - ``scn_core_port``, ``scn_core_burst``, ``scn_core_decode``, ``scn_core_rob``, ``scn_core_write``,
        ``scn_epoch_count``
    * - ``noc_if-cache``
@@ -927,8 +927,9 @@ not run further, so whether it needs them is not known. Hold is repaired to a ma
 crossbar queue, repaired to zero, ended 1.2 ps short at the fast corner once the routed parasitics were
 extracted. The crossbar queue writes its entries straight from its ports, so about 730 of its flops need hold
 buffers, about 1,600 in all (``make pnr``). That is more than the resizer's default limit of a fifth of the
-instances, so its repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``) with a limit of
-half. The queue without replay is written the same way and takes the same hook.
+instances, so the repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``) with a limit of
+half. Other units with wide data ports pass that limit too (the network output's source buffer), so the hook
+applies to every unit.
 
 
 Protocol models
