@@ -35,6 +35,7 @@ core_port/scn_core_port.sv
 xbar/scn_xbar_queue.sv
 xbar/scn_xbar_bank_arbiter.sv
 xbar/scn_xbar_return.sv
+xbar/scn_xbar_steer.sv
 xbar/scn_bank_xbar.sv
 bank/scn_row_encode.sv
 bank/scn_row_decode.sv
@@ -48,6 +49,7 @@ bank/scn_data_bank.sv
 event/scn_event_arbiter.sv
 event/scn_counter_slots.sv
 event/scn_queue_follow.sv
+event/scn_event_claims.sv
 event/scn_event.sv
 noc/scn_noc_fifo.sv
 noc/scn_noc_in_buffer.sv
@@ -79,6 +81,9 @@ ni/scn_ni_out_dma_write.sv
 ni/scn_ni_out_arbiter.sv
 ni/scn_ni_out.sv
 miss/scn_miss_arbiter.sv
+miss/scn_miss_ops.sv
+miss/scn_miss_memory.sv
+miss/scn_miss_answers.sv
 miss/scn_miss_address.sv
 miss/scn_miss_axi.sv
 miss/scn_miss_slice.sv

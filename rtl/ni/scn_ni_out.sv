@@ -38,13 +38,9 @@ module scn_ni_out
   assign unused_inputs = ^{command.xfer_claimed, bank_rsp.rsp.requester, dma.r_last};
 
   // PORTS CLOSED IN RESET
-  logic xfer_available;
-  logic notify_ready;
-  logic remote_ready;
-
-  assign command.xfer_available = rst_ni && xfer_available;
-  assign command.notify_ready = rst_ni && notify_ready;
-  assign remote.req_ready = rst_ni && remote_ready;
+  logic                            xfer_available;
+  logic                            notify_ready;
+  logic                            remote_ready;
 
   // TRANSFER TABLE
   logic                            check_lookup;
@@ -430,6 +426,12 @@ module scn_ni_out
   ) u_arbiter (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
+      .xfer_available_i      (xfer_available),
+      .notify_ready_i        (notify_ready),
+      .remote_ready_i        (remote_ready),
+      .xfer_available_o      (command.xfer_available),
+      .notify_ready_o        (command.notify_ready),
+      .remote_ready_o        (remote.req_ready),
       .check_lookup_i        (check_lookup),
       .check_addr_i          (check_addr),
       .sched_lookup_i        (sched_lookup),

@@ -12,6 +12,14 @@ module scn_ni_out_arbiter
     input logic clk_i,
     input logic rst_ni,
 
+    // PORTS CLOSED IN RESET
+    input  logic xfer_available_i,
+    input  logic notify_ready_i,
+    input  logic remote_ready_i,
+    output logic xfer_available_o,
+    output logic notify_ready_o,
+    output logic remote_ready_o,
+
     // REGION LOOKUPS
     input logic check_lookup_i,
     input logic [PaddrW-1:0] check_addr_i,
@@ -352,5 +360,10 @@ module scn_ni_out_arbiter
   assign read_err_ready_o = !stale_valid_i && !core_err_valid_i && !table_err_valid_i && !notify_err_valid_i;
   assign write_err_ready_o = read_err_ready_o && !read_err_valid_i;
   assign direct_err_ready_o = write_err_ready_o && !write_err_valid_i;
+
+  // PORTS CLOSED IN RESET
+  assign xfer_available_o = rst_ni && xfer_available_i;
+  assign notify_ready_o = rst_ni && notify_ready_i;
+  assign remote_ready_o = rst_ni && remote_ready_i;
 
 endmodule

@@ -9,6 +9,14 @@ module scn_ni_out_arbiter_pnr
     input logic clk_i,
     input logic rst_ni,
 
+    // PORTS CLOSED IN RESET
+    input  logic xfer_available_i,
+    input  logic notify_ready_i,
+    input  logic remote_ready_i,
+    output logic xfer_available_o,
+    output logic notify_ready_o,
+    output logic remote_ready_o,
+
     // REGION LOOKUPS
     input  logic                     check_lookup_i,
     input  logic [       PaddrW-1:0] check_addr_i,
@@ -110,6 +118,12 @@ module scn_ni_out_arbiter_pnr
   ) u_arbiter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .xfer_available_i(xfer_available_i),
+      .notify_ready_i(notify_ready_i),
+      .remote_ready_i(remote_ready_i),
+      .xfer_available_o(xfer_available_o),
+      .notify_ready_o(notify_ready_o),
+      .remote_ready_o(remote_ready_o),
       .check_lookup_i(check_lookup_i),
       .check_addr_i(check_addr_i),
       .sched_lookup_i(sched_lookup_i),
