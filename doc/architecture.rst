@@ -787,8 +787,9 @@ addresses they build, and the four return arbiters differ by the requester whose
 0 and the core requester.
 
 The cells below are counted after the flow's synthesis at 128 KiB (``make pnr PNR_STEP=synth``), in the
-cache build and then the spm build where they differ. The network input and output rows keep figures from
-an earlier synthesis, some taken before the constraints passed the clock period to ABC. Whole, the crossbar
+cache build and then the spm build where they differ. The figures of the network input's follow-on engine and
+the network output's packetizer, notifier, core remote ops and DRAM writes are from an earlier synthesis,
+some taken before the constraints passed the clock period to ABC. Whole, the crossbar
 has 122,565 cells (``scn_xbar_pnr``), the event unit 41,175 and the miss unit 144,282, in that earlier
 synthesis. The core port has 44,476 cells with its 16 reorder slots, in a synthesis made before that change.
 
@@ -863,7 +864,7 @@ synthesis. The core port has 44,476 cells with its 16 reorder slots, in a synthe
    * - network input: ``ni_in_request-cache``, ``ni_in_reply-cache``, ``ni_in_follow-cache``,
        ``ni_in_err-cache``, ``ni_in_arbiter-cache``
      - as shipped
-     - 35,207; 10,051; 1,992; 1,404; 5,301
+     - 35,409; 9,779; 1,992; 1,404; 5,301
      - ``scn_ni_in_request``, ``scn_ni_in_align``, ``scn_ni_in_decode``, ``scn_ni_in_tracker``;
        ``scn_ni_in_reply``, ``scn_ni_in_adds``; ``scn_ni_in_follow``; ``scn_ni_in_err``;
        ``scn_ni_in_arbiter``
@@ -872,7 +873,7 @@ synthesis. The core port has 44,476 cells with its 16 reorder slots, in a synthe
        ``ni_out_dma_write-cache``, ``ni_out_dma_direct-cache``, ``ni_out_dma_burst-cache``,
        ``ni_out_arbiter-cache``, ``ni_out_arbiter-spm``
      - as shipped
-     - 22,741; 22,969; 12,114; 8,554; 2,757; 4,587; 9,495; 35,032; 22,006; 4,883; 4,846
+     - 22,801; 22,985; 12,572; 8,554; 2,757; 4,587; 9,495; 35,329; 22,006; 4,883; 4,846
      - ``scn_ni_out_table``, ``scn_ni_out_permit``; ``scn_ni_out_source``; ``scn_ni_out_packetizer``;
        ``scn_ni_out_notifier``; ``scn_ni_out_core``; ``scn_ni_out_dma_write``, ``scn_ni_out_counter_add``,
        ``scn_ni_out_tag_fifo``; ``scn_ni_out_dma_direct``; ``scn_ni_out_dma_burst``; ``scn_ni_out_arbiter``
