@@ -1,6 +1,5 @@
 import argparse
 import os
-import random
 import re
 import sys
 import time
@@ -15,8 +14,6 @@ sys.path[:0] = [str(ROOT), str(ROOT / "dv" / "top")]
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
 SETS = 128
-FLOP = "DFFHQx4_ASAP7_75t_R"
-DATA_FLOPS = "scn_gates_data_flop"
 
 BUILDS = {
     "cache": {"top": "scn_cache_top", "module": "dv.top.tb_cache_top", "test": "HitLatency",
@@ -41,23 +38,6 @@ def cells():
     if not found or missing:
         sys.exit(f"ASAP7 cell models missing in {CELLS}")
     return found
-
-
-def data_flops(netlist, out):
-    """A copy of the netlist in which every flop that Yosys names after a cell without set or reset
-    ($_DFF_ or $_DFFE_) powers up at 0 or 1, drawn with a fixed seed, as data that the RTL never resets
-    does in silicon. At X it would spread through gates that the RTL keeps it from. Every other flop
-    keeps the platform's model and starts at X."""
-    draw = random.Random(1)
-    pattern = re.compile(rf"^  {FLOP} (\\\S*\$_DFFE?_[A-Z]*_ +\()$", re.M)
-    text, count = pattern.subn(lambda match: f"  {DATA_FLOPS}_{draw.choice(['zero', 'one'])} {match.group(1)}",
-                               netlist.read_text())
-    if not count:
-        sys.exit(f"no flop without reset found in {netlist}")
-    copy = out / "netlist_data_flops.v"
-    copy.write_text(text)
-    print(f"gates netlist: {count:,} flops without reset start at 0 or 1", flush=True)
-    return copy
 
 
 def cell_count(stat):
@@ -106,12 +86,12 @@ def main():
     print(f"gates {args.build} netlist: {cell_count(args.stat):,} cells", flush=True)
     args.out.mkdir(parents=True, exist_ok=True)
 
-    # The reset check and the test share one compiled netlist.
+    # The reset check and the test share one compiled netlist. Every flop, those without reset included,
+    # and every RAM word of the macro models starts at X.
     runner = get_runner("icarus")
     started = time.monotonic()
     runner.build(
-        sources=[str(data_flops(args.netlist, args.out)), *map(str, cells()), str(HERE / f"{DATA_FLOPS}.v"),
-                 *map(str, models())],
+        sources=[str(args.netlist), *map(str, cells()), *map(str, models())],
         hdl_toplevel=build["top"],
         build_dir=str(args.out),
         timescale=("1ns", "1ps"),
