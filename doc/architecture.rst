@@ -701,6 +701,11 @@ rises each tag pipe walks its sets, one per cycle, writing INVALID (cache build)
 halves zeroed (spm build), and holds its ready low until done. No op is granted before ready. The core port,
 the register port and the link's credit return stay closed until every bank is ready.
 
+The gate-level check of ``make gates`` starts every flop of the synthesized netlist at X, those without
+reset included, and every word of the RAM models too. A control register left out of the reset then
+stays unknown after reset and fails the check once it steers an output (see the test plan, Gate-level
+checks).
+
 
 Budgets
 =======

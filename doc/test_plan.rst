@@ -1687,7 +1687,7 @@ build run on one compiled netlist through cocotb:
    * - Check
      - Pass condition
    * - ``reset_from_x``
-     - Every register that the RTL resets and every RAM starts unknown. Inputs are idle and known, and
+     - Every flop and every RAM word starts unknown. Inputs are idle and known, and
        both resets are held for 8 cycles. From the first cycle after reset until 200 cycles after the
        core port opens, sampled in mid-cycle, every valid, ready, credit, ``apb_pready`` and ``irq_o``
        is 0 or 1, and the id, response, last and framing fields of a port are 0 or 1 while its valid
@@ -1699,19 +1699,31 @@ build run on one compiled netlist through cocotb:
 
 Data buses are not checked, because the specification leaves them free while their valid is low.
 
-A register that the RTL never resets holds data, and in silicon it powers up at some value. The netlist
-would carry its X through gates that the RTL keeps from it. In the spm build the job pointer of NI-in
-turned unknown in the second cycle after reset, because the synthesized pop logic mixes the length of the
-unused head entry into a term that resolves for 0 and 1 but not for X. The testbench therefore starts
-each flop that Yosys names after a cell without reset (``$_DFF_`` or ``$_DFFE_``) at 0 or 1, drawn with a
-fixed seed, and every other flop at X. This weakens the check. A control register that the RTL fails to
-reset is a flop without reset as well, so it starts known here and is not caught. Two runs with different
-draws whose control outputs are compared cycle by cycle would catch it, and ``make gates`` does not run
-them yet.
+Every flop of the netlist starts at X, those that the RTL never resets included, and so does every word of
+the RAM models. A control register left out of the reset therefore stays unknown after reset and fails the
+check once it steers an output.
 
-Results of ``make gates`` with flops without reset starting at 0 or 1, on the eight-core build host at a
-load of 12 to 22. The two syntheses ran side by side and the Icarus steps one build at a time. Memory is
-the peak resident size of Yosys and of the Icarus compiler:
+The spm netlist of an earlier version failed here, and until then the testbench started flops without
+reset at 0 or 1, which hid any missing reset. We synthesized that version again and traced it. Bit 0 of
+NI-in's job head pointer (``head_q`` of the job tracker) stayed unknown through reset, and bit 1 turned
+unknown in the first cycle after it. In that netlist the reset is not the last term of the pointer's
+next-value logic, and during reset that logic (176 cells) still depends on 40 job header flops of unused
+entries, which the RTL never resets. The RTL resets the pointer outright, so this was masking lost in the
+mapping and not a missing reset. No cell of that logic resolves to a known value when its own unknown
+inputs are tried at 0 and 1, so no cell could be named for a fixed starting value.
+
+The netlists of this version pass both checks with every flop at X, and in a dump of the spm build's
+reset check no flop that is known after reset turns unknown in the first 290 cycles. The NI-in RTL is the
+same in both versions, so the mapping of a unit can change with the rest of the design, and a later netlist
+can again lose a reset or mask that the RTL has. Such a failure is traced to its cells before any flop is
+given a starting value. To see that the check catches a missing reset, we removed the reset of the valid
+register of NI-in's reply output in a copy of the tree. The spm netlist of that copy failed
+``reset_from_x`` with ``s_axi_rvalid`` unknown from cycle 265 after reset to the end of the check.
+
+Results of ``make gates`` with every flop starting at X, on the eight-core build host at a load of about
+20, with layout runs beside it. The cache build's synthesis ran beside another synthesis of the spm build,
+and the Icarus steps ran one build at a time. Memory is the peak resident size of Yosys and of the Icarus
+step, whose compiler sets it:
 
 .. list-table::
    :header-rows: 1
@@ -1723,21 +1735,18 @@ the peak resident size of Yosys and of the Icarus compiler:
      - ``reset_from_x``
      - Top-level test
    * - cache
-     - 969,491
-     - 48 min (2,892 s), 2.0 GiB
-     - 128 s, 9.0 GiB
+     - 967,378
+     - 40 min (2,392 s), 2.0 GiB
+     - 136 s, 9.4 GiB
      - passed, every output known from the first cycle, core port open 17 cycles after reset, 217
-       cycles checked, 115 s
-     - ``HitLatency`` passed, 6 cycles, 143 s
+       cycles checked, 130 s
+     - ``HitLatency`` passed, 6 cycles, 154 s
    * - spm
-     - 703,741
-     - 35 min (2,112 s), 1.5 GiB
-     - 96 s, 6.4 GiB
+     - 706,051
+     - 32 min (1,916 s), 1.5 GiB
+     - 93 s, 6.9 GiB
      - passed, every output known from the first cycle, core port open 257 cycles after reset, 457
-       cycles checked, 113 s
-     - ``SpmAbsentUnits`` passed, 95 s
+       cycles checked, 144 s
+     - ``SpmAbsentUnits`` passed, 138 s
 
-The times of the two checks include loading the compiled netlist, and a run took up to 3.2 GiB. With
-every flop starting at X, the cache build passed both checks as well. The spm build failed both. Its
-``s_axi_rvalid`` was unknown from cycle 265 after reset to the end of the check, and ``SpmAbsentUnits``
-stopped on an unknown ``noc_out_valid`` during its first register writes.
+The times of the two checks include loading the compiled netlist.
