@@ -70,7 +70,7 @@ export HOLD_SLACK_MARGIN ?= 10
 # uncertainty of 50 ps, so every input bit that reaches a flop needs hold buffers. Units with wide data
 # ports need more than the resizer's default limit of a fifth of the instances (the crossbar queue about
 # 1,600 for 5,375 cells, the NI-out source buffer over 2,878 for 12,572), so the repair after clock tree
-# synthesis runs from a hook with a limit of half, for every unit.
+# synthesis runs from a hook with a higher limit, for every unit.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SCN_ROOT)/syn/cts_repair.tcl
 
