@@ -933,17 +933,18 @@ Most units are placed at 35% utilization. The crossbar's arbiters, the network o
 input's follow-on engine and the miss unit's AXI master and maintenance walker have more ports than such a die
 has pin slots on its edge, so they are placed at 5%, and the miss slice at 15%. The event unit's claims and
 the miss unit's bank ops and answers are set to 3%, its memory side to 2% and the memory-port isolator to 15%.
-These were estimated from their port counts against the bank arbiter's die and have not been laid out yet.
-The crossbar's return arbiter,
+These were estimated from their port counts against the bank arbiter's die, and so were the network
+output's shared ports at 2% and the network input's at 5%. The crossbar's return arbiter,
 with 2,468 ports for about 2,500 cells, is placed at 2% with its ports unbuffered, the settings with which it
 routed clean in ``make pnr``. At 5% with port buffers its router's first pass left 2,635 violations and was
 not run further, so whether it needs them is not known. Hold is repaired to a margin of 10 ps, because the
 crossbar queue, repaired to zero, ended 1.2 ps short at the fast corner once the routed parasitics were
 extracted. The crossbar queue writes its entries straight from its ports, so about 730 of its flops need hold
 buffers, about 1,600 in all (``make pnr``). That is more than the resizer's default limit of a fifth of the
-instances, so the repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``) with a limit of
-half. Other units with wide data ports pass that limit too (the network output's source buffer), so the hook
-applies to every unit.
+instances, so the repair after clock tree synthesis runs from a hook (``syn/cts_repair.tcl``) with the
+resizer's highest limit, as many buffers as instances. Other units with wide data ports pass the default
+too (the network output's source buffer, and the network input's error arbiter, which took 919 buffers for
+about 1,800 instances and fell short at a limit of half), so the hook applies to every unit.
 
 
 Protocol models
