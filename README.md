@@ -82,6 +82,8 @@ through `sw/include/scn_regs.h`.
   (`SpmHandoverMidNetworkWrite`). A lock or unlock op leaves an uncorrectable tag entry alone while a refill
   or the write-back line holds its way, and rewrites it once the way is free (R51). The refill's fill of row
   1 writes such an entry good with the refilled line, so the stores merged into the refill are kept (R55).
+  Drains of counter lines whose entry an unlock removed take that entry until the next walk starts, so every
+  fire of the region's counters notifies, also after an aborted unlock (R57).
 - Line states and the control alias: SCRATCHPAD, COMMAND, COUNTER and QUEUE lines, zeroing on entering
   SCRATCHPAD, command arguments stored in any order with atomic capture, counters with add-on-store, set word,
   acknowledgment adds and zero-crossing fires into 64 counter slots, and multi-reader queues with parked
@@ -126,7 +128,7 @@ packages and runs the checks that CI runs.
 | `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI; lists expected failures with their reasons and the time of every run |
 | `make model` | the two rumur protocol models, outside CI |
 | `make synth` | both builds at full size through the OpenROAD flow on ASAP7, units kept as blocks, timed at the slow corner before placement; prints cells and worst slack per unit for each build, outside CI |
-| `make pnr` | layout of every unit at 128 KiB through the same flow, one at a time, in `build/syn/UNIT-BUILD`; units past 40,000 cells as submodules or at a reduced size (architecture note, Synthesis and layout); prints one line per unit and fails on a missing report or a unit not passed, outside CI |
+| `make pnr` | layout at 128 KiB through the same flow, run by run in `build/syn/RUN-BUILD`, of every module of both builds: units past 40,000 cells as submodules (architecture note, Synthesis and layout), and parents, tile body and tops as wiring runs synthesized down to the laid-out units; prints one line per run and fails on a missing or unparsed report, a run not passed, a module of either file list in no run, or a wiring run with a cell of its own, outside CI |
 | `make gates` | both builds at 128 KiB through the flow's synthesis, then a reset check from unknown state and one top-level test on each netlist in Icarus, outside CI |
 
 The test command used by CI is `bash .ci/run`. It runs lint, elaboration and the proofs beside `make test`.
@@ -139,40 +141,33 @@ that its changed line touches.
 
 ## Long runs
 
-`make test-slow` was run whole, three runs at a time on an eight-core machine shared with other builds (a
-load of 11 to 25), on the version before the last four RTL changes of this release (`ART_COMMIT.DRAINING`,
-the fill's entry rewrite of R55, the miss unit's held grants of R56 and the logged strobe holes). The times
-are upper bounds. 15 of its 17 runs passed. `CachedRandomLong` seeds 21 and 22 stopped on the crossbar
-checker's `a_request_held`, because the miss unit's bank-op arbiter chose again while its grant waited
-(review row R56). With the fix both seeds passed, in 1,419 s side by side with their build. The other runs
-were not repeated on this version.
+`make test-slow` was run whole with `JOBS=4` on this version, on an eight-core machine shared with a CI
+rehearsal, the full-size synthesis, the gate-level runs and layout runs (a load of about 15 to 23), so the
+times are upper bounds. All 17 runs passed, in 2,288 s with their builds.
 
 | Run | Seeds | Result | Run time per seed, build excluded (s) |
 |---|---|---|---|
-| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 1,572, 2,015, 2,029, 1,747 |
-| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 1,776, 1,967 |
-| four-tile `QueueWrapLargeAcrossTiles` | | passed | 251 |
-| cache top `CachedRandomLong` | 21, 22 | failed before R56, passed with it | |
-| cache top `RandomLong` | 11, 12, 13, 14 | passed | 459, 467, 304, 311 |
-| spm top `SpmRandomLong` | 11, 12 | passed | 286, 300 |
-| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 191 |
-| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 49 |
+| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 913, 491, 1,002, 470 |
+| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 955, 453 |
+| four-tile `QueueWrapLargeAcrossTiles` | | passed | 578 |
+| cache top `CachedRandomLong` | 21, 22 | passed | 1,110, 598 |
+| cache top `RandomLong` | 11, 12, 13, 14 | passed | 246, 255, 242, 276 |
+| spm top `SpmRandomLong` | 11, 12 | passed | 372, 317 |
+| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 111 |
+| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 35 |
 
-The whole run took 5,505 s with its builds. The four-tile builds took 607 s (four cache tiles) and 966 s
-(mixed) of C++ wall time. `make test-slow` spreads the runs over `JOBS` workers, and on eight free cores it
-should end within an hour.
+## Release status
 
-## Release 1.0
-
-This is release 1.0. Every feature of the requirements is in the RTL. We mapped each feature of the
-requirements and the specification to the top-level and four-tile tests by the test plan, the test names
-and their docstrings, reading about a dozen of those tests in full, and wrote a test for each gap found.
-What is tested only in a unit bench is listed in the known issues. For the release we ran `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and
-the planted faults) on this version, and `make test-slow`, `make synth` and `make gates` on the version
-before its last four RTL changes, repeating the two long runs that had failed once their fix was in. The
-protocol models of `make model` do not depend on the RTL and were last run on an earlier version. One
-target is missed: only 6 of the 29 units have been laid out (known issues). The data losses in the known
-issues follow an uncorrectable ECC error or a memory error and are logged, and none of them is a hang.
+This version is not yet a release, because `make pnr` has not passed: layout of every module of both builds
+is still being run (known issues). Every feature of the requirements is in the RTL, and the other sign-off
+checks were run on this RTL: `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and the planted
+faults), the whole of `make test-slow`, `make synth` of both builds at full size and `make gates` of both
+builds from unknown state. `make model` was run on this machine, and its models do not depend on the RTL.
+We mapped each feature of the requirements and the specification to the top-level and four-tile tests by
+the test plan, the test names and their docstrings, reading about a dozen of those tests in full, and wrote
+a test for each gap found. What is tested only in a unit bench is listed in the known issues. The data
+losses in the known issues follow an uncorrectable ECC error or a memory error and are logged, and none of
+them is a hang.
 
 ## Measured results
 
@@ -187,40 +182,66 @@ issues follow an uncorrectable ECC error or a memory error and are logged, and n
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 30.8 B/cycle from the first to the last read beat, 27.6 from the fire to the counter at zero | cache top `DramToScratchpad64KiB`, `make test` |
 | scratchpad to DRAM over a 150-cycle memory | reported, no target | 24.7 B/cycle from the first to the last write beat, 23.1 from the fire to the counter at zero | cache top `ScratchpadToDram64KiB`, `make test` |
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
-| cells of the full-size builds before placement | at most 40,000 per unit for layout | cache build 1,033,697, spm build 764,908; the crossbar 123,316 in the cache build and 89,705 in the spm build, down from 261,790 in the cache build before its queues were cut from four ops to two | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +210 ps (NI-out, from the memory port's read ID into the DRAM read path), spm build +222 ps (NI-in's reply path through the region lookup), no failing endpoint in either, before the last four RTL changes (see known issues) | `make synth` |
-| layout at 128 KiB, both corners, every unit | every net routed, no DRC violation, no negative setup or hold slack | 6 of 29 units laid out, all passed with 0 DRC and 0 unrouted nets (setup and hold at slow / fast): crossbar bank arbiter, cache build, 2,935 cells, setup +281 / +656 ps, hold +51 / +8 ps, before the 10 ps hold margin; crossbar bank arbiter, spm build, 2,099 cells, +351 / +692 ps, +62 / +11 ps; crossbar core queue, 5,375 cells, +1,185 / +1,528 ps, +51 / +9 ps; crossbar core return arbiter, 2,340 cells, +142 / +562 ps, +28 / +8 ps; miss unit maintenance walker, 690 cells, +830 / +956 ps, +54 / +10 ps; reconfiguration, 5,501 cells, +421 / +768 ps, +40 / +7 ps; the other 23 not laid out (see known issues) | `make pnr PNR_UNITS="xbar_arbiter-cache xbar_arbiter-spm xbar_queue-cache xbar_return-cache miss_maint-cache reconfig-cache"` |
-| gate-level netlist at 128 KiB from unknown state, Icarus | control outputs known after reset, one top-level test passes | cache build (969,491 cells): passed, every control output known from the first cycle after reset, `HitLatency` at 6 cycles; spm build (703,741 cells): passed, `SpmAbsentUnits` passes; flops without reset start at 0 or 1 (see known issues), before the last four RTL changes | `make gates` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines (4,553 of 4,570), 99.5% of branches (1,667 of 1,676), four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
+| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,035,784, spm build 768,985; the crossbar 123,321 in the cache build and 89,703 in the spm build | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +217 ps (NI-in's reply path through the region lookup), spm build +285 ps (the same path), no failing endpoint in either | `make synth` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 20 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet run on this RTL (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
+| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (968,814 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (702,958 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 51 minutes for both with their synthesis, 9.5 GiB at most | `make gates` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines (4,567 of 4,585), 99.3% of branches (1,674 of 1,686), four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
 
+Layout runs at 128 KiB (`make pnr`), each passed with every net routed and no DRC violation. Setup and hold
+slack are at the slow (WC) and fast (BC) corner. Hold is repaired toward a margin of 10 ps, and after
+routing some runs end below that margin at the fast corner, none below zero. The runs are listed in the architecture note, Synthesis and layout, with the modules each one holds.
+
+| Run | Cells after synthesis | Cells placed | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted |
+|---|---|---|---|---|---|---|
+| core_port-spm | 27,871 | 31,517 | +289.9 / +701.5 | +34.5 / +0.6 | 0 | 0 |
+| event_claims-cache | 2,319 | 5,100 | +355.5 / +706.5 | +57.0 / +6.0 | 0 | 0 |
+| mem_isolator-cache | 3,329 | 5,737 | +745.8 / +918.1 | +29.9 / +1.6 | 0 | 0 |
+| miss_axi-cache | 2,200 | 3,604 | +635.7 / +867.5 | +23.2 / +4.2 | 0 | 0 |
+| miss_maint-cache | 484 | 690 | +829.7 / +956.4 | +54.4 / +10.0 | 0 | 0 |
+| ni_in_err-cache | 1,404 | 2,652 | +1,179.6 / +1,571.0 | +53.5 / +10.0 | 0 | 0 |
+| ni_in_reply-cache | 9,779 | 12,149 | +272.0 / +674.6 | +54.7 / +6.0 | 0 | 0 |
+| ni_out_arbiter-cache | 4,884 | 8,606 | +251.7 / +645.3 | +25.6 / +0.5 | 0 | 0 |
+| ni_out_core-cache | 4,704 | 6,796 | +322.8 / +694.2 | +40.5 / +1.9 | 0 | 0 |
+| ni_out_dma_write-cache | 9,097 | 10,802 | +405.9 / +853.4 | +29.8 / +5.2 | 0 | 0 |
+| ni_out_notifier-cache | 2,766 | 3,725 | +886.1 / +1,000.0 | +18.7 / +0.2 | 0 | 0 |
+| ni_out_packetizer-cache | 8,554 | 9,068 | +33.7 / +558.5 | +41.3 / +5.5 | 0 | 0 |
+| ni_out_source-cache | 12,572 | 18,439 | +809.9 / +1,338.0 | +53.3 / +7.6 | 0 | 0 |
+| xbar_arbiter-cache | 1,221 | 2,935 | +281.4 / +655.7 | +50.9 / +8.2 | 0 | 0 |
+| xbar_arbiter-spm | 706 | 2,099 | +351.4 / +692.2 | +61.5 / +10.6 | 0 | 0 |
+| xbar_queue-cache | 3,265 | 5,375 | +1,185.3 / +1,527.5 | +50.5 / +9.2 | 0 | 0 |
+| xbar_queue_plain-cache | 3,250 | 5,238 | +1,215.2 / +1,540.7 | +47.5 / +7.8 | 0 | 0 |
+| xbar_return-cache | 2,529 | 2,340 | +142.4 / +561.5 | +28.4 / +7.7 | 0 | 0 |
+| xbar_steer-cache | 116 | 245 | +841.7 / +962.3 | +49.3 / +19.6 | 0 | 0 |
+| xbar_steer-spm | 90 | 190 | +845.0 / +961.3 | +48.7 / +19.5 | 0 | 0 |
+
+`miss_axi-cache`, `ni_out_packetizer-cache`, `ni_out_source-cache` and `core_port-spm` were laid out on an
+earlier version. Their sources are the same in this one, except for a constant that the core port now drives
+on a new lookup field, which its layout top leaves unconnected. Their hold repair ran with a lower buffer
+limit, which none of them reached. The other 16 runs are of this version.
+
 ## Known issues
 
-- The full-size `make synth` figures (cache +210 ps, spm +222 ps, no failing endpoint) are of the version
-  before `ART_COMMIT.DRAINING`, the fill's entry rewrite, the miss unit's held grants and the logged strobe
-  holes. Those four changes add a pending-flip flop to the region table, a term to the tag decode's rewrite
-  flag, a held index to the miss unit's arbiters and an error request to NI-out's core remote ops, and were
-  not timed at full size.
-- Layout misses its target: `make pnr` lists 29 units of both builds at 128 KiB and has laid out six, the
-  crossbar's bank arbiters of both builds, its core queue and its core return arbiter, the miss unit's
-  maintenance walker and the reconfiguration walk, and all six passed. The other 23 stopped after synthesis (cells per unit in the architecture note, Synthesis and layout),
-  because a unit takes 10 to 40 minutes and up to 8.5 GB and the runs go one at a time. The register block
-  was last routed before its newer ports. The core queue needs about 1,600 hold buffers, because its
-  entries are written straight from its ports and the 50 ps clock uncertainty applies to hold against a
-  20 ps minimum input delay, so its hold repair runs with a higher buffer limit. The return arbiter routed
-  clean at 2% utilization with unbuffered ports, and whether the earlier settings would also have routed is
-  not known. The crossbar (122,565 cells, because every queue entry holds its 256-bit write data), NI-out,
-  the miss unit, NI-in and the event unit are past 40,000 cells at 128 KiB and are laid out as submodules,
-  so their own glue logic is not laid out. The core port runs at eight reorder slots. NI-out's DRAM read
-  path (62,907 cells) has no size parameter, so only its direct path and packetizer are in the list.
-- `make gates` starts every flop that the RTL never resets at 0 or 1, drawn with a fixed seed, and only
-  reset flops and RAMs at X. With every flop at X the netlist spreads unknowns through gates that the RTL
-  masks, and the spm build's NI-in job pointer turned unknown one cycle after reset. So the check no longer
-  catches a control register that the RTL forgets to reset, and a comparison of two runs with different
-  starting values is not built. With every flop at X, the cache build passed and the spm build failed. An
-  Icarus compile of the cache netlist takes about 9 GiB.
+- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 20 of
+  the 42 have passed on this RTL (table under Measured results). The others have not been run on it yet,
+  because a run takes 3 to 70 minutes and up to 11 GB, and the machine holds two or three at a time beside
+  the other checks. Both wiring runs pass with no cell of their own. Some modules are laid out once for
+  every instance that differs only by a constant: one miss slice, tag pipe and data bank (bank 0) and one
+  return arbiter (the core requester's). The core port runs at eight reorder slots. The moved parents' logic
+  was checked by the unit and top tests and, for NI-in, NI-out and the DRAM read path, by eqy against the
+  old parents; the crossbar's, event unit's and miss unit's moves were not proved equal (an eqy run of the
+  event unit was stopped undecided). Every run's hold repair takes buffers on each input bit that reaches
+  a flop, because the 50 ps clock uncertainty applies to hold against the 20 ps minimum input delay, so it
+  runs with the resizer's highest limit, as many buffers as instances.
+- `make gates` is a single run with every flop and RAM word at X, so it catches a control register that
+  misses its reset (a planted missing reset of NI-in's reply valid left the AXI read valid unknown to the
+  end of the check). It depends on synthesis keeping the RTL's masking: an earlier netlist of the spm build
+  let unreset data flops into the reset cone of NI-in's job pointer, whose RTL resets it outright, and a
+  later synthesis of the same RTL did not. No cell has been found pessimistic, so no flop is set and the
+  two-pattern comparison is not built. An Icarus compile of the cache netlist takes about 9.4 GiB.
 - `ART_COMMIT.DRAINING` covers the accesses that a reconfiguration walk waits for. Cacheable and
   non-cacheable core accesses, core remote ops and queue deliveries of parked reads are not counted. The
   table follows two epochs, so a commit made while DRAINING reads 1 extends it, and software that commits
@@ -273,20 +294,20 @@ may be up to two cycles late.
 - Of the 57 planted faults in `dv/mutants.tsv`, 29 are in control logic and 28 in data paths. M54 to M63
   were drawn with the script over the miss unit, NI-out's DRAM reader, direct path and counter add, the
   queue follow-on logic and the core port; none fell in the core port's lookup stage or NI-out's DRAM
-  writer. M44 survives because it is equivalent (a one-bit pointer), which eqy showed in all 6,460
+  writer. M44 survives because it is equivalent (a one-bit pointer), which eqy showed in all 6,334
   partitions (`dv/formal/m44_equivalence.eqy`), and is waived in `dv/mutants_waived.txt`. M54 is killed by
   the miss bench's cycle watchdog, which `make mutants-ci` sets to 30,000 cycles (the longest drain of the
   unmutated miss tests is 9,499 cycles; their own runs keep 150,000).
-- A rehearsal of `.ci/run` on a clean clone of this version with an empty HOME, on eight cores beside a
-  layout run (load 11 to 21), passed in 1,633 s, within the half-hour aim: the model builds 703 s, the tests
-  846 s (264 passed), the planted faults 928 s beside the tests (56 of 57 killed, M44 waived, 2,779 s of
-  CPU, 1,506 of 1,646 C++ compiles from the compiler cache), `make coverage` 7 s, and lint (112 s),
-  elaboration (171 s) and the proofs (49 s) beside the model builds. A planted-fault row that needs several
-  miss unit tests before its kill still takes 250 to 500 s, which ccache does not shorten.
+- A rehearsal of `.ci/run` on a clean clone of this version's RTL with an empty HOME, on eight cores beside
+  the full-size synthesis, `make test-slow`, `make gates` and a layout run (load up to 23), passed in
+  2,202 s, within the hour but past the half-hour aim: the model builds 1,166 s, the tests 945 s (274
+  passed), the planted faults 1,033 s beside the tests (56 of 57 killed, M44 waived, 1,283 s of CPU),
+  `make coverage` 5 s, and lint (249 s), elaboration (324 s) and the proofs (35 s) beside the model builds.
+  On a quieter machine the same steps took 1,633 s in an earlier rehearsal.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
-  99.6% of the lines (4,553 of 4,570) and 99.5% of the branches (1,667 of 1,676) of the shipped RTL from the
+  99.6% of the lines (4,567 of 4,585) and 99.3% of the branches (1,674 of 1,686) of the shipped RTL from the
   unit and single-tile tests; the lines not hit are listed by `make coverage`.
 - Two of the test plan's 16 cover points are missed and stand in `dv/coverage_shortfalls.txt`. No test drives
   a crossbar head to the full starvation bound (CV-3): the directed worst-case test reaches 12 of the 47
