@@ -552,3 +552,55 @@ contain.
        ``a_removed_for_drains_only``, ``a_removed_drain_answered``, ``a_removed_result``; reconfiguration
        checker ``a_removed_by_unlock``, ``a_removed_until_start``, ``a_removed_ends_at_start``; cache top
        ``UnlockWaitsForFires``
+   * - C1
+     - Tile A holds a line MODIFIED, and the home probes it for tile B's GETM. The probe slot finds the
+       write-back line empty, then a victim choice copies the line out and sends PUTM before the probe's
+       op reaches T2. T2 finds the way EVICTING and answers not present. The home grants B the old DRAM
+       data, A's PUTM then arrives stale, and A's stores are lost.
+     - data corruption
+     - The probe op compares the tag and the bank's write-back line in the same T2 cycle. A line found in
+       the write-back line answers with its data and counts as dropped, and a copy-out that has not
+       finished sends the op again, so a dirty line never answers not present.
+     - ``scn_coh_msg`` model; COH-2 (not yet written)
+   * - C2
+     - The memory tile is reset alone and its directory comes back empty. Tile A then cleans a MODIFIED
+       line, and its PUTM finds no entry and is dropped as stale. In another run tile B's GETS, taken in
+       the first cycle after the reset, is granted E while A still holds the line MODIFIED.
+     - data corruption
+     - The home leaves reset in recovery mode. There GETS and GETM get a failure DATA, DMA READ and WRITE
+       get failure replies, and a PUTM that finds no entry is written to DRAM. Software ends the mode once
+       ``REMOTE_TIMEOUT`` has passed, every tile has cleaned and invalidated its coherent lines, and the
+       home has a new incarnation.
+     - COH-9 (not yet written)
+   * - C3
+     - Tile A evicts a MODIFIED line, and its PUTM waits in the request class. A is reset, and its new
+       GETM of the line overtakes the PUTM and is granted M. The old PUTM then matches the entry owned by
+       A, writes old data to DRAM and empties the entry, and tile B's GETS is granted E: two owners.
+     - data corruption
+     - An owned entry keeps the incarnation of the GETS or GETM that made it, and a PUTM counts as the
+       owner's only when its incarnation matches. Any other PUTM is stale: it gets PUT_ACK and its data is
+       dropped.
+     - ``scn_coh_msg`` model; COH-3 (not yet written)
+   * - C4
+     - ``UNBLOCK_TIMEOUT`` set to one network latency closes a live transaction. A chained GETM probes
+       tile A before A has installed its E line, gets not present, and A then stores to the line: two
+       writers. In another run a probe sent again after ``PROBE_TIMEOUT`` reaches A late, after A has got
+       the line back MODIFIED, and invalidates the newer data.
+     - data corruption
+     - Both timeouts must exceed the worst round trip: the network's worst latency both ways plus the
+       tile's stated bounds from a probe to its PROBE_ACK and from DATA to UNBLOCK. Every timeout is logged
+       as an error. A probe that times out counts as answered not present and is never sent again.
+     - the coherence specification, Timeouts; ``scn_coh_msg`` model (a probe lost to a tile reset, and its
+       case of a probe timed out early); COH-8 (not yet written)
+   * - C5
+     - A GETM's directory eviction makes the victim line busy, but the chain lookup compares only each
+       entry's own line. Tile C's GETS of the victim line then starts beside the eviction and ends with
+       the line untracked. With a single chain link, a transaction with successors on both its line and
+       its victim line can start only one of them, and the other never starts.
+     - data corruption, hang
+     - A transaction entry has a victim-line field, which the chain lookup compares as well as its line,
+       and a second chain link for the victim line.
+     - ``scn_coh_pipe`` and ``scn_coh_msg`` models; COH-10 (not yet written)
+
+Rows C1 to C5 come from a review of the directory coherence design, which is later work. Their fixes are
+in the coherence specification, its RTL is not yet built, and so none of their four-tile tests exists yet.
