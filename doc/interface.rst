@@ -598,9 +598,10 @@ Domains are system-wide numbers 0 to 15. Permission is granted as follows:
   local_perm for a load or the write bit for a store, whatever the owner;
 - an unprivileged core access needs owner = AxUSER[3:0] and the read bit of local_perm for a load or the
   write bit for a store;
-- a packet that reads or writes a tile's memory needs, on that tile, a scratchpad entry (or, on a memory
-  tile, a DRAM-space entry) with owner = the header's domain and the read or write bit of remote_perm. This
-  holds for every opcode that lands, replies included, and for packets a tile sends to itself.
+- a packet that reads or writes a tile's memory needs, on that tile, a scratchpad entry with owner = the
+  header's domain and the read or write bit of remote_perm. This holds for every opcode that lands, replies
+  included, and for packets a tile sends to itself. A memory tile has no region table, and its checks are
+  those of the memory tile interface.
 - the addresses of a command, of a counter's notifications and of a core remote op are checked on the
   sending tile against the local table as an unprivileged access of the command line's owner domain (or of
   the core access's domain and privilege). Another tile's window and DRAM space are reachable only through a
