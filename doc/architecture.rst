@@ -740,6 +740,266 @@ link 12; network 4; input buffer, decode, region check, two bank writes and the 
 2; network 4; decode and counter add landed 8. That is 44, and only the sum is the budget.
 
 
+Home agent
+==========
+
+The home agent runs in the memory tile (``scn_mem_top``) and keeps the directory of the coherent part of
+DRAM that the coherence specification describes. It is later work, and none of it is built yet.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 48 34
+
+   * - Unit
+     - Job
+     - Passes on
+   * - ``scn_noc_if``
+     - the link as in the tile, with the probe class added and without loopback
+     - request and reply flits to ``scn_home_in``; probe and reply flits out
+   * - ``scn_home_in``
+     - header checks (line homed here, length, caching-tile table), one transaction entry for each line
+       of a request, PUTM and WRITE data into the entry's data rows, PROBE_ACK and UNBLOCK matched to
+       their entry by number and generation
+     - a lookup op for each new entry; answers and dirty data to the entries
+   * - ``scn_home_dir``
+     - the directory pipeline below
+     - links, starts and ends to the entries; the probe mask, DRAM access and reply each start needs
+   * - ``scn_home_tbe``
+     - the 32 transaction entries with their timers, byte masks and data rows
+     - pending ops to the pipeline; probe, DRAM and reply requests to the units below
+   * - ``scn_home_probe``
+     - the probes of one entry at a time, one per cycle, from its probe mask
+     - probe flits
+   * - ``scn_home_mem``
+     - 256-bit AXI4 master with one ID per entry, reads and writes of 64 to 256 bytes, and reset
+       isolation as ``scn_mem_isolator`` gives the cache top
+     - read beats into the data rows; write responses to the entries
+   * - ``scn_home_out``
+     - DATA, PUT_ACK, RDATA and ACK, with the payload read from the data rows
+     - reply flits
+   * - ``scn_home_csr``
+     - registers, error log, counters and interrupt
+     - configuration to every unit; error reports in
+
+``scn_home_probe`` sends each probe once, and a probe that times out is never sent again (see the
+coherence specification, Timeouts).
+
+Directory
+---------
+
+Sets and tags follow the memory tile interface (Sizes and parameters), which leaves a tag of at most 21 bits
+(23 at the layout size). A way holds the tag, the 2-bit state and the 16-bit holder field under a 7-bit SECDED
+code, 46 bits (48), and a set row holds eight ways and the seven bits of a tree pseudo-LRU. The pseudo-LRU
+bits carry no code, because any value of them still names a legal victim.
+
+Every directory op belongs to one transaction entry, and there are three kinds:
+
+- a lookup is the first op of a new entry. It finds whether the line already has a transaction, as the line
+  or the victim line of another entry, and either links the entry behind the youngest one or starts it;
+- a start is the op of a linked entry whose turn has come, or of an entry that waited for a way;
+- an end closes a transaction. It writes the line's final entry and starts the entries linked behind it.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - X
+     - grant, to an entry with an end pending first, then to one with a start pending, lowest entry first,
+       then to the oldest lookup; the entry's line gives the set, which drives the directory read address
+   * - R
+     - directory read through the macros and the row multiplexer of the tiled RAM; in parallel the chain
+       lookup (the op's line against the line and the victim line of all 32 entries, each qualified by its
+       tail flag) and the held ways (the ways of the op's set that other entries hold)
+   * - C
+     - SECDED correction of the eight ways; the writes that the read missed merged in, from the two write
+       registers and from W; tag compare of the eight ways; chain lookup and held ways corrected by the op
+       in W
+   * - D
+     - the write of the op in W merged in and the compare of its way redone; chain lookup and held ways
+       corrected by that op; the decision; the entry table written at the end of the cycle
+   * - W
+     - SECDED encode and the masked write of one way with its pseudo-LRU bits; probes, DRAM access and
+       the reply passed to their units
+
+The read has a stage of its own because its data crosses 32 rows of macros and a wide multiplexer, and the
+chain lookup has one because it compares 64 line fields of 33 bits and must yield a single hit. The
+decision (state table, victim choice among the free ways, probe mask, link or start) needs the compare, so
+it cannot share C, and the encode sits in W to keep it off the decision.
+
+Only W writes the directory, and only one way and its pseudo-LRU bits, through the RAM's bit mask. An end
+writes when the line's entry changes, and a lookup or start writes only a way whose read was correctable and
+not replaced by a bypass. The read of an op in X returns the set as it was before that cycle's write, so it
+misses the writes of the four ops ahead. C takes the oldest two from two registers that keep the last two
+writes and the third from the op in W, and D takes the fourth from the op then in W. Because only one way
+changes, D redoes the compare of that way alone. The entry table is written at the end of D, so the chain
+lookup in R misses the two ops ahead, and C and D each correct it with the op in W. Ops on one set or one line
+may follow each other in every cycle, and nothing in the pipeline stalls. An op that cannot go on leaves the
+pipeline and waits in its entry, because the ends that would let it go on pass the same pipeline.
+
+Decisions
+---------
+
+- A lookup whose line has a tail (an entry with that line and its line tail flag, or with that victim line
+  and its victim tail flag) is linked behind it through the matching link, takes the line tail flag and
+  waits. Otherwise it starts at once.
+- A start decides from the line's entry as the coherence specification's Decisions say, and keeps the
+  entry's state and holder field in its transaction entry. A hit holds the line's way. A GETS or GETM that
+  misses takes the way it already holds, or else the lowest empty way that no entry holds, or else the
+  pseudo-LRU victim among the valid ways that no entry holds. A victim's line becomes the victim line,
+  with the victim tail flag, and its holders fill the probe mask. A PUTM, READ or WRITE that misses takes
+  no way.
+- A start that finds every way of its set held by other entries waits for a way. While an entry waits,
+  ``scn_home_in`` takes no request to that set off its input.
+- An end writes the final entry into the way it holds (INVALID where the Decisions leave no entry), which
+  it computes from the kept state and holder field and the answers, so it reads nothing. The write sets
+  the pseudo-LRU bits of that way, and an eviction's way is rewritten for the new line only here, so the
+  victim line stays busy until the end. The end frees its entry and starts the next entry on each of its
+  two links.
+- The way of an end passes to the next entry on its line, so a line whose next transaction is about to
+  start is never chosen as a victim. An end that frees its way instead makes every entry of the set that
+  waits for a way start again, and they are granted lowest entry first.
+- An end is an op like the others and takes effect in D, never when the transaction's last event arrives,
+  because a lookup still in the pipeline may have found its entry as the tail.
+
+The home pipeline model checks the pipeline and these rules on one set, and the protocol models note (Home
+pipeline) lists what it leaves out and the case behind each rule.
+
+Transaction entries
+-------------------
+
+The 32 entries are flops, because the chain lookup reads the line fields of all of them every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Field
+     - Bits
+     - Holds
+   * - phase
+     - 4
+     - free, lookup pending, linked, start pending, waiting for a way, active, end pending, and whether
+       its op is in the pipeline
+   * - kind
+     - 3
+     - GETS, GETM, PUTM, READ or WRITE
+   * - line
+     - 33
+     - address bits 38:6
+   * - requester
+     - 4 + 4 + 4 + 8
+     - caching-tile table index, req_tag and req_gen (the MSHR or write-back line and its generation, which
+       DATA and PUT_ACK echo), and incarnation of a GETS, GETM or PUTM
+   * - generation
+     - 4
+     - advanced at each allocation; probes and DATA carry it with the entry number
+   * - way
+     - 1 + 3
+     - the directory way the entry holds
+   * - found
+     - 2 + 16
+     - state and holder field of the line's entry at the start
+   * - victim line
+     - 1 + 33
+     - the line whose way the entry took
+   * - next on line, next on victim
+     - 2 x (1 + 5)
+     - the two chain links
+   * - line tail, victim tail
+     - 2
+     - the entry is the youngest on its line, on its victim line
+   * - probe mask
+     - 16
+     - caching-tile entries whose PROBE_ACK is still due
+   * - probe flags
+     - 3
+     - PROBE_SHARE or PROBE_INV, probes for the victim line, the owner kept a shared copy
+   * - progress flags
+     - 7
+     - DRAM read due and done, DRAM write due and done, DATA or PUT_ACK sent, UNBLOCK seen, reply sent
+   * - error flags
+     - 2
+     - poisoned DRAM read, failed DRAM write
+   * - probe timer, unblock timer
+     - 2 x 32
+     - cycles since the probes left and since DATA left, compared with ``PROBE_TIMEOUT`` and
+       ``UNBLOCK_TIMEOUT``
+   * - packet
+     - 5 + 6 + 7
+     - READ and WRITE: the packet's first entry, and the offset and length within the line
+
+An eviction probes the victim line while DATA for the new line is on its way, so the two waits overlap and
+each has its own timer. A GETS, GETM or PUTM entry asks for its end op once every probe is answered or
+timed out, its DRAM accesses are answered and its reply has left, and after a DATA that is not a failure,
+once UNBLOCK has arrived or timed out. A READ or WRITE packet keeps its header fields once, in the entry of
+its first line. Each of its entries asks for its end op once its line's data is in and its DRAM write, if
+any, is answered, and so leaves its chain, but stays allocated until the packet's reply has left. The
+packet's lookups enter the pipeline in the order its entries were allocated, as every lookup does, so two
+packets that share lines meet in the same order on each of them.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 27 27
+
+   * - RAM
+     - Shape
+     - Full size
+     - Layout size
+   * - directory
+     - sets by eight ways and seven pseudo-LRU bits
+     - 4,096 rows by 375 bits, 1.5 Mbit: 32 deep by 6 wide of fakeregfile 128x64, 192 macros
+     - 1,024 rows by 391 bits: 8 deep by 7 wide of fakeregfile 128x64, 56 macros
+   * - entry data
+     - two rows of 256 bits per entry
+     - 64 rows by 256 bits: four fakeregfile 64x64 side by side
+     - as full size
+   * - byte masks
+     - 64 bits per entry
+     - flops
+     - flops
+
+Both RAMs sit behind ``scn_ram_1r1w``. The directory needs a read and a write in every cycle, which none
+of the one-port fakeram7 macros (the 2048x39 included) can give, and its end ops need the register files'
+bit mask. The wrapper therefore gains a write mask input and a 128-deep tile. The 192 macros cover about
+0.054 mm² (8.36 by 33.6 µm each). The entry data RAM is written by DRAM read beats and by data flits from
+the network, and read by the reply output and the AXI write channel. Each port serves one row per cycle, in
+round robin among the units that ask.
+
+After reset the pipeline walks the sets, one per cycle, writing every way INVALID, and grants no op until
+the walk is over.
+
+Budgets
+-------
+
+The home takes one request header per cycle while entries are free, one entry for each line of the
+request, and the pipeline runs one op per cycle without a stall. A transaction takes a lookup and an end,
+and one that was linked or waited for a way also takes a start, so the pipeline ends at most one
+transaction every two cycles. One class of the link carries a line in no fewer than 2.25 flits (a 256-byte
+packet is nine flits for four lines), so the pipeline keeps up with lines streaming at full rate in one
+direction. With lines in both directions at once (PUTM in and DATA out), it limits the two together to one
+line every two cycles.
+
+The entries limit a DRAM stream through one home. A READ holds an entry per line from its header to its
+RDATA, about one memory latency plus the home's own stages, so 32 entries keep at most 2 KiB in flight:
+about 12 B/cycle against a 150-cycle memory, where the spm build's 64 KiB stream through the testbench's
+memory tile model reaches 23.3 B/cycle today (spm top ``SpmDramToScratchpad64KiB``, ``make test``). The
+12 B/cycle is arithmetic, not a measurement. Homes interleave on
+4 KiB pages, so a stream spreads over the homes only page by page. The home's 5-bit ``home_tag`` caps the
+entries at 32 (coherence specification, Freedom from deadlock), so a faster stream needs line buffers
+outside the entries, or a READ that holds no entry while its line has no holder.
+
+
 Synthesis and layout
 ====================
 
