@@ -474,8 +474,8 @@ The classes depend on each other in one order, request, then probe, then reply, 
   line is busy, so one busy line never holds requests to other lines. The one exception is a set whose
   lines are all busy while a transaction waits for a way there (see Directory eviction).
 - A transaction that waits for a directory way waits for a line of its set to stop being busy, and no
-  request joins those lines' chains meanwhile. A READ or WRITE, however, holds all its lines until its
-  last line is done (its lines share one DRAM burst and one reply), and one of those lines can wait behind
+  request joins those lines' chains meanwhile. A READ or WRITE, however, can hold a line until another of
+  its lines is done (lines that share one DRAM burst end together), and one of those lines can wait behind
   a Get that waits for a way in the neighbouring set. A cycle of such waits needs the eight lines of each
   of two sets held by packets that each wait behind a waiting Get of their own: 16 two-line packets and 16
   Gets, 48 entries. A home therefore has at most 32 entries, which the 5-bit home_tag also requires, and no
@@ -502,8 +502,10 @@ its input, and each one is decided against the directory as the one before it le
 
 A transaction ends when all of these are done: its probes are answered or timed out, its DRAM reads have
 returned, its DRAM writes have their responses, its reply has been sent, and, when the reply is a DATA that is
-not a failure, its UNBLOCK has arrived or ``UNBLOCK_TIMEOUT`` has passed. The entries of one READ or WRITE end
-together, after the packet's reply, so the packet holds all its lines until its last line is done.
+not a failure, its UNBLOCK has arrived or ``UNBLOCK_TIMEOUT`` has passed. An entry of a READ or WRITE ends once
+its line's data is in and its DRAM write, if any, has its response, and stays allocated until the packet's
+reply has left. Lines that share one DRAM burst get their response together, so a packet can hold one of its
+lines until another is done.
 
 A request is handled in this order, and the first step that applies decides it and its one log entry:
 
@@ -1045,8 +1047,10 @@ in normal mode.
      - 19E = 608
    * - D_H
      - the home's own time in one transaction, not counting waits for probes, UNBLOCK and DRAM: directory
-       op and chain start (64), probe output (16E), AXI addresses and write data (3E), reply output (9E)
-     - 28E + 64 = 960
+       ops and chain start (E² + 4: an op waits for at most two grants of every other entry and one retry of
+       a way-waiting entry per end, then five stages), probe output (16E), AXI addresses and write data
+       (3E), reply output (9E)
+     - E² + 28E + 4 = 1,924
 
 The bounds, with every term at its worst:
 
