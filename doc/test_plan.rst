@@ -1310,6 +1310,236 @@ MSHRs, parked reads and transfer slots are not visible at the ports, so quiescen
 network, the memory port, the walk and maintenance status and the queue descriptors.
 
 
+Directory coherence
+===================
+
+Directory coherence at the memory tiles is later work, and none of its RTL is built. The tests below come
+from the coherence specification and the memory tile interface, and none of them is written yet. They run
+four tiles of the cache build, or two cache and two spm tiles where the test says so, with the memory
+tile's own top ``scn_mem_top`` at tile 8 in place of the memory tile model and a memory behind it that
+answers after 150 cycles. The network model reorders each of the three classes. The
+reference model gains the home agent and the coherent line states, and it gives every expected value. Each
+test sets ``PROBE_TIMEOUT``, ``UNBLOCK_TIMEOUT`` and ``REMOTE_TIMEOUT`` from the formulas of the coherence
+specification, Timeouts, with the figures of its own traffic, and names those figures.
+
+Every test checks that there is one order of the stores to each coherent line that agrees with every load
+of it, from any tile, and with the DMA reads. At the end every tile cleans and invalidates its coherent
+lines, and DRAM must then hold the model's value of every line that no reset or error has made unknown.
+The error logs of the tiles and of the home must hold exactly the entries that the test caused, and the
+home must have every transaction entry free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 56 10 22
+
+   * - Id
+     - Test
+     - Kind
+     - Status
+   * - COH-1
+     - Tile A's GETS of a line with no holder is granted E while the network holds the DATA back for 500
+       cycles. Tile B's GETM of the line, sent meanwhile, waits at the home until A's UNBLOCK, so its
+       PROBE_INV reaches A only after the fill. A's PROBE_ACK drops the line, and B's store and A's next
+       load agree on one order
+     - directed
+     - not yet written
+   * - COH-2
+     - A PROBE_SHARE and, in a second run, a PROBE_INV reach a MODIFIED line of tile A in the cycles
+       around a victim choice of that line, a clean of it by address, and a reconfiguration walk over its
+       way. The probe's arrival is swept from ten cycles before to ten cycles after the op that moves the
+       line, so the probe op meets the line in the bank, in the write-back line during its copy-out, and
+       copied out with its PUTM sent. Every PROBE_ACK carries the line's last stores, and a PUTM sent after
+       the line was copied out is stale at the home
+     - directed
+     - not yet written
+   * - COH-3
+     - Tile A evicts a MODIFIED line while the network holds its PUTM. A is reset and brought back at a
+       new incarnation, and its GETM of the line overtakes the PUTM. The home probes A, which answers not
+       present, and grants M from DRAM. The old PUTM gets PUT_ACK with its data dropped, the home keeps A
+       as owner, and tile B's GETS then receives A's new stores
+     - directed
+     - not yet written
+   * - COH-4
+     - Tile A evicts a MODIFIED line while the home probes it, with PROBE_SHARE for tile B's GETS and, in
+       a second run, PROBE_INV for B's GETM. A answers from the write-back line with the data and counts
+       as dropped, B receives A's stores, and A's PUTM arrives stale and gets PUT_ACK
+     - directed
+     - not yet written
+   * - COH-5
+     - Tiles A and B hold a line SHARED, with tile C as a third sharer, and A and B store to it in the
+       same cycle. Both send GETM, and the one served second loses its copy to a PROBE_INV first. Both
+       stores land, every later load sees them in one order, and C's copy is invalidated once
+     - directed
+     - not yet written
+   * - COH-6
+     - Eight lines of one directory set are held, and a GETS to a ninth line of the set evicts a victim
+       entry. In one run the victim is MODIFIED in one tile, whose data reaches DRAM, and in another it is
+       SHARED by three tiles, which are all invalidated. The victim's holders then miss on it and read
+       the value DRAM holds
+     - directed
+     - not yet written
+   * - COH-7
+     - Transfers whose DRAM side lies in a COHERENT region, from an spm tile and from a cache tile, read
+       and write lines that another tile holds MODIFIED: whole lines, single bytes at a line's start,
+       middle and end, and packets across two lines. A READ sees the cached stores and leaves the holder
+       SHARED or INVALID as it kept; a WRITE invalidates every holder and lands over the written-back
+       data
+     - directed
+     - not yet written
+   * - COH-8
+     - A cache tile is reset while it holds coherent lines in S, E and M, has GETMs of its own in flight,
+       and has a probe for another tile's GETM in its probe input. The probe's ``PROBE_TIMEOUT`` fires
+       once and is logged, the probe is never sent again, and the other tile's GETM completes. A DATA that
+       the network discards in the reset ends by ``UNBLOCK_TIMEOUT``, logged, and one that arrives after
+       the walk is stale and still gets its UNBLOCK. One old GETM reaches the home only after the tile has
+       taken its line again, and the home probes the tile before it grants the old GETM, so the tile's
+       new stores reach DRAM. The tile's dirty lines from before the reset are lost. Software gives the
+       tile a new incarnation and then its COHERENT entries, and the tile's GETS and GETM of those lines
+       are served. An access on each of its ports in the first cycle it opens after the reset
+     - directed
+     - not yet written
+   * - COH-9
+     - The memory tile is reset alone under coherent and DMA traffic. Waiting MSHRs and write-back lines of
+       the tiles end after ``REMOTE_TIMEOUT`` with SLVERR and a log entry, and a dirty PROBE_ACK that the
+       reset discards loses its line. In recovery mode GETS and GETM get a failure DATA, DMA READ and WRITE
+       get failure replies, and a PUTM that finds no entry is written to DRAM. Software waits, cleans and
+       invalidates every tile's coherent lines, gives the home a new incarnation and ends the mode, and
+       coherent traffic then runs as before. A GETS, a PUTM and a READ reach the memory tile in the first
+       cycle its link opens, and its AXI port keeps the AXI rules through the reset
+     - directed
+     - not yet written
+   * - COH-10
+     - A GETM's directory eviction makes its victim line busy while the network holds the PROBE_INV to the
+       victim's holder. A GETS of the victim line from another tile and a second request to the GETM's own
+       line both wait, and each starts only after the eviction has rewritten the way. The victim line then
+       has a new entry with the GETS tile as its only holder
+     - directed
+     - not yet written
+   * - COH-11
+     - The memory answers SLVERR to the DRAM read of a GETM whose MSHR holds merged stores. The line is
+       installed MODIFIED with the stores, a word that the stores wrote whole is good, loads of the other
+       words of the failed beat and stores that write part of them fail with SLVERR, and the home and the
+       tile each log the error once. A failed DRAM write of a PUTM gets a failure PUT_ACK, and one of dirty
+       data from a PROBE_ACK leaves DRAM with the older data; both are logged at the home
+     - directed
+     - not yet written
+   * - COH-12
+     - A single and a double flip in directory entries. The correctable entry is corrected, written back
+       and logged, and its line's requests are served as before. The uncorrectable entry is logged as
+       fatal and dropped, and the home keeps serving the other lines of the set
+     - directed
+     - not yet written
+   * - COH-13
+     - A lock walk converts a way to scratchpad while a coherent refill targets that way, and in a second
+       run while a probe for a MODIFIED line of that way is in flight. The walk waits out the refill, then
+       drops the line if it is SHARED or EXCLUSIVE and sends PUTM if it is MODIFIED. The probe is answered
+       from the bank or the write-back line, wherever its op meets the line, and no dirty data is lost
+     - directed
+     - not yet written
+   * - COH-14
+     - Two memory tiles, at tiles 8 and 9, set in every tile's ``MEMORY_TILE`` and in each home's
+       ``HOME_GEOMETRY``. Coherent misses, PUTMs and DMA packets go to the home of their 4 KiB page, and a
+       request for a line homed at the other memory tile is refused there and logged
+     - directed
+     - not yet written
+   * - COH-15
+     - The DRAM tests of the mixed build (TOP-MIXED-DRAM, TOP-MIXED-DRAM-SOURCE) against ``scn_mem_top``
+       instead of the memory tile model: READ and WRITE packets of transfers and core remote ops to
+       non-coherent DRAM, with the same packets and acknowledgments
+     - directed
+     - not yet written
+   * - COH-16
+     - Header errors at the home and at the tiles: a GETS from a tile that is not in the caching-tile
+       table gets a failure DATA and is logged; a coherence opcode in the wrong class, a probe sent to an
+       spm tile, and a PROBE_ACK or UNBLOCK that matches no waiting entry are dropped and logged; a DATA
+       and a PUT_ACK from before their tile's reset are dropped as stale, and the DATA still gets its
+       UNBLOCK
+     - directed
+     - not yet written
+   * - COH-17
+     - Every line of one directory set is held busy by a running transaction, and a GETM that needs a way
+       in that set waits. Requests to lines of that set, and the requests behind them, wait at the home's
+       input until the GETM has its way, then run. Two GETMs waiting in one set both get a way, in either
+       order
+     - directed
+     - not yet written
+   * - COH-18
+     - Latency of a coherent load that misses to a line with no holder, over a 4-cycle network with the
+       memory answering after 150 cycles, from the load's AR handshake at the core port to its R beat;
+       reported, no target
+     - figure
+     - not yet written
+   * - COH-19
+     - As COH-18, with the line held MODIFIED in another tile, so the data is probed out of that tile and
+       passes through the home; reported, no target
+     - figure
+     - not yet written
+   * - COH-20
+     - An spm tile moves 64 KiB from a COHERENT region of DRAM into its scratchpad through the home agent
+       over a 20-cycle network, the memory answering after 150 cycles and no line of the source held in
+       a cache. Bytes per cycle from the first to the last reply flit at the link input and from the fire
+       to the counter read at zero, as TOP-SPM-STREAM measures them; reported, no target
+     - figure
+     - not yet written
+
+The first release's targets keep their tests in the top-level section, which run unchanged on tiles with
+the third class.
+
+Coherence model counterexamples
+-------------------------------
+
+Each counterexample of the two coherence models in the protocol models note becomes a directed test, named
+as in that note. The message model's cases are four-tile tests, and the home pipeline model's cases are
+tests of the home agent's own bench with the op timing forced. None of them is written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Counterexample
+     - Tests
+   * - dirty answer lost with its DATA
+     - four-tile directed test, not yet written
+   * - Get from before a tile's reset
+     - COH-8 (not yet written)
+   * - write-back line answering for an old listing
+     - four-tile directed test, not yet written
+   * - Get timed out early
+     - none: ``REMOTE_TIMEOUT`` within its bound rules the case out (coherence specification, Timeouts)
+   * - probe without the write-back line (C1)
+     - COH-2, COH-4 (not yet written)
+   * - PUTM from before a reset (C3)
+     - COH-3 (not yet written)
+   * - probe timed out early (C4)
+     - four-tile directed test, not yet written
+   * - request to a victim line (C5)
+     - COH-10 (not yet written)
+   * - probe overtaking its line's DATA
+     - COH-1 (not yet written), with a DMA READ in place of the second GETM
+   * - write missed by a read
+     - home agent bench, not yet written
+   * - two lookups of one line back to back
+     - home agent bench, not yet written
+   * - tail ended under a lookup
+     - home agent bench, not yet written
+   * - end applied at its last event
+     - home agent bench, not yet written
+   * - request to the victim line
+     - home agent bench, not yet written; COH-10 (not yet written)
+   * - two entries behind an eviction
+     - home agent bench, not yet written
+   * - two misses in one cycle pair
+     - home agent bench, not yet written
+   * - victim held by a transaction
+     - home agent bench, not yet written
+   * - way handed on
+     - home agent bench, not yet written
+   * - wake lost in the pipeline
+     - home agent bench, not yet written
+   * - wake lost for good
+     - home agent bench, not yet written; COH-17 (not yet written)
+
+
 Requirements corner cases
 =========================
 
