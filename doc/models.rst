@@ -1,10 +1,12 @@
 Protocol models
 ===============
 
-We model-check two parts of the design with rumur before their RTL is written: the request and reply
-classes between tiles (``model/scn_msg.m``) and one bank pipeline cycle by cycle (``model/scn_pipe.m``).
+We model-check four parts of the design with rumur before their RTL is written: the request and reply
+classes between tiles (``model/scn_msg.m``), one bank pipeline cycle by cycle (``model/scn_pipe.m``), and,
+for directory coherence, the coherence messages between caching tiles and a home (``model/scn_coh_msg.m``)
+and the home agent's directory pipeline (``model/scn_coh_pipe.m``). The coherence RTL is not built yet.
 ``make model`` generates each verifier, compiles it with ``cc -O2 -mcx16`` and runs it under a limit of
-five minutes. Deadlock detection is rumur's ``stuck`` mode. Every rule of both models changes the state,
+five minutes. Deadlock detection is rumur's ``stuck`` mode. Every rule of every model changes the state,
 except a final rule that is enabled only when all work is done, so a state with no enabled rule is a
 deadlock and a loop without progress cannot hide. A message or operation that a state does not expect
 ends the run with an error.
@@ -19,23 +21,33 @@ Results of ``make model`` on the project's build host (eight threads, shared wit
      - Rules fired
      - Time
      - Result
+   * - scn_coh_msg
+     - 3,227,430
+     - 10,608,951
+     - 33 s
+     - no error, every cover hit
+   * - scn_coh_pipe
+     - 2,771,708
+     - 4,870,288
+     - 26 s
+     - no error
    * - scn_msg
      - 13,055,820
      - 53,447,036
-     - 49 s
+     - 71 s
      - no error
    * - scn_pipe
      - 925,922
      - 2,966,384
-     - 9 s
+     - 13 s
      - no error
 
-Both times are from one ``make model`` run of this version's models at a host load of about 7 (two layout
-runs beside it), well within the limit of 300 s for each model, and the whole run took 127 s with its
-compiles and 1.9 GB of memory at most. Earlier runs of the same models at a load of about 19 took 187 s
-(scn_msg) and 85 s (scn_pipe). At a load of about 40, scn_msg took 547 s by hand, and ``make model``
-stopped it at its limit after 6.2 million states, so the limit holds only on a host that is not
-overloaded.
+The four times are from one ``make model`` run of this version's models at a host load of about 10 to 12
+(three layout runs beside it), within the limit of 300 s for each model, and the whole run took 362 s with
+its compiles. An earlier run of the first two models at a load of about 7 took 49 s (scn_msg) and 9 s
+(scn_pipe), and at a load of about 19, 187 s and 85 s. At a load of about 40, scn_msg took 547 s by hand,
+and ``make model`` stopped it at its limit after 6.2 million states, so the limit holds only on a host that
+is not overloaded.
 
 Message classes
 ---------------
@@ -275,3 +287,388 @@ implement it as a directed test.
 
 The last case is the four-tile test ``QueueDequeueLostToReset``, which holds the dequeue in the queue tile's
 request input behind a READ whose reply cannot leave, and resets that tile.
+
+Coherence messages
+------------------
+
+``model/scn_coh_msg.m`` holds the directory coherence protocol at the smallest size at which requests
+collide: two caching tiles, one DMA agent and one home, two lines, two transaction entries and a
+directory of one set of one way, so a Get for one line evicts the other line's entry. Each line holds
+one value. The home decides as the coherence specification, Decisions, says, with the rules listed
+below.
+
+A message is placed straight into its receiver's input buffer when that buffer has room, which stands
+for the credit link. The receiver takes any message from the buffer, so a later message of a class can
+overtake an earlier one to the same receiver, and messages of different classes never wait for each
+other. Every input buffer holds two messages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input buffer
+     - Messages
+   * - home, request class
+     - GETS, GETM, PUTM, READ, WRITE
+   * - home, reply class
+     - PROBE_ACK, UNBLOCK
+   * - tile, probe class
+     - PROBE_SHARE, PROBE_INV
+   * - tile, reply class
+     - DATA, PUT_ACK
+   * - DMA agent, reply class
+     - RDATA, ACK
+
+At the home, two is the smallest depth at which a Get can overtake a PUTM that its own tile sent
+earlier. We first gave the tiles' and the DMA agent's inputs one message each. That hid a fault,
+because it kept every PUT_ACK to a tile ahead of any later DATA to it (see Write-back line answering
+for an old listing below). The link's credits allow more than one reply packet in flight to a tile.
+
+A tile has one MSHR, one write-back line, and lines in INVALID, SHARED, EXCLUSIVE or MODIFIED. A load
+or store that misses takes the MSHR and sends GETS or GETM, and waits while the write-back line holds
+its line. A store to SHARED gives up the copy (the way turns EVICTING, which a probe finds not present)
+and sends GETM. A store to EXCLUSIVE makes it MODIFIED silently. An eviction drops SHARED and
+EXCLUSIVE silently and moves MODIFIED into the write-back line with a PUTM. It stands for a victim
+choice, a clean and the walk alike. A probe is decided against the line and the write-back line in one
+step, and its PROBE_ACK leaves in the same step. A DATA is always taken, and the UNBLOCK it owes is
+sent by a separate rule when the home's reply input has room.
+
+The home takes a request whenever a transaction entry is free. It chains the request behind an entry
+busy on its line, on that entry's line link or victim link. A transaction starts at the head of its
+chain. A Get that finds the way held by another line first evicts that line's entry, or waits while
+that line is busy. The probes of a step leave together, DRAM reads and writes take one step, and the
+home holds the line after a DATA until its UNBLOCK.
+
+Every start state is one program. In programs 3 and 4, each of a tile's two operations can be any
+load, store or eviction on either line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Tile 0
+     - Tile 1
+     - DMA agent
+     - Resets
+   * - 0
+     - store 0, evict 0, store 0, evict 0
+     - load 0, store 0, load 0
+     - none
+     - tile 0
+   * - 1
+     - store 0, load 1
+     - load 0, store 1
+     - READ of 0, WRITE of 1
+     - tile 1
+   * - 2
+     - load 0, store 0, load 0
+     - load 0, store 0
+     - none
+     - tile 1
+   * - 3
+     - any two
+     - any two
+     - READ of 0, WRITE of 1
+     - none
+   * - 4
+     - any two
+     - any two
+     - none
+     - both tiles
+
+A tile reset may come at any time and only once per tile. It empties the tile's lines, MSHR,
+write-back line and input buffers, drops the UNBLOCKs the tile owes, and gives the tile its next
+incarnation. The program then goes on with its next operation. Messages the tile had already sent are
+kept. ``PROBE_TIMEOUT`` fires only once a tile reset has discarded the probe, and ``UNBLOCK_TIMEOUT``
+only once a tile reset has discarded the DATA or the UNBLOCK owed for it, as the specification's bound
+requires. A timed-out probe counts as a clean answer with kept I. Under the bound in the coherence
+specification, Timeouts, a tile's ``REMOTE_TIMEOUT`` fires only after a memory tile reset, which the
+model leaves out, so neither the MSHR nor the write-back line times out. A late DATA is one from before
+its tile's reset.
+
+Every write, a store's or a DMA WRITE's, gives its line the next of three values. A ghost keeps each
+line's last value written and the set of values a read may return, which is that value alone after a
+write. A tile reset that discards a MODIFIED line, or a write-back line whose data no probe and no PUTM
+has handed to the home, adds the value that DRAM holds at that moment to the line's set. That is the
+only loss the checks allow, and the set returns to one value at the next write.
+
+Checks:
+
+- no deadlock (every run ends with all programs done, all buffers empty and both entries free);
+- one writer or many readers: a tile with a line in EXCLUSIVE or MODIFIED is its only holder;
+- a MODIFIED copy, and a write-back line whose data the home has not taken, hold the last value
+  written, and a SHARED or EXCLUSIVE copy holds a value that may be read;
+- a load hit, every installed DATA, every DMA READ and every dirty answer that the home takes return a
+  value that may be read, and an accepted PUTM carries the last value written;
+- a stale PUTM never drops data that no probe took;
+- every message finds a state that expects it: PROBE_ACK and UNBLOCK an entry that waits for them, a
+  current DATA the MSHR of its line with a grant that fits the Get, and a current PUT_ACK its
+  write-back line.
+
+Each of these events is a cover, and a cover that is not hit fails the run: a probe answered from the
+write-back line, a DATA from before a reset, a dirty answer to a directory eviction, a DMA READ, a DMA
+WRITE and a GETM, a dirty answer that the home does not take, a PUTM written, a PUTM stale after its
+tile's reset, a Get of the owner under another incarnation, a GETM of a listed sharer, a request chained
+on a victim line, a Get waiting for a way held by a busy line, a tile reset with its PUTM in flight, a
+probe lost to a tile reset, ``PROBE_TIMEOUT`` and ``UNBLOCK_TIMEOUT``.
+
+Left out: flits and poison, failure DATA and the caching-tile table, DRAM errors and word poison, the
+memory tile's reset and recovery mode, the tile's timeouts, home generations and the home's
+incarnation (the home never resets and no timeout closes a live wait, so no PROBE_ACK or UNBLOCK can be
+stale), the probe's copy-out in two ops and the op sent again, bank and port timing, partial stores (a
+line has one value, so the model cannot see two tiles' bytes merged), READ and WRITE of more than one
+line, a second MSHR or write-back line, more than one way, and more than one reset per tile. Free
+programs with three operations per tile, or with two and both a reset and DMA work, did not finish
+within the limit, so they were cut to the table above.
+
+Decisions
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - Reason
+   * - A probe is served in one step, which stands for one slot.
+     - Replies always sink, so a second slot only lets a probe leave its input buffer sooner. What a
+       probe decides is the same with one slot or two.
+   * - The MSHR and the write-back line never time out.
+     - With ``REMOTE_TIMEOUT`` within its bound, they time out only when their home was reset. A Get
+       that timed out early broke coherence in the model (see Get timed out early below), so the bound
+       holds for Gets as it does for PUTMs.
+   * - ``PROBE_TIMEOUT`` and ``UNBLOCK_TIMEOUT`` fire only after a tile reset discarded their message.
+     - This is the specification's bound. Without it the model fails at once (see below).
+   * - A stale DATA is not installed and still gets its UNBLOCK.
+     - The home's line is not held until ``UNBLOCK_TIMEOUT``, and no timeout is logged for a late reply.
+   * - After a tile reset the program goes on. It does not restart.
+     - The Gets and PUTMs the tile sent before the reset stay in the network and meet the new ones.
+   * - A line that a reset tile loses may read as DRAM's older value until the next write. No other
+       loss is allowed.
+     - A tile reset loses the tile's coherent lines, as the specification says. Another tile's stores,
+       and stores that the reset tile makes after its reset, must survive.
+
+Rules decided
+~~~~~~~~~~~~~
+
+These rules came out of the model and belong in the coherence specification:
+
+- Every dirty answer that the home takes is written to DRAM, also when it goes to a GETM as M. The
+  DATA that carries it can be discarded by the requester's reset or be stale at the requester, and the
+  line would be lost with it.
+- A GETS or GETM from the owner that carries another incarnation than the entry's is decided as
+  O(other): the home probes the owner, which is the requester itself, before it grants. The Get may have
+  left the tile before the tile's reset and reach the home after the tile's newer Get, so the copy the
+  tile holds can be newer than the Get.
+- A PROBE_ACK carries the answering tile's ``INCARNATION``. The home takes a dirty answer only from the
+  owner of an O entry whose incarnation matches, and takes any other dirty answer (from a sharer, or
+  from an owner under another incarnation) as clean with kept I. A write-back line keeps answering with
+  its data until its PUT_ACK, also after its PUTM was written or a probe took its data, and a Get from
+  before the tile's reset can list the tile again in that time.
+- A Get, like a PUTM, must not time out below the bound of the coherence specification, Timeouts. A
+  Get that timed out early can be served after the tile's next Get of the line and list the tile
+  again under the same incarnation, while the tile's write-back line still holds older data.
+- A transaction compares its victim line as well as its line in the chain lookup, and a request to the
+  victim line chains on the victim link (the design review, C5).
+- The home holds a line after its DATA until the UNBLOCK, and the tile sends the UNBLOCK only after it
+  has installed the line or dropped the DATA.
+- The probe is decided against the tag and the write-back line in one step (the design review, C1).
+- An owned entry keeps the incarnation of the Get that made it, and a PUTM with another incarnation is
+  stale (the design review, C3).
+- ``PROBE_TIMEOUT`` and ``UNBLOCK_TIMEOUT`` must exceed the round trip of their message (the design
+  review, C4).
+
+Counterexamples and directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first four cases were found by the model as the rules above were added, and the last five by
+taking one of the design review's rules out of it. Every case except Get timed out early was found
+again by taking its one rule out of the final model. That case needs an MSHR timeout, so it was found
+with the final rules and a timeout that may fire at any time. Each case that the RTL can meet becomes a
+four-tile directed test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected outcome
+   * - Dirty answer lost with its DATA
+     - B holds X MODIFIED. A's GETM takes it by PROBE_INV and is sent DATA M, and A is reset while the
+       DATA is in the network. B then loads X
+     - the dirty answer was written to DRAM, so B's load returns B's store. The home closes A's DATA by
+       ``UNBLOCK_TIMEOUT``. (With the dirty answer kept out of DRAM, as first planned, B read the data
+       from before its store.)
+   * - Get from before a tile's reset
+     - A sends GETM X and the network holds it. A is reset, stores to X again (GETM with the new
+       incarnation, granted M) and evicts X, and the network holds its PUTM. The old GETM then reaches
+       the home
+     - the home finds O(A) with the new incarnation and probes A. The write-back line answers with A's
+       data, which goes to DRAM, and the old GETM's DATA is stale at A. The PUTM is then stale, and a
+       load by B returns A's store. (When the old GETM was decided as O(req), as first planned, A's
+       PUTM was dropped as stale with no probe having taken its data.)
+   * - Write-back line answering for an old listing
+     - A sends GETM X and the network holds it. A is reset, stores to X and evicts it, and the home
+       writes the PUTM while its PUT_ACK stays in the network. B loads and stores X. A's old GETM then
+       takes X from B and lists A as owner under A's old incarnation, and B loads X before A's PUT_ACK
+       arrives
+     - A's write-back line answers B's probe with its data under the new incarnation, the home does not
+       take it, and B reads its own store. (Taking every dirty answer wrote A's older data over B's
+       store. A write-back line that answers only once, which we tried first, does not help here,
+       because no probe had taken its data.)
+   * - Get timed out early
+     - ``REMOTE_TIMEOUT`` below its bound. A's GETM X times out and A sends a new GETM X, is granted M,
+       stores and evicts X, and the home writes the PUTM while its PUT_ACK stays in the network. B loads
+       and stores X. A's timed-out GETM then takes X from B, and B loads X
+     - not a test of the RTL: the specification's bound rules it out. (The model listed A as owner under
+       its own incarnation again, A's write-back line answered with its older data, and the home took it
+       over B's store.)
+   * - Probe without the write-back line (C1)
+     - A stores to X and evicts it, and the network holds the PUTM. B loads X
+     - the probe finds X in A's write-back line and answers with its data, and B reads A's store.
+       (Answering from the tag alone gave not present, and B read DRAM's older data.)
+   * - PUTM from before a reset (C3)
+     - A stores to X and evicts it, and the network holds the PUTM. A is reset and stores to X again,
+       and its GETM overtakes the PUTM
+     - the PUTM is stale at the home. (Accepting it by owner alone wrote A's older data over the store
+       that A made after the reset.)
+   * - Probe timed out early (C4)
+     - A stores to X. A DMA READ of X probes A, and ``PROBE_TIMEOUT`` fires before A answers
+     - with the specification's bound the timeout cannot fire while A is alive, and the READ returns A's
+       store. (The early timeout returned DRAM's older data.)
+   * - Request to a victim line (C5)
+     - B loads X, then stores to Y of the same set, which evicts X's entry. A stores to X while the
+       eviction runs
+     - A's GETM chains on the victim link and starts after the way holds Y, finding no entry for X. (With
+       the line alone compared, it started beside the eviction and ended with no directory entry.)
+   * - Probe overtaking its line's DATA
+     - A stores to X, and a DMA READ of X reaches the home right after A's GETM
+     - the READ starts after A's UNBLOCK and returns A's store. (Ending the GETM when its DATA left let
+       the READ's probe reach A first, find nothing and return DRAM's older data.)
+
+Home pipeline
+-------------
+
+``model/scn_coh_pipe.m`` runs the home agent's directory pipeline and its transaction chain cycle by cycle,
+with the stages X, R, C, D and W, the bypasses and the grant order that the architecture note gives in
+Home agent, and nothing else. One directory set of two ways and three lines that all map to it make every
+miss in a full set an eviction. Two caching tiles and three transaction entries take part.
+
+The directory RAM has one read and one write port. The read of the op granted in X returns the set as it
+was before that cycle's write, and W writes one way and the pseudo-LRU bit. Two registers keep the writes
+of the last two cycles for C. Each transaction entry holds its phase, kind, requester, line, the way it
+holds, its victim line, the two chain links and two tail flags, the line's entry as found at its start,
+and whether a probed owner kept a shared copy. Lookups wait in allocation order, and the grant takes an
+end first, then a start, then the oldest lookup.
+
+Three requests per run arrive in any cycles, each a GETS, GETM or PUTM from either tile to any line, and
+take the lowest free entry. While an entry waits for a way, no request is taken. Once a transaction has
+started, its last event (the last PROBE_ACK, the UNBLOCK or the DRAM write response, whichever it waits
+for last) may arrive in any later cycle and queues its end op. For a GETS that probed another owner, the
+event says whether the owner kept a shared copy. At most one request or last event arrives per cycle. The
+directory starts empty, or full with one line owned and one shared by both tiles, with the pseudo-LRU
+pointing at either way. Tiles and lines are scalarsets.
+
+Checks:
+
+- every start, and every victim it takes, sees the entry that an atomic reference holds for that line.
+  The reference applies each transaction whole when its end passes D, so in chain order on every line;
+- an end finds its line's entry unchanged since its start;
+- when every request has ended, the directory equals the reference line by line;
+- no two started transactions hold one line, as line or as victim line;
+- every linked entry is the target of one link, and no link is made twice or to a free entry;
+- no line sits in two ways, no way is held by two entries, and a set write overwrites only its own line
+  or its own victim;
+- no deadlock (every run ends with every request ended).
+
+We checked that each rule is needed by running the model with that rule removed, one at a time. Every
+removal below gave a counterexample. Counting an entry's own way as held gave none, because an entry that
+holds a way takes it without looking at the held ways, so that is no rule of its own.
+
+Left out: SECDED and the write-back of corrected ways, a second set (and with it the set compare of the
+held ways, the wake and the input hold), READ and WRITE packets with their lines chained in order,
+incarnations (a PUTM counts exactly when it comes from the owner), probe and unblock timeouts,
+generations, recovery mode, data, and the link and DRAM, whose work for a transaction is one last event.
+Three requests per run keep the model within the five-minute limit. They reach an eviction whose line and
+victim line both have linked entries, a way handed on and a start that waits for a way, but no request
+held back while an entry waits. Four requests, run once by hand with two threads, found no error in 34,741,501 states but took 795 s.
+
+Rules decided with the home pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rule below is needed, as the counterexamples show, and the model finds no error with all of them. They
+belong in the architecture note and, where they are visible at the ports, in the coherence specification:
+
+- Only W writes the directory, one way with its pseudo-LRU bits under the RAM's bit mask. An end computes
+  the line's final entry from the entry it kept at its start and from the answers, and reads nothing. A
+  directory eviction's way is rewritten for the new line by the end, so the victim line is busy until the
+  whole transaction ends.
+- A read misses the writes of the four ops ahead. C merges the two write registers and the op in W, oldest
+  first, and D merges the op then in W.
+- The entry table is written at the end of D, and the chain lookup and the held ways are taken in R from
+  the table, so C and D each correct both with the op in W. A lookup ahead on the same line becomes the
+  tail, a start ahead that took this line as its victim becomes the tail, an end ahead of the tail found
+  clears it, a way taken ahead is held, and a way freed ahead is free.
+- The chain lookup compares each entry's victim line as well as its line, each with a tail flag of its
+  own, and an entry has a link for each.
+- An end passes the way it holds to the next entry on its line.
+- A start that finds every way of its set held leaves the pipeline and waits. An end that frees its way
+  makes the waiting entries of its set start again.
+- Ends pass the pipeline in order with lookups and starts, and are never applied when the last event
+  arrives.
+
+Two more rules were decided here but are not checked by the model, which has no READ or WRITE packets and
+one set: lookups are granted in the order their entries were allocated, so two packets meet in the same
+order on every line they share; and while an entry waits for a way, no request to its set is taken off
+the home's input, so the set's chains drain.
+
+Home pipeline counterexamples and directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample below was found by the model with the rule named removed. The stimulus is given at the
+directory pipeline, so each case is a test of the home agent's own bench, with the op timing forced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (rule removed)
+     - Stimulus
+     - Expected outcome
+   * - Write missed by a read (write registers, and the set bypass in C and D)
+     - Tile 1 GETS line A, which finds no entry; its end writes O(tile 1) in cycle w. A GETS of A by tile 0
+       granted in w, w-1, w-2 and w-3 (one run each)
+     - the second GETS sends PROBE_SHARE to tile 1 and is granted S; none is granted E from DRAM
+   * - Two lookups of one line back to back (chain bypass of a lookup ahead, in C and in D)
+     - GETS of line A by tile 1 and by tile 0, granted in consecutive cycles and two cycles apart
+     - the second waits on the line link, starts after the first ends and probes tile 1
+   * - Tail ended under a lookup (chain bypass of an end)
+     - GETS of A whose end passes D in cycle d, a second GETS of A granted in d-2
+     - the second starts at once, is decided on the entry the first left and ends; nothing waits
+   * - End applied at its last event
+     - GETS of A, a second GETS of A granted two cycles later, and the first's UNBLOCK arriving while the
+       second is in the pipeline
+     - the second starts exactly once, after the first ends
+   * - Request to the victim line (victim compared in the chain lookup, the design review, C5)
+     - Full set, GETS of line C that evicts A, then a GETS of A granted 1 and 3 cycles later
+     - the GETS of A waits on the victim link, starts after the eviction's end, finds no entry, and A's
+       holders got PROBE_INV before it was granted
+   * - Two entries behind an eviction (second chain link, the design review, C5)
+     - Full set, GETS of C that evicts B, then a GETS of B and a second GETS of C, in consecutive cycles
+     - both wait and both start when the first ends; the B GETS finds no entry, the second C GETS finds
+       the first's entry
+   * - Two misses in one cycle pair (held-way bypass of a start)
+     - Empty set, GETS of A and GETS of B granted in consecutive cycles
+     - they take different ways
+   * - Victim held by a transaction (held ways in the victim choice)
+     - Full set with the pseudo-LRU pointing at A's way, GETS of A (a hit), and a GETS of C granted one
+       cycle later
+     - the GETS of C evicts the other line, never A
+   * - Way handed on (handover at an end)
+     - Full set, GETS of A with a second GETS of A linked behind it, and a GETS of C decided just after
+       the first A transaction ends
+     - C evicts the other line, and the second A transaction finds A's entry
+   * - Wake lost in the pipeline (held-way bypass of an end)
+     - Full set, GETS of A and of B (hits) whose ends pass D in consecutive cycles, and a GETS of C
+       granted in the cycle before the first of them, so that both ends pass D while it is in the pipeline
+     - the GETS of C takes a way and is answered
+   * - Wake lost for good (wake at an end that frees its way)
+     - Empty set, GETS of A and B take both ways, a GETS of C waits for a way, then A and B end
+     - the GETS of C starts after the first end, evicts a line and is answered

@@ -39,7 +39,9 @@ SystemVerilog for one 360 MHz clock in the ASAP7 flow, in two builds: `cache` fo
 The interface specification (`doc/interface.rst`) says what is seen at the ports and registers. The
 architecture note (`doc/architecture.rst`), the review table (`doc/design_review.rst`), the test plan
 (`doc/test_plan.rst`) and the protocol models note (`doc/models.rst`) sit beside it. Software sees the block
-through `sw/include/scn_regs.h`.
+through `sw/include/scn_regs.h`. The directory coherence specification (`doc/coherence.rst`) and the memory
+tile interface (`doc/mem_interface.rst`, with `sw/include/scn_mem_regs.h`) specify later work that is not
+built.
 
 ## What works now
 
@@ -111,6 +113,22 @@ through `sw/include/scn_regs.h`.
   timeouts, malformed, poisoned and stale packets, full and empty queues, core DRAM loads and stores on
   every tile, memory error responses, and tile resets.
 
+## Directory coherence, specified and not built
+
+Directory coherence for a COHERENT part of DRAM, with a home agent in the memory tiles (`scn_mem_top`), is
+specified and model-checked, and none of its RTL is built yet, so no coherence feature works in this
+version. The coherence specification gives the COHERENT kind, the tile's SHARED, EXCLUSIVE and MODIFIED
+states, the messages and their third class, the home's decision for every request in every directory state,
+the tile's answer to every probe, the outcome where requests meet on one line, errors, resets with the
+memory tile's recovery mode, and the timeout bounds. The memory tile interface gives the top's ports,
+registers and reset. The architecture note's Home agent section gives the units, the directory pipeline,
+the transaction entries and the RAMs. Two rumur models, `scn_coh_msg` (two caching tiles, a DMA agent and a
+home with two transaction entries, over unordered classes with tile resets) and `scn_coh_pipe` (the
+directory pipeline and the transaction chain, cycle by cycle), run in `make model`. The message model's
+counterexamples added four rules to the protocol, and the protocol models note lists them with the
+pipeline model's. The test plan's Directory
+coherence section lists the tests the RTL will need, and none of them is written.
+
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and Python 3.11 with the packages in
@@ -126,7 +144,7 @@ packages and runs the checks that CI runs.
 | `make formal` | SymbiYosys proofs in `dv/formal` (depths in the known issues) |
 | `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt`, side by side, each in its own copy of the tree; prints each row's time and the CPU time used |
 | `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI; lists expected failures with their reasons and the time of every run |
-| `make model` | the two rumur protocol models, outside CI |
+| `make model` | the four rumur protocol models (message classes, bank pipeline, coherence messages, home pipeline), outside CI |
 | `make synth` | both builds at full size through the OpenROAD flow on ASAP7, units kept as blocks, timed at the slow corner before placement; prints cells and worst slack per unit for each build, outside CI |
 | `make pnr` | layout at 128 KiB through the same flow, run by run in `build/syn/RUN-BUILD`, of every module of both builds: units past 40,000 cells as submodules (architecture note, Synthesis and layout), and parents, tile body and tops as wiring runs synthesized down to the laid-out units; prints one line per run and fails on a missing or unparsed report, a run not passed, a module of either file list in no run, or a wiring run with a cell of its own, outside CI |
 | `make gates` | both builds at 128 KiB through the flow's synthesis, then a reset check from unknown state and one top-level test on each netlist in Icarus, outside CI |
@@ -224,6 +242,18 @@ on a new lookup field, which its layout top leaves unconnected. Their hold repai
 limit, which none of them reached. The other 16 runs are of this version.
 
 ## Known issues
+
+- Directory coherence is specified and model-checked only. Its RTL, its tests and its figures do not exist
+  yet, and `sw/include/scn_regs.h` keeps region kind 3 reserved and has no coherent line states or
+  memory-tile count until the RTL has them. The coherence models leave out the memory tile's reset and
+  recovery mode, the tile's timeouts, DRAM errors, partial stores, READ and WRITE of several lines, and a
+  second directory set (protocol models note).
+- By arithmetic, 32 transaction entries limit a DRAM stream through one home to about 12 B/cycle against
+  a 150-cycle memory (architecture note, Home agent, Budgets), below the 23.3 B/cycle that the spm build
+  reaches through the testbench's memory tile model today.
+- The coherence specification's timeout bounds at their worst case ask for a `PROBE_TIMEOUT` above 2.7
+  million cycles, and the tile's 32-bit `REMOTE_TIMEOUT` holds its bound only while fewer than about 1,400
+  requests can wait at one home (coherence specification, Timeouts).
 
 - Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 20 of
   the 42 have passed on this RTL (table under Measured results). The others have not been run on it yet,
