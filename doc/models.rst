@@ -589,7 +589,8 @@ incarnations (a PUTM counts exactly when it comes from the owner), probe and unb
 generations, recovery mode, data, and the link and DRAM, whose work for a transaction is one last event.
 Three requests per run keep the model within the five-minute limit. They reach an eviction whose line and
 victim line both have linked entries, a way handed on and a start that waits for a way, but no request
-held back while an entry waits. Four requests, run once by hand with two threads, found no error in 34,741,501 states but took 795 s.
+held back while an entry waits. Four requests, run once by hand with two threads, found no error in
+34,741,501 states but took 795 s.
 
 Rules decided with the home pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
