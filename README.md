@@ -202,7 +202,7 @@ them is a hang.
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,035,784, spm build 768,985; the crossbar 123,321 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +217 ps (NI-in's reply path through the region lookup), spm build +285 ps (the same path), no failing endpoint in either | `make synth` |
-| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 20 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet run on this RTL (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 26 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet run on this RTL (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (968,814 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (702,958 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 51 minutes for both with their synthesis, 9.5 GiB at most | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines (4,567 of 4,585), 99.3% of branches (1,674 of 1,686), four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
@@ -220,14 +220,20 @@ routing some runs end below that margin at the fast corner, none below zero. The
 | mem_isolator-cache | 3,329 | 5,737 | +745.8 / +918.1 | +29.9 / +1.6 | 0 | 0 |
 | miss_axi-cache | 2,200 | 3,604 | +635.7 / +867.5 | +23.2 / +4.2 | 0 | 0 |
 | miss_maint-cache | 484 | 690 | +829.7 / +956.4 | +54.4 / +10.0 | 0 | 0 |
+| miss_ops-cache | 5,744 | 9,290 | +55.5 / +555.6 | +23.7 / +8.9 | 0 | 0 |
+| ni_in_arbiter-cache | 5,301 | 9,737 | +425.9 / +741.9 | +35.8 / +0.9 | 0 | 0 |
 | ni_in_err-cache | 1,404 | 2,652 | +1,179.6 / +1,571.0 | +53.5 / +10.0 | 0 | 0 |
+| ni_in_follow-cache | 1,992 | 2,917 | +1,363.5 / +1,639.1 | +40.1 / +5.3 | 0 | 0 |
 | ni_in_reply-cache | 9,779 | 12,149 | +272.0 / +674.6 | +54.7 / +6.0 | 0 | 0 |
 | ni_out_arbiter-cache | 4,884 | 8,606 | +251.7 / +645.3 | +25.6 / +0.5 | 0 | 0 |
+| ni_out_arbiter-spm | 4,897 | 8,468 | +187.6 / +600.9 | +35.5 / +6.7 | 0 | 0 |
 | ni_out_core-cache | 4,704 | 6,796 | +322.8 / +694.2 | +40.5 / +1.9 | 0 | 0 |
 | ni_out_dma_write-cache | 9,097 | 10,802 | +405.9 / +853.4 | +29.8 / +5.2 | 0 | 0 |
 | ni_out_notifier-cache | 2,766 | 3,725 | +886.1 / +1,000.0 | +18.7 / +0.2 | 0 | 0 |
 | ni_out_packetizer-cache | 8,554 | 9,068 | +33.7 / +558.5 | +41.3 / +5.5 | 0 | 0 |
 | ni_out_source-cache | 12,572 | 18,439 | +809.9 / +1,338.0 | +53.3 / +7.6 | 0 | 0 |
+| queue_follow-cache | 10,973 | 16,057 | +592.8 / +847.7 | +44.9 / +7.5 | 0 | 0 |
+| reconfig-cache | 4,972 | 5,554 | +508.6 / +808.5 | +43.6 / +6.8 | 0 | 0 |
 | xbar_arbiter-cache | 1,221 | 2,935 | +281.4 / +655.7 | +50.9 / +8.2 | 0 | 0 |
 | xbar_arbiter-spm | 706 | 2,099 | +351.4 / +692.2 | +61.5 / +10.6 | 0 | 0 |
 | xbar_queue-cache | 3,265 | 5,375 | +1,185.3 / +1,527.5 | +50.5 / +9.2 | 0 | 0 |
@@ -239,25 +245,13 @@ routing some runs end below that margin at the fast corner, none below zero. The
 `miss_axi-cache`, `ni_out_packetizer-cache`, `ni_out_source-cache` and `core_port-spm` were laid out on an
 earlier version. Their sources are the same in this one, except for a constant that the core port now drives
 on a new lookup field, which its layout top leaves unconnected. Their hold repair ran with a lower buffer
-limit, which none of them reached. The other 16 runs are of this version.
+limit, which none of them reached. The other 22 runs are of this version.
 
 ## Known issues
 
-- Directory coherence is specified and model-checked only. Its RTL, its tests and its figures do not exist
-  yet, and `sw/include/scn_regs.h` keeps region kind 3 reserved and has no coherent line states or
-  memory-tile count until the RTL has them. The coherence models leave out the memory tile's reset and
-  recovery mode, the tile's timeouts, DRAM errors, partial stores, READ and WRITE of several lines, and a
-  second directory set (protocol models note).
-- By arithmetic, 32 transaction entries limit a DRAM stream through one home to about 12 B/cycle against
-  a 150-cycle memory (architecture note, Home agent, Budgets), below the 23.3 B/cycle that the spm build
-  reaches through the testbench's memory tile model today.
-- The coherence specification's timeout bounds at their worst case ask for a `PROBE_TIMEOUT` above 2.7
-  million cycles, and the tile's 32-bit `REMOTE_TIMEOUT` holds its bound only while fewer than about 1,400
-  requests can wait at one home (coherence specification, Timeouts).
-
-- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 20 of
+- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 26 of
   the 42 have passed on this RTL (table under Measured results). The others have not been run on it yet,
-  because a run takes 3 to 70 minutes and up to 11 GB, and the machine holds two or three at a time beside
+  because a run takes 3 to 80 minutes and up to 12 GB, and the machine holds two or three at a time beside
   the other checks. Both wiring runs pass with no cell of their own. Some modules are laid out once for
   every instance that differs only by a constant: one miss slice, tag pipe and data bank (bank 0) and one
   return arbiter (the core requester's). The core port runs at eight reorder slots. The moved parents' logic
@@ -314,8 +308,8 @@ limit, which none of them reached. The other 16 runs are of this version.
 - Not tested at the top level: ERR_COUNT saturating at 65,535 (unit test only), the scrubber's interval
   spacing, a counter-slot claim lost to another bank in the same cycle, and a retried beat holding the younger
   beats of its bank (unit tests only).
-- The rumur message model with the remote core dequeue (13,055,820 states) passed `make model` in 49 s
-  at a load of about 7, within its limit of 300 s; at a load of about 40 it had run past the limit. Its
+- The rumur message model with the remote core dequeue (13,055,820 states) passed `make model` in 71 s
+  at a load of about 10 to 12, within its limit of 300 s; at a load of about 40 it had run past the limit. Its
   counterexample, a reset of the queue's tile while a remote core dequeue waits in its input, leaves the
   core's store to complete only through `REMOTE_TIMEOUT`. The four-tile test `QueueDequeueLostToReset`
   shows it: the store answers SLVERR 2,007 cycles after issue, with `REMOTE_TIMEOUT` at 2,000.
@@ -355,3 +349,14 @@ limit, which none of them reached. The other 16 runs are of this version.
   so CI stays at 5 cycles and a fault deeper than that is not excluded by the proof; its assertions also
   run in every simulation. One MSHR a line and a fill after its copy-out are proved unbounded by
   induction.
+- Directory coherence is specified and model-checked only. Its RTL, its tests and its figures do not exist
+  yet, and `sw/include/scn_regs.h` keeps region kind 3 reserved and has no coherent line states or
+  memory-tile count until the RTL has them. The coherence models leave out the memory tile's reset and
+  recovery mode, the tile's timeouts, DRAM errors, partial stores, READ and WRITE of several lines, and a
+  second directory set (protocol models note).
+- By arithmetic, 32 transaction entries limit a DRAM stream through one home to about 12 B/cycle against
+  a 150-cycle memory (architecture note, Home agent, Budgets), below the 23.3 B/cycle that the spm build
+  reaches through the testbench's memory tile model today.
+- The coherence specification's timeout bounds at their worst case ask for a `PROBE_TIMEOUT` above 2.7
+  million cycles, and the tile's 32-bit `REMOTE_TIMEOUT` holds its bound only while fewer than about 1,400
+  requests can wait at one home (coherence specification, Timeouts).
