@@ -37,7 +37,7 @@ that a probe returns goes to DRAM or to the new owner.
      - the memory tile that a line's address maps to (see Home of an address)
    * - caching tile
      - a cache-build tile named in one of the 16 entries of a home's caching-tile table
-       (``CACHING_TILE[0..15]``). Only these tiles may hold coherent lines of that home
+       (``CACHING_TILE(i)``). Only these tiles may hold coherent lines of that home
    * - holder
      - a tile that the directory lists for a line: a sharer of an S entry or the owner of an O entry. A
        holder may have dropped its copy silently
