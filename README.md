@@ -202,7 +202,7 @@ them is a hang.
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,035,784, spm build 768,985; the crossbar 123,321 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +217 ps (NI-in's reply path through the region lookup), spm build +285 ps (the same path), no failing endpoint in either | `make synth` |
-| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 26 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet run on this RTL (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 27 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet run on this RTL (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (968,814 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (702,958 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 51 minutes for both with their synthesis, 9.5 GiB at most | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines (4,567 of 4,585), 99.3% of branches (1,674 of 1,686), four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
@@ -221,6 +221,7 @@ routing some runs end below that margin at the fast corner, none below zero. The
 | miss_axi-cache | 2,200 | 3,604 | +635.7 / +867.5 | +23.2 / +4.2 | 0 | 0 |
 | miss_maint-cache | 484 | 690 | +829.7 / +956.4 | +54.4 / +10.0 | 0 | 0 |
 | miss_ops-cache | 5,744 | 9,290 | +55.5 / +555.6 | +23.7 / +8.9 | 0 | 0 |
+| miss_slice-cache | 13,048 | 19,038 | +612.0 / +860.5 | +22.9 / +0.6 | 0 | 0 |
 | ni_in_arbiter-cache | 5,301 | 9,737 | +425.9 / +741.9 | +35.8 / +0.9 | 0 | 0 |
 | ni_in_err-cache | 1,404 | 2,652 | +1,179.6 / +1,571.0 | +53.5 / +10.0 | 0 | 0 |
 | ni_in_follow-cache | 1,992 | 2,917 | +1,363.5 / +1,639.1 | +40.1 / +5.3 | 0 | 0 |
@@ -245,13 +246,13 @@ routing some runs end below that margin at the fast corner, none below zero. The
 `miss_axi-cache`, `ni_out_packetizer-cache`, `ni_out_source-cache` and `core_port-spm` were laid out on an
 earlier version. Their sources are the same in this one, except for a constant that the core port now drives
 on a new lookup field, which its layout top leaves unconnected. Their hold repair ran with a lower buffer
-limit, which none of them reached. The other 22 runs are of this version.
+limit, which none of them reached. The other 23 runs are of this version.
 
 ## Known issues
 
-- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 26 of
+- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 27 of
   the 42 have passed on this RTL (table under Measured results). The others have not been run on it yet,
-  because a run takes 3 to 80 minutes and up to 12 GB, and the machine holds two or three at a time beside
+  because a run takes 3 to 110 minutes and up to 12 GB, and the machine holds two or three at a time beside
   the other checks. Both wiring runs pass with no cell of their own. Some modules are laid out once for
   every instance that differs only by a constant: one miss slice, tag pipe and data bank (bank 0) and one
   return arbiter (the core requester's). The core port runs at eight reorder slots. The moved parents' logic
