@@ -132,22 +132,22 @@ package scn_home_pkg;
   } home_refuse_e;
 
   typedef struct packed {
-    home_kind_e                 kind;
-    home_refuse_e               refuse;       // answered with a failure reply, no directory op
-    logic [PaddrW-1:0]          target;       // as received
-    logic [PacketLenW-1:0]      length;
-    logic [PacketLineW-1:0]     last_line;    // lines of the request minus one
-    logic [TileW-1:0]           source_tile;
-    logic [CtIndexW-1:0]        tile_index;   // caching-tile table index of the source
-    logic [DomainW-1:0]         domain;
-    logic [IncarnationW-1:0]    incarnation;
-    logic [CohReqTagW-1:0]      req_tag;
-    logic [CohGenW-1:0]         req_gen;
-    logic [PaddrW-1:0]          ack_addr;
-    logic [PaddrW-1:0]          return_addr;
-    logic [CoreTagW-1:0]        core_tag;
-    noc_flags_t                 flags;
-    logic [WordsPerLine-1:0]    word_poison;  // PUTM
+    home_kind_e              kind;
+    home_refuse_e            refuse;       // answered with a failure reply, no directory op
+    logic [PaddrW-1:0]       target;       // as received
+    logic [PacketLenW-1:0]   length;
+    logic [PacketLineW-1:0]  last_line;    // lines of the request minus one
+    logic [TileW-1:0]        source_tile;
+    logic [CtIndexW-1:0]     tile_index;   // caching-tile table index of the source
+    logic [DomainW-1:0]      domain;
+    logic [IncarnationW-1:0] incarnation;
+    logic [CohReqTagW-1:0]   req_tag;
+    logic [CohGenW-1:0]      req_gen;
+    logic [PaddrW-1:0]       ack_addr;
+    logic [PaddrW-1:0]       return_addr;
+    logic [CoreTagW-1:0]     core_tag;
+    noc_flags_t              flags;
+    logic [WordsPerLine-1:0] word_poison;  // PUTM
   } home_request_t;
 
   // ANSWERS TO THE HOME (reply class)
@@ -197,17 +197,17 @@ package scn_home_pkg;
   // A burst covers the lines first_line to first_line + last_line of one 256-byte block; line i of it
   // has its rows in entry entries[i].
   typedef struct packed {
-    logic                                 write;
-    logic [LineW-1:0]                     first_line;
-    logic [PacketLineW-1:0]               last_line;
+    logic write;
+    logic [LineW-1:0] first_line;
+    logic [PacketLineW-1:0] last_line;
     logic [LinesPerPacket-1:0][EntryW-1:0] entries;
     logic [LinesPerPacket-1:0][WordsPerLine-1:0] word_poison;  // write: words sent with strobes off
   } dram_request_t;
 
   typedef struct packed {
-    logic                                 write;
-    logic [EntryW-1:0]                    entry;        // the entry of the burst's first line
-    logic                                 error;        // a beat or the response was not OKAY
+    logic write;
+    logic [EntryW-1:0] entry;  // the entry of the burst's first line
+    logic error;  // a beat or the response was not OKAY
     logic [LinesPerPacket-1:0][WordsPerLine-1:0] word_poison;  // read: words of failed beats
   } dram_response_t;
 
@@ -242,21 +242,21 @@ package scn_home_pkg;
     row_pool_e                             pool;
     logic [LinesPerPacket-1:0][EntryW-1:0] entries;
     logic [NcSlotW-1:0]                    slot;
-    logic [3:0]                            rows;   // payload rows, 0 to 8
+    logic [3:0]                            rows;         // payload rows, 0 to 8
   } reply_request_t;
 
   // CONFIGURATION FROM THE REGISTERS
   typedef struct packed {
-    logic                                 enable;
-    logic                                 recovery;
-    logic [TileW-1:0]                     first_tile;
-    logic [1:0]                           count_log2;
-    logic [MaxCountLog2-1:0]              index;
-    logic [31:0]                          probe_timeout;
-    logic [31:0]                          unblock_timeout;
-    logic [IncarnationW-1:0]              incarnation;
-    logic [CachingTiles-1:0]              tile_valid;
-    logic [CachingTiles-1:0][TileW-1:0]   tile_number;
+    logic                               enable;
+    logic                               recovery;
+    logic [TileW-1:0]                   first_tile;
+    logic [1:0]                         count_log2;
+    logic [MaxCountLog2-1:0]            index;
+    logic [31:0]                        probe_timeout;
+    logic [31:0]                        unblock_timeout;
+    logic [IncarnationW-1:0]            incarnation;
+    logic [CachingTiles-1:0]            tile_valid;
+    logic [CachingTiles-1:0][TileW-1:0] tile_number;
   } home_config_t;
 
   // ERROR LOG

@@ -3,9 +3,9 @@ interface scn_home_answer_if;
   import scn_pkg::*;
   import scn_home_pkg::*;
 
-  logic         valid;      // always taken
+  logic         valid;  // always taken
   home_answer_t answer;
-  logic         stale;      // no entry waits for it: drop and log
+  logic         stale;  // no entry waits for it: drop and log
   logic         take_data;  // a dirty answer the entry takes: its data flits go to the entry's rows
 
   modport source(output valid, output answer, input stale, input take_data);

@@ -6,7 +6,7 @@ interface scn_home_dram_if;
   logic           valid;
   logic           ready;
   dram_request_t  request;
-  logic           done;      // always taken
+  logic           done;  // always taken
   dram_response_t response;
 
   modport source(output valid, output request, input ready, input done, input response);
