@@ -198,6 +198,7 @@ package scn_home_pkg;
   // has its rows in entry entries[i].
   typedef struct packed {
     logic write;
+    logic [TileW-1:0] tile;  // requester, or the source of the data
     logic [LineW-1:0] first_line;
     logic [PacketLineW-1:0] last_line;
     logic [LinesPerPacket-1:0][EntryW-1:0] entries;

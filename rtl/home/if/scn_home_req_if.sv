@@ -9,7 +9,39 @@ interface scn_home_req_if;
   logic [LinesPerPacket-1:0][EntryW-1:0] entries;  // entries taken, line by line, in the accepting cycle
   logic [NcSlotW-1:0] slot;  // packet slot taken, in the accepting cycle
 
-  modport source(output valid, output request, input ready, input entries, input slot);
-  modport sink(input valid, input request, output ready, output entries, output slot);
-  modport monitor(input valid, input request, input ready, input entries, input slot);
+  // The data flits of a taken WRITE or PUTM are all in the rows; data_tag is its first entry or its slot.
+  logic data_done;
+  logic [4:0] data_tag;
+  logic data_poisoned;  // some data flit was poisoned
+
+  modport source(
+      output valid,
+      output request,
+      input ready,
+      input entries,
+      input slot,
+      output data_done,
+      output data_tag,
+      output data_poisoned
+  );
+  modport sink(
+      input valid,
+      input request,
+      output ready,
+      output entries,
+      output slot,
+      input data_done,
+      input data_tag,
+      input data_poisoned
+  );
+  modport monitor(
+      input valid,
+      input request,
+      input ready,
+      input entries,
+      input slot,
+      input data_done,
+      input data_tag,
+      input data_poisoned
+  );
 endinterface
