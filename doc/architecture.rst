@@ -747,6 +747,8 @@ Home agent
 
 The home agent runs in the memory tile (``scn_mem_top``) and keeps the directory of the coherent part of
 DRAM that the coherence specification describes. It is later work, and none of it is built yet.
+READ and WRITE packets with the noncoherent bit set take a packet slot instead of transaction entries and
+never reach the directory.
 
 Units
 -----
@@ -763,24 +765,40 @@ Units
      - request and reply flits to ``scn_home_in``; probe and reply flits out
    * - ``scn_home_in``
      - header checks (line homed here, length, caching-tile table), one transaction entry for each line
-       of a request, PUTM and WRITE data into the entry's data rows, PROBE_ACK and UNBLOCK matched to
-       their entry by number and generation
-     - a lookup op for each new entry; answers and dirty data to the entries
+       of a coherent request or one packet slot for a non-coherent READ or WRITE, PUTM and WRITE data
+       into the rows of their entries or slot, PROBE_ACK and UNBLOCK matched to their entry by number and
+       generation
+     - a lookup op for each new entry; non-coherent packets to ``scn_home_nc``; answers to the entries;
+       data rows to ``scn_home_rows``
    * - ``scn_home_dir``
      - the directory pipeline below
      - links, starts and ends to the entries; the probe mask, DRAM access and reply each start needs
    * - ``scn_home_tbe``
-     - the 32 transaction entries with their timers, byte masks and data rows
-     - pending ops to the pipeline; probe, DRAM and reply requests to the units below
+     - the 32 transaction entries with their timers
+     - pending ops to the pipeline; probe, DRAM and reply requests to the units below; the lines and
+       victim lines its entries name, to ``scn_home_nc``
+   * - ``scn_home_nc``
+     - the READ and WRITE packet slots. A packet waits while an entry names one of its lines,
+       then asks for one burst, and its slot is freed when its reply has left, or at the write response
+       of a WRITE that owes no reply
+     - DRAM bursts to ``scn_home_mem``; replies to ``scn_home_out``
+   * - ``scn_home_rows``
+     - the row buffers: two 32-byte rows per entry with a byte mask per row, and the rows of both slot
+       pools, in three RAMs. Each RAM takes one write and one read per cycle, in round robin among the
+       units that ask
+     - row data to ``scn_home_out`` and to ``scn_home_mem``
    * - ``scn_home_probe``
      - the probes of one entry at a time, one per cycle, from its probe mask
      - probe flits
    * - ``scn_home_mem``
-     - 256-bit AXI4 master with one ID per entry, reads and writes of 64 to 256 bytes, and reset
-       isolation as ``scn_mem_isolator`` gives the cache top
-     - read beats into the data rows; write responses to the entries
+     - 256-bit AXI4 master taking the bursts of entries and slots in turn, reads and writes of 64 to 256
+       bytes, a free read or write ID per burst from pools of 32 each with a table from ID to the burst's
+       owner (entry or slot), at most one access per line outstanding, and reset isolation as
+       ``scn_mem_isolator`` gives the cache top
+     - read beats into the rows; write responses to the entries and slots
    * - ``scn_home_out``
-     - DATA, PUT_ACK, RDATA and ACK, with the payload read from the data rows
+     - DATA, PUT_ACK, RDATA and ACK, with the payload read from the rows, taking the replies of entries
+       and slots in turn at packet boundaries
      - reply flits
    * - ``scn_home_csr``
      - registers, error log, counters and interrupt
@@ -939,13 +957,13 @@ The 32 entries are flops, because the chain lookup reads the line fields of all 
      - READ and WRITE: the packet's first entry, and the offset and length within the line
 
 An eviction probes the victim line while DATA for the new line is on its way, so the two waits overlap and
-each has its own timer. A GETS, GETM or PUTM entry asks for its end op once every probe is answered or
-timed out, its DRAM accesses are answered and its reply has left, and after a DATA that is not a failure,
-once UNBLOCK has arrived or timed out. A READ or WRITE packet keeps its header fields once, in the entry of
-its first line. Each of its entries asks for its end op once its line's data is in and its DRAM write, if
-any, is answered, and so leaves its chain, but stays allocated until the packet's reply has left. The
-packet's lookups enter the pipeline in the order its entries were allocated, as every lookup does, so two
-packets that share lines meet in the same order on each of them.
+each has its own timer. A GETS, GETM or PUTM entry asks for its end op once every probe is answered or timed
+out, its DRAM accesses are answered and its reply has left, and after a DATA that is not a failure, once
+UNBLOCK has arrived or timed out. A coherent READ or WRITE keeps its header fields once, in the entry of its
+first line. Each of its entries asks for its end op once its line's data is in and its DRAM write, if any, is
+answered, and so leaves its chain, but stays allocated until the packet's reply has left, or for a WRITE that
+owes no reply until its write response. The packet's lookups enter the pipeline in the order its entries were
+allocated, as every lookup does, so two packets that share lines meet in the same order on each of them.
 
 RAMs
 ----
@@ -970,13 +988,22 @@ RAMs
      - 64 bits per entry
      - flops
      - flops
+   * - READ slot data
+     - eight rows of 256 bits per slot
+     - 192 rows by 256 bits: 3 deep by 4 wide of fakeregfile 64x64, 12 macros
+     - as full size
+   * - WRITE slot data
+     - eight rows of 256 bits per slot
+     - 192 rows by 256 bits: 3 deep by 4 wide of fakeregfile 64x64, 12 macros
+     - as full size
 
-Both RAMs sit behind ``scn_ram_1r1w``. The directory needs a read and a write in every cycle, which none
-of the one-port fakeram7 macros (the 2048x39 included) can give, and its end ops need the register files'
-bit mask. The wrapper therefore gains a write mask input and a 128-deep tile. The 192 macros cover about
-0.054 mm² (8.36 by 33.6 µm each). The entry data RAM is written by DRAM read beats and by data flits from
-the network, and read by the reply output and the AXI write channel. Each port serves one row per cycle, in
-round robin among the units that ask.
+The RAMs sit behind ``scn_ram_1r1w_mask``, the two-port wrapper with a bit write mask. The directory needs a
+read and a write in every cycle, which none of the one-port fakeram7 macros (the 2048x39 included) can give,
+and its end ops need the register files' bit mask, so it uses the wrapper's 128-deep tile. Its 192 macros
+cover about 0.054 mm² (8.36 by 33.6 µm each). The row RAMs use the 64-deep tile, and the mask writes the
+strobed bytes of a row. They are written by DRAM read beats and by data flits from the network, and read by
+the reply output and the AXI write channel. The READ and WRITE slots have a RAM each, because each pool
+needs close to one write and one read of a row in every cycle when its direction runs at full rate.
 
 After reset the pipeline walks the sets, one per cycle, writing every way INVALID, and grants no op until
 the walk is over.
@@ -992,14 +1019,40 @@ packet is nine flits for four lines), so the pipeline keeps up with lines stream
 direction. With lines in both directions at once (PUTM in and DATA out), it limits the two together to one
 line every two cycles.
 
-The entries limit a DRAM stream through one home. A READ holds an entry per line from its header to its
-RDATA, about one memory latency plus the home's own stages, so 32 entries keep at most 2 KiB in flight:
-about 12 B/cycle against a 150-cycle memory, where the spm build's 64 KiB stream through the testbench's
-memory tile model reaches 23.3 B/cycle today (spm top ``SpmDramToScratchpad64KiB``, ``make test``). The
-12 B/cycle is arithmetic, not a measurement. Homes interleave on
-4 KiB pages, so a stream spreads over the homes only page by page. The home's 5-bit ``home_tag`` caps the
-entries at 32 (coherence specification, Freedom from deadlock), so a faster stream needs line buffers
-outside the entries, or a READ that holds no entry while its line has no holder.
+The entries limit a coherent DRAM stream through one home. A coherent READ holds an entry per line from its
+header to its RDATA, about one memory latency plus the home's own stages, so 32 entries keep at most 2 KiB in
+flight: about 12 B/cycle against a 150-cycle memory, where the spm build's 64 KiB stream through the
+testbench's memory tile model reaches 23.3 B/cycle today (spm top ``SpmDramToScratchpad64KiB``, ``make
+test``). The 12 B/cycle is arithmetic, not a measurement. Homes interleave on 4 KiB pages, so a stream
+spreads over the homes only page by page. The home's 5-bit ``home_tag`` caps the entries at 32 (coherence
+specification, Freedom from deadlock), which is why non-coherent READs and WRITEs bypass the entries.
+
+A packet slot holds 256 bytes from the header to the reply, so a pool of 24 keeps 6 KiB in flight, and a
+direction at 28 B/cycle needs a slot to live no longer than 219 cycles. A READ slot lives for the memory
+latency, its burst of eight beats and its nine-flit RDATA, and a WRITE slot for its nine flits in, its burst
+and the memory latency. Against a 150-cycle memory either leaves about 50 cycles for the home's own stages.
+A 256-byte packet is nine flits, so the rate also needs packets back to back in and out of the home. The
+targets are set at the memory tile's bench, with 256-byte packets offered at full rate and an AXI memory
+that answers after 150 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Traffic
+     - Target
+   * - non-coherent READs alone, DRAM to the link
+     - at least 28 B/cycle
+   * - non-coherent WRITEs alone, link to DRAM
+     - at least 28 B/cycle
+   * - non-coherent READs and WRITEs at once
+     - reported against the link's bound of 25.6 B/cycle each way
+   * - coherent READs, and coherent WRITEs, with no holder
+     - reported, limited by the entries
+   * - coherent and non-coherent traffic mixed
+     - reported
+
+No figure has been measured yet.
 
 
 Synthesis and layout

@@ -45,6 +45,10 @@ that a probe returns goes to DRAM or to the new owner.
      - the home's work for one request on one line, held in a transaction entry
    * - busy line
      - a line that a transaction entry names as its line or as its victim line (see Transactions)
+   * - non-coherent packet
+     - a READ or WRITE with the noncoherent header bit set, which the home serves from a packet slot
+       without the directory (see Non-coherent packets). With the bit clear the packet is a coherent READ
+       or WRITE
 
 
 Coherent regions and homes
@@ -80,8 +84,13 @@ Kind 3 of a region table entry, reserved in the interface specification, is COHE
        the home of their address, where they are coherent with the caching tiles
 
 The region lookup, its size rules and its priority are those of the interface specification, Region table.
-The range rule of transfers (a DRAM range lies inside the region of its first byte) means a transfer is
-coherent as a whole or not at all.
+
+Every READ and WRITE that a tile sends for DRAM space carries the noncoherent bit (see Header). The tile
+sets it from the region lookup of that packet's own first byte: clear when the winning entry is COHERENT,
+set for any other kind. This holds for transfer packets and for the spm build's core remote ops alike. The
+range rule of transfers checks only the region of the first byte, and a COHERENT entry nested inside that
+region still wins its own addresses, so one transfer can send packets of both kinds. The memory tile has
+no region table and serves each packet by its bit.
 
 Software keeps these rules, and the hardware does not check them:
 
@@ -337,8 +346,8 @@ RDATA keep their encodings and send the sub-op as zero.
 Header
 ------
 
-Existing fields keep their positions (see Header in the interface specification). The coherence fields take
-pad bits, and the pad shrinks to [255:209].
+Existing fields keep their positions (see Header in the interface specification). The coherence fields and
+the noncoherent bit take pad bits, and the pad shrinks to [255:210].
 
 ===========  =========  ==========================================================================================
 Field        Bits       Meaning
@@ -353,7 +362,9 @@ grant        [198:197]  DATA: 1 S, 2 E, 3 M; 0 in a failure DATA
 kept         [199]      PROBE_ACK: 1 when the tile keeps the line SHARED, 0 when it keeps nothing
 dirty        [200]      PROBE_ACK: the line's data follows in two data flits
 word_poison  [208:201]  DATA, PUTM, dirty PROBE_ACK: bit w set when the 8-byte word w of the line is bad
-pad          [255:209]  zero
+noncoherent  [209]      READ and WRITE for DRAM space: 1 when the packet bypasses the directory, 0 when the
+                        home serves it coherently (see Coherent regions and homes)
+pad          [255:210]  zero
 ===========  =========  ==========================================================================================
 
 The existing fields that coherence uses keep their meaning. The target is the line address: in DRAM space,
@@ -362,6 +373,10 @@ DATA and PUT_ACK echo it, so the tile's stale reply rule applies to them as to a
 carries the answering tile's own ``INCARNATION``, which the home compares with an owner entry. A message that
 carries line data has length 63 (64 bytes) and two data flits, row 0 first, and any other coherence message
 has length 0 and is a single flit. The flags error and failure are used by DATA and PUT_ACK only.
+
+Only the home reads the noncoherent bit. It is zero in every other packet and in READs and WRITEs for tile
+windows, and a tile ignores it. A sender that leaves it zero is served coherently, as before the bit
+existed.
 
 =======================  =========================================================================================
 Message                  Fields used besides dest_tile, source_tile, opcode, sub_op and target
@@ -468,18 +483,20 @@ The classes depend on each other in one order, request, then probe, then reply, 
 - A probe at a tile waits only for a probe slot, the miss unit's bank port, the banks and reply-class
   output. It never waits for an MSHR, a write-back line or request-class output, and its dirty data is
   staged in its slot's own buffer.
-- A request at the home waits only for free transaction entries. A transaction finishes on DRAM responses,
-  PROBE_ACKs, UNBLOCK and timeouts, never on a request-class packet.
-- The home takes a request off its input whenever it has the entries the request needs, also when the
-  line is busy, so one busy line never holds requests to other lines. The one exception is a set whose
-  lines are all busy while a transaction waits for a way there (see Directory eviction).
+- A coherent request at the home waits only for free transaction entries, and a non-coherent packet only
+  for a free slot of its pool. A transaction finishes on DRAM responses, PROBE_ACKs, UNBLOCK and timeouts,
+  and a slot on the end of the transactions on its lines, a DRAM response and its reply. Neither ever
+  waits for a request-class packet.
+- The home takes a request off its input whenever it has the entries or the slot that the request needs,
+  also when the line is busy, so one busy line never holds requests to other lines. The one exception is
+  a set whose lines are all busy while a transaction waits for a way there (see Directory eviction).
 - A transaction that waits for a directory way waits for a line of its set to stop being busy, and no
-  request joins those lines' chains meanwhile. A READ or WRITE, however, can hold a line until another of
-  its lines is done (lines that share one DRAM burst end together), and one of those lines can wait behind
-  a Get that waits for a way in the neighbouring set. A cycle of such waits needs the eight lines of each
-  of two sets held by packets that each wait behind a waiting Get of their own: 16 two-line packets and 16
-  Gets, 48 entries. A home therefore has at most 32 entries, which the 5-bit home_tag also requires, and no
-  such cycle can form.
+  request joins those lines' chains meanwhile. A coherent READ or WRITE, however, can hold a line until
+  another of its lines is done (lines that share one DRAM burst end together), and one of those lines can
+  wait behind a Get that waits for a way in the neighbouring set. A cycle of such waits needs the eight
+  lines of each of two sets held by packets that each wait behind a waiting Get of their own: 16 two-line
+  packets and 16 Gets, 48 entries. A home therefore has at most 32 entries, which the 5-bit home_tag also
+  requires, and no such cycle can form.
 
 
 Home agent
@@ -489,10 +506,11 @@ Transactions
 ------------
 
 The home has 32 transaction entries (a parameter of at most 32, see Freedom from deadlock). A
-GETS, GETM or PUTM takes one entry, and a READ or WRITE takes one entry per line it touches (one to four, as
-no packet crosses a 256-byte boundary). The home takes a request header off its input only when that many
-entries are free, and the request's data flits then land in its entries' line buffers. Each entry records a
-line and, for a directory eviction, a victim line, with one chain link for each.
+GETS, GETM or PUTM takes one entry, and a coherent READ or WRITE takes one entry per line it touches (one to
+four, as no packet crosses a 256-byte boundary). The home takes a request header off its input only when that
+many entries are free, and the request's data flits then land in its entries' line buffers. Each entry
+records a line and, for a directory eviction, a victim line, with one chain link for each. Non-coherent
+packets take no entry (see Non-coherent packets).
 
 A line is busy while any entry names it as its line or as its victim line. A request whose line is busy is
 chained behind the youngest entry on that line and starts when that entry has ended. The home looks the lines
@@ -505,7 +523,9 @@ returned, its DRAM writes have their responses, its reply has been sent, and, wh
 not a failure, its UNBLOCK has arrived or ``UNBLOCK_TIMEOUT`` has passed. An entry of a READ or WRITE ends once
 its line's data is in and its DRAM write, if any, has its response, and stays allocated until the packet's
 reply has left. Lines that share one DRAM burst get their response together, so a packet can hold one of its
-lines until another is done.
+lines until another is done. A WRITE owes no reply when flags.core is clear and its ack address is 0
+(interface specification, Opcodes and classes). Such a WRITE sends nothing, not even a failure ACK, and its
+entries are freed as soon as they have ended, which for a WRITE that reaches DRAM is at its write response.
 
 A request is handled in this order, and the first step that applies decides it and its one log entry:
 
@@ -517,7 +537,8 @@ A request is handled in this order, and the first step that applies decides it a
    a full set first runs a directory eviction.
 
 The failure answers of steps 1 to 4 touch neither the directory nor DRAM, so whether they wait in their
-line's chain first is free. A PUTM in recovery mode writes DRAM and chains as any request.
+line's chain first is free. A PUTM in recovery mode writes DRAM and chains as any request. Of these steps
+only step 1 applies to a non-coherent packet.
 
 Directory
 ---------
@@ -645,11 +666,12 @@ answered with the whole line, also when the requester was a sharer, so an upgrad
        whole; else DRAM write of the packet's bytes
      - none
 
-READ and WRITE are the interface specification's packets, from any tile, for DRAM-space targets. A READ or
-WRITE of several lines is decided per line. Its RDATA is sent when every line's data is in, and its ACK when
-every line's DRAM write has its response. Each line is atomic, and the packet as a whole is not. READ and
-WRITE never allocate a directory entry, and the home cannot tell coherent lines from others, so every
-DRAM-space packet is coherent at its home.
+The READ and WRITE rows are those of coherent READs and WRITEs, the interface specification's packets, from
+any tile, for DRAM-space targets. A READ or WRITE of several lines is decided per line. Its RDATA is sent when
+every line's data is in, and its ACK when every line's DRAM write has its response. Each line is atomic, and
+the packet as a whole is not. READ and WRITE never allocate a directory entry, and the home cannot tell
+coherent lines from others, so a READ or WRITE with the noncoherent bit clear is coherent at its home
+whatever region the sender found.
 
 The data rules behind the tables:
 
@@ -693,6 +715,40 @@ never evicts, nor do PUTM, READ and WRITE, which never allocate. A transaction p
 holders or, when it evicts, the victim's, never both. The input stall of step 2 holds requests to other
 sets as well while the stalled request is at the head of the input, which costs throughput only when a
 whole set is busy.
+
+Non-coherent packets
+--------------------
+
+A non-coherent READ or WRITE takes no transaction entry and no directory op. It takes a slot of its own
+pool, the READ pool or the WRITE pool (sizes in the memory tile interface, Sizes and parameters), and the
+home takes it off its input only when that pool has a free slot. A slot holds the packet's header fields and
+up to 256 bytes of data. A WRITE's data flits land in its slot, and once they are all in, its lines are
+written in one DRAM burst and its ACK follows the write response. A READ reads its lines in one burst and
+sends its RDATA once the last beat is in. Replies, DRAM errors and poisoned flits are handled as for a
+coherent packet (see Errors). A slot is freed when the last flit of its reply has left, or at its write
+response for a WRITE that owes no reply (see Transactions).
+
+The home keeps no order among non-coherent packets, which the network delivers in any order anyway.
+Between them and the transactions it keeps two rules:
+
+- A non-coherent packet waits before its DRAM access while any transaction entry names one of its lines as
+  its line or its victim line.
+- The memory port keeps at most one access per line outstanding, over entries and slots together (memory
+  tile interface, Memory port).
+
+A WRITE is acknowledged only after its write response, so a READ sent after that ACK has arrived returns
+the written bytes. When software takes a region off COHERENT, after every tile has cleaned and invalidated
+its lines there, a DRAM write of a dirty answer or a directory victim that is still outstanding therefore
+lands before any later non-coherent store to the line, never over it.
+
+A non-coherent packet on a line that a tile holds coherently arises only when the tiles' region tables
+disagree about the kind, which breaks the rules of The COHERENT kind. Its outcome at DRAM is then free. It
+never changes the directory or the data of a coherent transaction, and it waits only while transactions run
+on its lines.
+
+Both kinds share the home's request input in arrival order, with the head-of-line rule of the memory tile
+interface (Network). Non-coherent packets touch no directory state, so they are served in recovery mode as
+in normal mode. ``HOME_CONTROL.ENABLE`` gates both kinds alike.
 
 Probes at the tile
 ==================
@@ -801,7 +857,7 @@ Where requests meet
      - the probe meets the line in the write-back line: dirty answer, kept I, and the PUTM is stale at the
        home. A PUTM that reaches the home before the probing transaction starts is written and frees the
        entry, and then no probe is sent
-   * - a READ or WRITE and a line held by a tile
+   * - a coherent READ or WRITE and a line held by a tile
      - the home probes as in Decisions. A READ returns the newest data, a WRITE lands over the newest data,
        and the holders' copies stay coherent. This holds for a transfer or spm core op from any tile,
        including the holder itself
@@ -810,8 +866,18 @@ Where requests meet
        answered before the command fired, without maintenance. A WRITE leaves the tile's copy invalid, and
        a later load misses and reads the written bytes. This replaces the cleaning that the interface
        specification asks for before a transfer on cached DRAM
-   * - two READs or WRITEs that share lines
+   * - two coherent READs or WRITEs that share lines
      - they run on every shared line in the order the home took them, and each line is atomic
+   * - two non-coherent packets that share lines
+     - the order is free. Their bursts on a shared line never overlap, and a READ sent after a WRITE's ACK
+       has arrived returns the WRITE's bytes
+   * - a non-coherent packet and a transaction on one of its lines
+     - the packet's DRAM access waits until no entry names the line. A transaction that starts on the line
+       after that access has left issues its own access only after the response, so it finds the line as
+       that access left it
+   * - a coherent request and a non-coherent packet at the home's input
+     - taken in arrival order. Either one, waiting at the head for entries or a slot, holds the other (see
+       the memory tile interface, Network)
    * - a directory eviction and a request to its victim line
      - the request chains on the victim link and starts after the eviction, finding no entry. The victim's
        holders have lost their copies
@@ -956,12 +1022,15 @@ then sends no probe, allocates no directory entry and waits for no UNBLOCK:
      - failure DATA (flags.error and flags.failure, grant 0, no data flit), logged RECOVERY
    * - PUTM
      - DRAM write of the line, then PUT_ACK, from any tile
-   * - READ, WRITE
+   * - coherent READ, WRITE
      - failure RDATA with no data flit, or failure ACK, logged RECOVERY
+   * - non-coherent READ, WRITE
+     - served as in normal mode
 
-Recovery mode fails every DRAM access at that home, coherent or not. Chains and busy lines work as in
-normal mode, so the PUTMs of one line are written in the order the home takes them. Software ends
-recovery mode once these conditions hold, in this order:
+Recovery mode fails every Get and every coherent READ and WRITE at that home. Chains and busy lines work
+as in normal mode, so the PUTMs of one line are written in the order the home takes them, and a
+non-coherent packet still waits for the transactions on its lines. Software ends recovery mode once these
+conditions hold, in this order:
 
 1. ``REMOTE_TIMEOUT`` cycles (the largest of the tiles') have passed since the memory tile's reset ended.
    Every write-back line that waited at the reset has then had its PUT_ACK or timed out, so no PUTM from
@@ -1006,6 +1075,9 @@ in normal mode.
    * - E
      - transaction entries of a home
      - 32
+   * - S
+     - packet slots in each of the home's two pools
+     - 24
    * - N_P
      - probes that can be in flight to one tile: the entries of all homes
      - 32 per home, at most 256
@@ -1048,9 +1120,19 @@ in normal mode.
    * - D_H
      - the home's own time in one transaction, not counting waits for probes, UNBLOCK and DRAM: directory
        ops and chain start (E² + 4: an op waits for at most two grants of every other entry and one retry of
-       a way-waiting entry per end, then five stages), probe output (16E), AXI addresses and write data
-       (3E), reply output (9E)
-     - E² + 28E + 4 = 1,924
+       a way-waiting entry per end, then five stages), probe output (16E), reply output (18E: a reply of
+       nine flits from every other entry, and one from a slot before each of those and before its own,
+       because the output takes entries and slots in turn at packet boundaries)
+     - E² + 34E + 4 = 2,116
+   * - W_M
+     - one DRAM access of a transaction, from its request at the memory port to its address leaving. The
+       port keeps the accesses of the entries in request order and takes them and the slots' bursts in
+       turn, so at most 3E accesses of other entries go first, each with at most one slot burst before it.
+       An access waits for a free ID of its channel and for the accesses outstanding on its lines to
+       answer. The slots hold at most S IDs of a channel, fewer than its 32, so each entry access ahead,
+       and then its own, leaves within 2M + 16 of the one before: M for an ID or a line, M more when a
+       slot burst on the same line takes the turn first, and eight beats of its own and of one slot burst
+     - (3E + 1)(2M + 16) = 194M + 1,552
 
 The bounds, with every term at its worst:
 
@@ -1058,24 +1140,27 @@ The bounds, with every term at its worst:
 
     PROBE_TIMEOUT   >  2L + ceil(N_P / 2) * S_P + H_R
     UNBLOCK_TIMEOUT >  2L + S_D + H_R
-    T_tx            =  PROBE_TIMEOUT + UNBLOCK_TIMEOUT + 3M + D_H
+    T_tx            =  PROBE_TIMEOUT + UNBLOCK_TIMEOUT + 3(M + W_M) + D_H
     REMOTE_TIMEOUT  >  2L + 36 + (Q_H + 3E + 32) * T_tx + S_I
 
 T_tx bounds one transaction from its start: one step of probes (the line's holders, or a victim's), three DRAM
-accesses (the victim's write, the line's read or write, a dirty answer's write) and the UNBLOCK. A request
-waits at the home for the Q_H requests ahead of it, for the entries held when it arrives and those taken by
-the requests ahead of it in the input buffer (E + 32), for its own chain (E, as chains run in allocation
-order), and for a directory way (E, as the set's chains drain). The 36 is NI-out's request output, where a Get
-or PUTM waits for a packet of each other source. The ``REMOTE_TIMEOUT`` bound also covers core remote ops and
-spm DRAM traffic to a home. A Get or PUTM that times out early can break coherence, not only fail. The home
-may still decide such a Get and list the tile as owner of a line that the tile no longer waits for, and a PUTM
-of the tile can then match that entry and write older data over newer. The bound is therefore a coherence rule
-for both.
+accesses (the victim's write, the line's read or write, a dirty answer's write), each with its wait at the
+memory port, and the UNBLOCK. A request waits at the home for the Q_H requests ahead of it, for the entries
+held when it arrives and those taken by the requests ahead of it in the input buffer (E + 32), for its own
+chain (E, as chains run in allocation order), and for a directory way (E, as the set's chains drain).
+Non-coherent packets ahead of it are among those requests. One that waits at the head for a slot waits until
+the transactions on the lines of some slot's packet have ended (they hold entries counted above), then for
+that slot's DRAM access and reply, which takes far less than T_tx. The 36 is NI-out's request output, where a
+Get or PUTM waits for a packet of each other source. The ``REMOTE_TIMEOUT`` bound also covers core remote ops
+and spm DRAM traffic to a home. A Get or PUTM that times out early can break coherence, not only fail. The
+home may still decide such a Get and list the tile as owner of a line that the tile no longer waits for, and a
+PUTM of the tile can then match that entry and write older data over newer. The bound is therefore a coherence
+rule for both.
 
 The bounds assume a network that lets the packets waiting for one receiver's credits in, in the order
 they began to wait. With the worst-case figures of the table, L = 0 and M = 150, ``PROBE_TIMEOUT`` must
-exceed 2,724,960 cycles and ``UNBLOCK_TIMEOUT`` 50,842, T_tx is about 2.8 million cycles, and the
-``REMOTE_TIMEOUT`` bound fits its 32-bit register only while Q_H stays below about 1,400. The Gets and PUTMs
+exceed 2,724,960 cycles and ``UNBLOCK_TIMEOUT`` 50,842, T_tx is about 2.9 million cycles, and the
+``REMOTE_TIMEOUT`` bound fits its 32-bit register only while Q_H stays below about 1,370. The Gets and PUTMs
 of a home's 16 caching tiles are at most 384 (16 MSHRs and eight write-back lines each), so the system
 keeps the transfer packets and remote ops that the network can hold for one home below the rest. Where it
 does not, a Get or PUTM that times out can break coherence. The register is shared, so every remote op of a

@@ -601,6 +601,50 @@ contain.
      - A transaction entry has a victim-line field, which the chain lookup compares as well as its line,
        and a second chain link for the victim line.
      - ``scn_coh_pipe`` and ``scn_coh_msg`` models; COH-10 (not yet written)
+   * - C6
+     - The home takes requests in arrival order from one input. Eight coherent 256-byte READs hold all 32
+       entries, and an spm tile's non-coherent READs wait behind a ninth at the head, so the bypass runs
+       at the coherent rate. When a tile reset makes probes wait for ``PROBE_TIMEOUT``, the whole input
+       stalls for milliseconds.
+     - throughput, stall
+     - The memory tile interface states the head-of-line rule (Network): a request at the head that
+       waits for entries or a slot holds every request behind it. The reply output takes entries and
+       slots in turn at packet boundaries, and the timeout bounds count the slots' replies and bursts. The
+       mixed rate is reported, not targeted.
+     - COH-22 (not yet written)
+   * - C7
+     - Both directions at 28 B/cycle at once need about 37 slots of 256 bytes in one shared table, and
+       one two-port slot RAM would need nearly two row writes and two row reads per cycle. The link itself
+       carries only 25.6 B/cycle each way when both run.
+     - target missed
+     - A READ pool and a WRITE pool of 24 slots, each with its own RAM. The target is each direction
+       alone, and both at once are reported against the link's bound.
+     - COH-21 (not yet written)
+   * - C8
+     - Tile A holds X MODIFIED, and a directory eviction takes A's dirty X, whose DRAM write waits.
+       Software takes X's region off COHERENT, and an spm tile's non-coherent WRITE of X is written and
+       acknowledged first. The home's late write of A's older data then lands over it.
+     - data corruption
+     - A non-coherent packet waits before its DRAM access while a transaction entry names one of its
+       lines as line or victim line, and the memory port keeps at most one access per line outstanding
+       over entries and slots.
+     - COH-23 (not yet written)
+   * - C9
+     - An spm tile's 8 KiB transfer starts in a non-cacheable region that holds a COHERENT entry inside
+       it. The transfer check passes on the first byte's region, and the packets in the COHERENT part
+       bypass the directory and read stale DRAM under a cache's MODIFIED copy.
+     - data corruption
+     - Each DRAM packet's noncoherent bit comes from the region lookup of its own first byte.
+     - COH-25 (not yet written)
+   * - C10
+     - A WRITE with ack address 0 and no core flag owes no reply, so a slot freed only when its reply
+       has left is never freed. One transfer takes every slot, and the home's input stops for good.
+     - hang
+     - A slot, and the entries of a coherent WRITE, are freed at the write response when the WRITE owes
+       no reply.
+     - COH-24 (not yet written)
 
 Rows C1 to C5 come from a review of the directory coherence design, which is later work. Their fixes are
 in the coherence specification, its RTL is not yet built, and so none of their four-tile tests exists yet.
+Rows C6 to C10 come from a review of the non-coherent bypass at the home, and their fixes are in the
+coherence specification, the memory tile interface and the architecture note.

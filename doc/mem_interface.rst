@@ -6,8 +6,9 @@ A memory tile is the home of a share of DRAM on the network. Its top, ``scn_mem_
 link, a 256-bit AXI4 master to DRAM, APB4 registers and an interrupt. Behind the link sits the home agent.
 It keeps a sparse, inclusive directory of the coherent lines that caching tiles hold, serves their GETS,
 GETM and PUTM, probes holders before it grants a line, and serves the READ and WRITE packets of transfers
-and core remote ops from any tile. The memory tile is specified ahead of its RTL, none of which is
-built yet. Until it is, the testbench's memory tile model serves READ and WRITE only.
+and core remote ops from any tile. READ and WRITE packets with the noncoherent header bit set bypass the
+directory and are served from packet slots of their own. The memory tile is specified ahead of its RTL,
+none of which is built yet. Until it is, the testbench's memory tile model serves READ and WRITE only.
 
 This note covers what is seen at the memory tile's ports and registers where it differs from a tile. The
 link, header, packet formats, poison, incarnation and register conventions are those of the interface
@@ -28,13 +29,16 @@ transaction entries                 32         32
 directory sets                      4,096      1,024
 directory ways                      8          8
 caching-tile table entries          16         16
+READ packet slots                   24         24
+WRITE packet slots                  24         24
 input buffer per class, flits       8          8
-AXI ID width (log2 of the entries)  5          5
+AXI ID width                        5          5
 ==================================  =========  ===========
 
-Each transaction entry holds one line and a 64-byte buffer with a byte mask. A request takes one entry per
-line it touches, so a READ or WRITE of 256 bytes takes four, and 32 entries keep at most eight such
-packets in flight at once.
+Each transaction entry holds one line and a 64-byte buffer with a byte mask. A coherent request takes one
+entry per line it touches, so a coherent READ or WRITE of 256 bytes takes four, and 32 entries keep at most
+eight such packets in flight at once. A READ or WRITE with the noncoherent bit set takes one slot of its
+pool instead, and a slot holds a packet of up to 256 bytes.
 
 A line's directory set is found with the home's interleave bits removed. With k the log2 of the
 memory-tile count, the line number {addr[38:12+k], addr[11:6]} gives the set in its low 12 bits (10 at the
@@ -86,7 +90,7 @@ The memory port has the signals of the cache top's memory port, with IDs of the 
 ================================================================  ====  ============  ========================================
 Signal                                                            Dir   Width         Use
 ================================================================  ====  ============  ========================================
-``m_axi_awid``, ``m_axi_arid``                                    out   5             the transaction entry that issued the access
+``m_axi_awid``, ``m_axi_arid``                                    out   5             a free ID of its channel, taken per burst
 ``m_axi_awaddr``, ``m_axi_araddr``                                out   40            DRAM address of the first line, 64-byte aligned (bit 39 is 0)
 ``m_axi_awlen``, ``m_axi_arlen``                                  out   8             1, 3, 5 or 7 (one to four lines)
 ``m_axi_awsize``, ``m_axi_arsize``                                out   3             always 5
@@ -130,8 +134,11 @@ Messages. The memory tile keeps no incarnation table, because every reply it sen
 carried by its request. PROBE_ACK and UNBLOCK are checked against the home's own ``INCARNATION``.
 
 The home takes a request off its input, in arrival order, when it has the entries that the request needs
-(coherence specification, Transactions) and only while ``HOME_CONTROL.ENABLE`` is set. Replies are taken
-whenever they arrive, whatever ``ENABLE`` holds, and never wait for an entry.
+(coherence specification, Transactions), or a free slot of its pool for a READ or WRITE with the
+noncoherent bit set, and only while ``HOME_CONTROL.ENABLE`` is set. Both kinds share the one input, so a
+request at its head that waits for entries or for a slot holds every request behind it, of either kind.
+Replies are taken whenever they arrive, whatever ``ENABLE`` holds, and never wait for an entry. The reply
+output takes the replies of the entries and of the slots in turn, at packet boundaries.
 
 Receiving errors
 ----------------
@@ -160,9 +167,10 @@ READ and WRITE
 ==============
 
 The memory tile serves READ and WRITE packets with the formats and reply rules of the interface
-specification (Opcodes and classes). A WRITE is acknowledged once its write response has arrived. The home
-probes the lines of a READ or WRITE first when caching tiles hold them, and decides each line as the
-coherence specification, Decisions, says.
+specification (Opcodes and classes). A WRITE is acknowledged once its write response has arrived. With the
+noncoherent bit clear, the home probes the lines of a READ or WRITE first when caching tiles hold them, and
+decides each line as the coherence specification, Decisions, says. With the bit set, the packet is served
+from a packet slot without the directory, as the coherence specification, Non-coherent packets, says.
 
 The memory tile has no region table. DRAM packets are checked on the sending tile, against its own region
 table (interface specification, Permissions and domains), and the memory tile serves any well-formed
@@ -184,7 +192,7 @@ request for an address homed here.
      - the other bytes are written, then a failure ACK
    * - WRITE with a write response not OKAY
      - failure ACK
-   * - READ or WRITE not homed here, or taken in recovery mode
+   * - READ or WRITE not homed here, or coherent and taken in recovery mode
      - failure reply, nothing read or written (a failure RDATA has no data flit)
    * - malformed, or poisoned head
      - none
@@ -194,21 +202,24 @@ Memory port
 ===========
 
 Every access covers whole 64-byte lines of one request. A burst covers a run of consecutive lines, two to
-eight beats, under the ID of the entry that holds the run's first line. A GETS or GETM that needs DRAM data
-reads its line, and a PUTM, a dirty answer to a probe or a dirty directory victim writes one line. A WRITE
-writes all its lines in one burst. A READ reads in one burst per run of its lines that no dirty answer
-supplied. No burst crosses a 256-byte boundary, so none crosses 4 KiB.
+eight beats, under a free ID of its channel that the memory port takes for the burst and frees at its last
+read beat or its write response. A GETS or GETM that needs DRAM data reads its line, and a PUTM, a dirty
+answer to a probe or a dirty directory victim writes one line. A WRITE writes all its lines in one burst. A
+coherent READ reads in one burst per run of its lines that no dirty answer supplied, and a non-coherent READ
+reads all its lines in one burst. The port takes the bursts of the entries and of the slots in turn. No
+burst crosses a 256-byte boundary, so none crosses 4 KiB.
 
 Write strobes are set on the bytes that the home writes. These are the packet's bytes for a WRITE, or the
 whole line where a dirty answer was merged under them, and the whole line for a PUTM, a dirty answer or a
 victim. Words marked in a word poison mask have their strobes off, so DRAM keeps its older copy of them.
 
 - The master never has two reads in flight with one ID, nor two writes.
-- Two accesses outstanding at once never touch the same line. An access to a line is issued only after
-  the responses of all earlier accesses to it have arrived, so memory needs to keep no order between IDs.
+- Two accesses outstanding at once never touch the same line, whether they come from entries or from
+  slots. An access to a line is issued only after the responses of all earlier accesses to it have
+  arrived, so memory needs to keep no order between IDs.
 - Responses may return in any order across IDs, and read beats of different IDs may interleave. RREADY and
-  BREADY are high whenever neither reset is active, because a burst's entry buffers are reserved before
-  its address leaves.
+  BREADY are high whenever neither reset is active, because a burst's rows, in its entries or its slot,
+  are reserved before its address leaves.
 - Addresses and write data leave through one register stage at the full rate of one per cycle. A write
   beat can be offered before its address has been taken.
 - A response other than OKAY is an error of the access that caused it (``DRAM_READ`` or ``DRAM_WRITE``).
@@ -237,8 +248,8 @@ An access presented in the first cycle a port opens is served normally. A reques
 waits in the input buffer until ``HOME_CONTROL.ENABLE`` is set.
 
 After reset the registers have their reset values, the home is in recovery mode with ``ENABLE`` clear,
-all transaction entries are free, the counters are zero and the error log is empty. The contents of the
-entry buffers are kept and never read before they are written.
+all transaction entries and packet slots are free, the counters are zero and the error log is empty. The
+contents of the entry buffers and slot buffers are kept and never read before they are written.
 
 Reset of the memory tile alone
 ------------------------------
@@ -248,9 +259,9 @@ behaving as for a tile: flits addressed to it are discarded from the cycle ``rst
 the walk, a packet it was sending is closed with a poisoned tail, and the credit exchange restarts after
 the walk. For the work in flight this means:
 
-- The directory and all transactions are lost. DATA, PUT_ACK, RDATA and ACK that were not yet sent are
-  not sent. The waiting MSHRs, write-back lines and core remote ops of the tiles end by their timeouts,
-  and a transfer's ack counter misses the bytes of its lost packets.
+- The directory, all transactions and every packet slot are lost. DATA, PUT_ACK, RDATA and ACK that were
+  not yet sent are not sent. The waiting MSHRs, write-back lines and core remote ops of the tiles end by
+  their timeouts, and a transfer's ack counter misses the bytes of its lost packets.
 - A DATA cut by the reset reaches its tile as a head and a poisoned tail.
 - Memory accesses issued before the reset complete under the isolator. A write cut by the reset leaves
   each byte of its lines at its old or its new value.
@@ -263,8 +274,9 @@ Bring-up and recovery mode
 --------------------------
 
 The home leaves every reset in recovery mode, because it cannot tell a power-on from a reset of the memory
-tile alone. In recovery mode a GETS, GETM, READ or WRITE gets a failure reply and is logged as ``RECOVERY``,
-and a PUTM from any tile is written to DRAM and acknowledged. The protocol side of recovery mode is in the
+tile alone. In recovery mode a GETS, GETM, or a READ or WRITE with the noncoherent bit clear, gets a failure
+reply and is logged as ``RECOVERY``, and a PUTM from any tile is written to DRAM and acknowledged. A READ or
+WRITE with the bit set is served as in normal mode. The protocol side of recovery mode is in the
 coherence specification, Recovery mode. Software brings a memory tile up as follows:
 
 1. It waits for an APB access to complete, or for ``STATUS.INIT_DONE``.
@@ -307,8 +319,8 @@ Offset       Name              Access  Reset       Contents
 0x09c        COUNT_PUTM_STALE  RW      0           [31:0] PUTM answered as stale
 0x0a0        COUNT_PROBES      RW      0           [31:0] probes sent
 0x0a4        COUNT_EVICTIONS   RW      0           [31:0] directory entries evicted
-0x0a8        COUNT_READS       RW      0           [31:0] READ taken
-0x0ac        COUNT_WRITES      RW      0           [31:0] WRITE taken
+0x0a8        COUNT_READS       RW      0           [31:0] READ taken, coherent or not
+0x0ac        COUNT_WRITES      RW      0           [31:0] WRITE taken, coherent or not
 0x0c0        INCARNATION       RW      0           [7:0] the home's incarnation
 0x0e0        IRQ_STATUS        RO      0           [0] ERROR: some bit of ERR_STATUS & ERR_IRQ_ENABLE is set
 0x0e4        IRQ_ENABLE        RW      0           [0] ERROR enable
@@ -325,14 +337,15 @@ Status and sizes
 ----------------
 
 ``STATUS.INIT_DONE`` reads 1 whenever an access can complete. ``IDLE`` reads 1 while no transaction entry
-is in use and no access is outstanding on the memory port. ``HOME_SIZES`` reads the build's sizes: 32
-entries, SETS_LOG2 12 (10 at the layout size), 8 ways and 16 caching-tile entries.
+or packet slot is in use and no access is outstanding on the memory port. ``HOME_SIZES`` reads the build's
+sizes: 32 entries, SETS_LOG2 12 (10 at the layout size), 8 ways and 16 caching-tile entries.
 
 Control and geometry
 --------------------
 
-``HOME_CONTROL.ENABLE`` lets the home take requests off its input. While it is clear, requests wait in
-the input and in the network, replies are still taken, and transactions already started run to their end.
+``HOME_CONTROL.ENABLE`` lets the home take requests off its input, coherent and non-coherent alike. While
+it is clear, requests wait in the input and in the network, replies are still taken, and transactions and
+packets already started run to their end.
 ``RECOVERY`` is set by each reset and cleared by writing 0 to it. A write of 1 leaves it as it is, so
 recovery mode is entered only through a reset.
 
@@ -390,7 +403,7 @@ Class  Name             Address       Source       Logged when
 7      MALFORMED        target        source tile  a packet breaks a header or flit-count rule
 8      PROBE_TIMEOUT    line          probed tile  a probe has no PROBE_ACK within ``PROBE_TIMEOUT``
 9      UNBLOCK_TIMEOUT  line          requester    a DATA has no UNBLOCK within ``UNBLOCK_TIMEOUT``
-10     RECOVERY         target        source tile  a GETS, GETM, READ or WRITE is refused in recovery mode
+10     RECOVERY         target        source tile  a GETS, GETM, or a coherent READ or WRITE, is refused in recovery mode
 11     NOT_HOMED        target        source tile  a request's target is not homed here
 =====  ===============  ============  ===========  ========================================
 

@@ -1317,7 +1317,9 @@ Directory coherence at the memory tiles is later work, and none of its RTL is bu
 from the coherence specification and the memory tile interface, and none of them is written yet. They run
 four tiles of the cache build, or two cache and two spm tiles where the test says so, with the memory
 tile's own top ``scn_mem_top`` at tile 8 in place of the memory tile model and a memory behind it that
-answers after 150 cycles. The network model reorders each of the three classes. The
+answers after 150 cycles. The network model reorders each of the three classes. A bench test runs
+``scn_mem_top`` alone in the memory tile's bench instead, with drivers at its link and the same memory
+behind its AXI port. The
 reference model gains the home agent and the coherent line states, and it gives every expected value. Each
 test sets ``PROBE_TIMEOUT``, ``UNBLOCK_TIMEOUT`` and ``REMOTE_TIMEOUT`` from the formulas of the coherence
 specification, Timeouts, with the figures of its own traffic, and names those figures.
@@ -1326,7 +1328,7 @@ Every test checks that there is one order of the stores to each coherent line th
 of it, from any tile, and with the DMA reads. At the end every tile cleans and invalidates its coherent
 lines, and DRAM must then hold the model's value of every line that no reset or error has made unknown.
 The error logs of the tiles and of the home must hold exactly the entries that the test caused, and the
-home must have every transaction entry free.
+home must have every transaction entry and packet slot free.
 
 .. list-table::
    :header-rows: 1
@@ -1401,11 +1403,12 @@ home must have every transaction entry free.
    * - COH-9
      - The memory tile is reset alone under coherent and DMA traffic. Waiting MSHRs and write-back lines of
        the tiles end after ``REMOTE_TIMEOUT`` with SLVERR and a log entry, and a dirty PROBE_ACK that the
-       reset discards loses its line. In recovery mode GETS and GETM get a failure DATA, DMA READ and WRITE
-       get failure replies, and a PUTM that finds no entry is written to DRAM. Software waits, cleans and
-       invalidates every tile's coherent lines, gives the home a new incarnation and ends the mode, and
-       coherent traffic then runs as before. A GETS, a PUTM and a READ reach the memory tile in the first
-       cycle its link opens, and its AXI port keeps the AXI rules through the reset
+       reset discards loses its line. In recovery mode GETS and GETM get a failure DATA, coherent DMA READ
+       and WRITE get failure replies, non-coherent READ and WRITE are served as in normal mode, and a PUTM
+       that finds no entry is written to DRAM. Software waits, cleans and invalidates every tile's coherent
+       lines, gives the home a new incarnation and ends the mode, and coherent traffic then runs as before.
+       A GETS, a PUTM and a READ reach the memory tile in the first cycle its link opens, and its AXI port
+       keeps the AXI rules through the reset
      - directed
      - not yet written
    * - COH-10
@@ -1445,7 +1448,8 @@ home must have every transaction entry free.
    * - COH-15
      - The DRAM tests of the mixed build (TOP-MIXED-DRAM, TOP-MIXED-DRAM-SOURCE) against ``scn_mem_top``
        instead of the memory tile model: READ and WRITE packets of transfers and core remote ops to
-       non-coherent DRAM, with the same packets and acknowledgments
+       non-coherent DRAM, sent with the noncoherent bit set and served from packet slots, with the same
+       packets and acknowledgments
      - directed
      - not yet written
    * - COH-16
@@ -1480,6 +1484,46 @@ home must have every transaction entry free.
        a cache. Bytes per cycle from the first to the last reply flit at the link input and from the fire
        to the counter read at zero, as TOP-SPM-STREAM measures them; reported, no target
      - figure
+     - not yet written
+   * - COH-21
+     - Bench test of the non-coherent targets of the architecture note (Home agent, Budgets): 64 KiB of
+       non-coherent 256-byte READs offered at full rate, measured from the first to the last RDATA flit
+       leaving the link, then the same of WRITEs, measured from the first to the last write beat on the
+       memory port, then both at once. Coherent READ and WRITE streams with no holder are reported the
+       same way. The bench's AXI monitor checks that no two outstanding reads, nor two writes, share an
+       ID, and that no two outstanding accesses share a line
+     - target
+     - not yet written
+   * - COH-22
+     - Bench test. Eight coherent 256-byte READs hold every entry while the memory holds their data back,
+       and a ninth waits at the head of the input with non-coherent READs and WRITEs behind it. They are
+       taken only in arrival order once entries free, and the same holds behind a non-coherent READ that
+       waits for a slot. While ``HOME_CONTROL.ENABLE`` is clear neither kind is taken. A mixed run of
+       coherent and non-coherent streams then reports bytes per cycle of each kind, and the reply output
+       takes entries and slots in turn at packet boundaries; reported, no target
+     - figure
+     - not yet written
+   * - COH-23
+     - Bench test. A GETM's directory eviction takes a dirty answer for line X, and the memory holds back
+       the response of its DRAM write. A non-coherent WRITE of X then waits, issues its write only after
+       the eviction has ended, and is acknowledged after its own response, and DRAM ends with the WRITE's
+       bytes. In a second run a non-coherent READ of X waits behind a PUTM of X and returns the PUTM's data
+     - directed
+     - not yet written
+   * - COH-24
+     - Bench test. WRITEs that owe no reply (flags.core clear, ack address 0), coherent and non-coherent,
+       three times as many as there are slots and entries, some with a poisoned data flit and some not
+       homed here. No reply leaves for any of them, every slot and entry is freed, and traffic that then
+       needs every slot and every entry is served. ``STATUS.IDLE`` reads 1 at the end
+     - directed
+     - not yet written
+   * - COH-25
+     - An spm tile transfers 8 KiB from a non-cacheable region of DRAM that holds a COHERENT entry inside
+       it, with a line of the COHERENT part MODIFIED in a cache tile, and in a second run transfers 8 KiB
+       into that range. The packets of the COHERENT part carry the noncoherent bit clear, so the READ
+       returns the cached stores and the WRITE invalidates the cached copy, and the other packets carry
+       it set. A core remote load and store of the spm tile on each side of the nested entry do the same
+     - directed
      - not yet written
 
 The first release's targets keep their tests in the top-level section, which run unchanged on tiles with
