@@ -203,6 +203,7 @@ package scn_home_pkg;
     logic [PacketLineW-1:0] last_line;
     logic [LinesPerPacket-1:0][EntryW-1:0] entries;
     logic [LinesPerPacket-1:0][WordsPerLine-1:0] word_poison;  // write: words sent with strobes off
+    logic over;  // read: beats written over the rows, whatever bytes they hold
   } dram_request_t;
 
   typedef struct packed {
@@ -231,6 +232,7 @@ package scn_home_pkg;
     logic [PacketLenW-1:0]                 length;
     logic [DomainW-1:0]                    domain;
     logic [PaddrW-1:0]                     ack_addr;
+    logic [PaddrW-1:0]                     return_addr;  // READ: where its RDATA goes
     logic [CoreTagW-1:0]                   core_tag;
     logic                                  core;
     logic [IncarnationW-1:0]               incarnation;
