@@ -1,9 +1,15 @@
 # Stralsund-CNI build, lint, test and sign-off targets.
 
 PYTHON ?= python3
-BUILDS ?= cache spm
+BUILDS ?= cache spm mem
 TOP_cache := scn_cache_top
 TOP_spm := scn_spm_top
+TOP_mem := scn_mem_top
+# The memory tile has its own macro models and checkers
+SIM_cache := sim
+SIM_spm := sim
+SIM_mem := mem_sim
+MODELS_mem := rtl/ram/model/fakeregfile_128x64.sv
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
@@ -13,7 +19,7 @@ export TMPDIR ?= /tmp
 all: lint test elab
 
 # LINT
-SOURCES = -F rtl/$(1).f -F rtl/sim.f -F rtl/$(1)_check.f
+SOURCES = -F rtl/$(1).f -F rtl/$(SIM_$(1)).f -F rtl/$(1)_check.f
 
 lint: lint-verilator lint-slang
 
@@ -36,7 +42,7 @@ test:
 
 test-models:
 	rm -rf $(BUILD_DIR)/coverage
-	-SCN_COVERAGE=1 SCN_BUILD_ONLY=1 $(PYTHON) -m pytest $(TEST_ARGS) dv/unit dv/top dv/system
+	-SCN_COVERAGE=1 SCN_BUILD_ONLY=1 $(PYTHON) -m pytest $(TEST_ARGS) dv/unit dv/top dv/system dv/home
 
 test-run:
 	SCN_COVERAGE=1 $(PYTHON) -m pytest $(TEST_ARGS) --durations=15 dv
@@ -47,7 +53,7 @@ test-slow:
 
 # ELABORATION CHECKS
 # Fails on a latch, a combinational loop, an undriven or a multiply driven net.
-ELAB = read_slang -F rtl/$(1).f -F rtl/models.f --top $(TOP_$(1)); hierarchy -check -top $(TOP_$(1)); \
+ELAB = read_slang -F rtl/$(1).f -F rtl/models.f $(MODELS_$(1)) --top $(TOP_$(1)); hierarchy -check -top $(TOP_$(1)); \
 	proc; flatten; opt_clean; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; check -assert
 
 elab:
