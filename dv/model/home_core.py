@@ -351,9 +351,6 @@ class HomeModel(EvictionChecks, ReplyChecks, DramChecks):
             why = f"dest_tile {header.dest_tile}"
         else:
             why = self._format_error(message)
-        if why is not None and message.head_poisoned:
-            # a poisoned head is dropped for its poison; its other fields are not trusted
-            why = None
         if why is not None:
             if not message.poisoned or not why.startswith("flit count"):
                 self._malformed(message, why)
