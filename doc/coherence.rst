@@ -686,7 +686,9 @@ The data rules behind the tables:
   holds the line.
 - Words marked in a word poison mask are written to DRAM with their strobes off, so DRAM keeps its older
   copy of them, and the mask goes on to a DATA that carries the line. A READ that meets a bad word gets a
-  failure RDATA. A WRITE's bytes that cover all eight bytes of a bad word make it good.
+  failure RDATA. A WRITE's bytes that cover all eight bytes of a bad word make it good. A WRITE that covers
+  only part of a bad word gets a failure ACK, as it would at a tile, because DRAM keeps its older copy of
+  that word and the WRITE's bytes in it are not written.
 - An UNBLOCK, and the end of its wait by ``UNBLOCK_TIMEOUT``, leaves the new entry as granted, also for a
   stale DATA. The directory may then list a tile that holds nothing, which later probes find not present.
 

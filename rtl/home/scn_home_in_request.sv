@@ -346,11 +346,12 @@ module scn_home_in_request
     stream_take = 1'b0;
     unique case (mode_q)
       // A head waits for a free report slot whether or not it reports, which keeps the header
-      // decode off the ready.
+      // decode off the ready. While ENABLE is clear it stays in the input buffer, so its credit is
+      // not returned.
       ModeHead: begin
         flit_report = request_in.flit.head ? head_report : 1'b1;
         flit_class  = request_in.flit.head ? head_class : HomeErrMalformed;
-        flit_ready  = held_free && flit_free_i;
+        flit_ready  = held_free && flit_free_i && enable_q;
       end
       ModeDrain: begin
         flit_ready = 1'b1;
