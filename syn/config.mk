@@ -55,7 +55,9 @@ UTILIZATION_scn_ni_in_arbiter = 5
 # still be 192 um, so its pins go on every track, for a die of 97 um. No signal pin was placed within 96 nm
 # of a power stripe on M6.
 UTILIZATION_scn_miss_answers_pnr = 8
-UTILIZATION_scn_miss_memory_pnr = 20
+# At 20% with a pin on every track the memory side's detailed router kept two shorts, one on M4 and one on
+# M6, from its 26th pass to its 58th, where it was stopped. The die is set to 15%, about 15% more edge.
+UTILIZATION_scn_miss_memory_pnr = 15
 ifneq ($(filter $(DESIGN_NAME),scn_miss_answers_pnr scn_miss_memory_pnr),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
