@@ -22,9 +22,9 @@ class CoverageError(Exception):
 
 
 def shipped_files():
-    """Sources of both builds, without macro models and bound checkers."""
+    """Sources of both builds and the memory tile, without macro models and bound checkers."""
     files = set()
-    for build in ("cache", "spm"):
+    for build in ("cache", "spm", "mem"):
         for line in (RTL / f"{build}.f").read_text().splitlines():
             line = line.split("//")[0].strip()
             if line and not line.startswith(("+", "-")):

@@ -113,21 +113,63 @@ built.
   timeouts, malformed, poisoned and stale packets, full and empty queues, core DRAM loads and stores on
   every tile, memory error responses, and tile resets.
 
-## Directory coherence, specified and not built
+## Memory tile and directory coherence
 
-Directory coherence for a COHERENT part of DRAM, with a home agent in the memory tiles (`scn_mem_top`), is
-specified and model-checked, and none of its RTL is built yet, so no coherence feature works in this
-version. The coherence specification gives the COHERENT kind, the tile's SHARED, EXCLUSIVE and MODIFIED
-states, the messages and their third class, the home's decision for every request in every directory state,
-the tile's answer to every probe, the outcome where requests meet on one line, errors, resets with the
-memory tile's recovery mode, and the timeout bounds. The memory tile interface gives the top's ports,
-registers and reset. The architecture note's Home agent section gives the units, the directory pipeline,
-the transaction entries and the RAMs. Two rumur models, `scn_coh_msg` (two caching tiles, a DMA agent and a
-home with two transaction entries, over unordered classes with tile resets) and `scn_coh_pipe` (the
-directory pipeline and the transaction chain, cycle by cycle), run in `make model`. The message model's
-counterexamples added four rules to the protocol, and the protocol models note lists them with the
-pipeline model's. The test plan's Directory
-coherence section lists the tests the RTL will need, and none of them is written.
+The memory tile, `scn_mem_top`, is the home agent of directory coherence for a COHERENT part of DRAM and
+serves the READ and WRITE packets of every tile. It is built and tested at its own bench, and it is not
+part of the tile builds or of their release. No tile uses coherence yet: the tile side (the COHERENT kind,
+the SHARED, EXCLUSIVE and MODIFIED states, the probe engine and the third class at the tiles) is specified
+and not built, and the four-tile benches still use the testbench's memory tile model.
+
+```
+  network link (request, reply, probe)                          APB4, irq_o
+        |                                                            |
+ +---------------+  requests, answers  +--------------+      +--------------+
+ | scn_home_link |-------------------->| scn_home_in  |      | scn_home_csr |
+ +---------------+                     +--------------+      +--------------+
+    ^        ^               coherent |          | non-coherent
+    |        |                        v          v
+    |        |  +--------------+ ops +--------------+   +-------------+
+    |        |  | scn_home_dir |<--->| scn_home_tbe |   | scn_home_nc |
+    |        |  | X R C D W    |     | 32 entries   |   | 48 slots    |
+    |        |  +--------------+     +--------------+   +-------------+
+    |        |               probes |        | bursts          | bursts
+    |        |   +----------------+ |        v                 v
+    |        +---| scn_home_probe |<+   +----------------------------+
+    |            +----------------+     | scn_home_mem, IDs per burst|==> scn_mem_isolator ==> AXI4
+    |                                   +----------------------------+
+    |  replies  +--------------+  rows  +---------------+      | beats
+    +-----------| scn_home_out |<-------| scn_home_rows |<-----+
+                +--------------+        +---------------+
+```
+
+- Link: three classes (request, reply, probe) with eight-flit input buffers and credits per class, and no
+  loopback.
+- Input: the header checks of the memory tile interface in their order, requests taken in arrival order
+  while `HOME_CONTROL.ENABLE` is set, PUTM and dirty PROBE_ACK data staged so that a poisoned one is dropped
+  whole, PROBE_ACK and UNBLOCK matched to their entries in the cycle they arrive.
+- Directory: the X R C D W pipeline with its write bypasses and chain lookup, SECDED on every way, tree
+  pseudo-LRU victims among ways no entry holds, directory eviction with the victim line and its chain
+  link, the wait for a way with the input held for that set, and the walk after reset. At full size the
+  directory is 4,096 sets of eight ways in 128x64 register files, 1,024 sets at the layout size.
+- Transaction entries: 32, chained per line and per victim line, with probe masks, progress and error
+  flags, and the probe and UNBLOCK timers. Every Decisions row of the coherence specification, READ and
+  WRITE of one to four lines, recovery mode, and failure replies for refused requests.
+- Non-coherent READ and WRITE (header bit 209 set) take a packet slot instead of entries: 24 READ slots and
+  24 WRITE slots of 256 bytes, each pool with its own RAM. A slot waits before its DRAM access while an
+  entry names one of its lines, and a WRITE that owes no reply frees its slot at the write response.
+- Memory port: 256-bit AXI4 through the tile's `scn_mem_isolator` on `mem_rst_ni`, a free ID of its
+  channel for each burst, at most one outstanding access per line over entries and slots, and responses
+  in any order.
+- Registers: the memory tile interface's register map with its refusal rules, the error log of 12
+  classes, counters and the interrupt.
+
+The coherence specification (`doc/coherence.rst`), the memory tile interface (`doc/mem_interface.rst`, with
+`sw/include/scn_mem_regs.h`) and the architecture note's Home agent section specify it. Two rumur models,
+`scn_coh_msg` and `scn_coh_pipe`, run in `make model`, and the protocol models note lists their
+counterexamples. The home's reference model (`dv/model/home.py`) and the protocol agents of the bench
+(`dv/home/agents.py`) were written from the specification alone, as was the top-level bench
+(`dv/home/tb_mem_top.py`).
 
 ## Build and test
 
@@ -137,9 +179,9 @@ packages and runs the checks that CI runs.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, bound checkers included; waivers in `rtl/lint/waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on both builds and the memory tile, bound checkers included; waivers in `rtl/lint/waivers.vlt` |
 | `make test` | unit and top-level cocotb tests, assertions on, random initial state, fixed seeds; a first pass (`make test-models`) builds each distinct model once, a second (`make test-run`) runs the tests, longest first |
-| `make elab` | Yosys elaboration of both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys elaboration of both builds and the memory tile; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make coverage` | line and branch coverage of the shipped RTL and the test plan's cover points, from the data that `make test` records; exclusions with their reasons in `dv/coverage_exclusions.txt`, known shortfalls in `dv/coverage_shortfalls.txt` |
 | `make formal` | SymbiYosys proofs in `dv/formal` (depths in the known issues) |
 | `make mutants-ci` | the planted faults of `dv/mutants.tsv` whose units are listed in `dv/mutants_ci.txt`, side by side, each in its own copy of the tree; prints each row's time and the CPU time used |
@@ -200,6 +242,11 @@ them is a hang.
 | DRAM to scratchpad over a 150-cycle memory | at least 28 B/cycle | 30.8 B/cycle from the first to the last read beat, 27.6 from the fire to the counter at zero | cache top `DramToScratchpad64KiB`, `make test` |
 | scratchpad to DRAM over a 150-cycle memory | reported, no target | 24.7 B/cycle from the first to the last write beat, 23.1 from the fire to the counter at zero | cache top `ScratchpadToDram64KiB`, `make test` |
 | spm build, 64 KiB from DRAM through the memory tile model over a 20-cycle network | reported, no target | 23.3 B/cycle at the link input, 21.5 from the fire to the counter at zero | spm top `SpmDramToScratchpad64KiB`, `make test` |
+| memory tile, non-coherent READ alone, 256-byte packets at full rate, 150-cycle memory | at least 28 B/cycle from DRAM to the link | 28.44 B/cycle over the middle three quarters of the stream, 27.62 over the whole run | memory tile bench `BypassReadRate`, `make test` |
+| memory tile, non-coherent WRITE alone, as above | at least 28 B/cycle from the link to DRAM | 28.44 B/cycle, 28.43 over the whole run | `BypassWriteRate`, `make test` |
+| memory tile, non-coherent READ and WRITE at once | reported against the link's 25.6 B/cycle each way | READ 22.02 B/cycle, WRITE 23.55 B/cycle | `BypassBothWays`, `make test` |
+| memory tile, coherent READ and WRITE streams | reported, limited by the 32 entries | READ 10.70 B/cycle, WRITE 12.02 B/cycle | `CoherentStreams`, `make test` |
+| memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,035,784, spm build 768,985; the crossbar 123,321 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +217 ps (NI-in's reply path through the region lookup), spm build +285 ps (the same path), no failing endpoint in either | `make synth` |
 | layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 25 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet passed on this version (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
@@ -367,14 +414,44 @@ drives the slice's op request. The other 21 runs are of this version.
   so CI stays at 5 cycles and a fault deeper than that is not excluded by the proof; its assertions also
   run in every simulation. One MSHR a line and a fill after its copy-out are proved unbounded by
   induction.
-- Directory coherence is specified and model-checked only. Its RTL, its tests and its figures do not exist
-  yet, and `sw/include/scn_regs.h` keeps region kind 3 reserved and has no coherent line states or
-  memory-tile count until the RTL has them. The coherence models leave out the memory tile's reset and
-  recovery mode, the tile's timeouts, DRAM errors, partial stores, READ and WRITE of several lines, and a
-  second directory set (protocol models note).
-- By arithmetic, 32 transaction entries limit a DRAM stream through one home to about 12 B/cycle against
-  a 150-cycle memory (architecture note, Home agent, Budgets), below the 23.3 B/cycle that the spm build
-  reaches through the testbench's memory tile model today.
+- The tile side of directory coherence is not built. No tile sends GETS, GETM or PUTM or answers a probe,
+  `sw/include/scn_regs.h` keeps region kind 3 reserved and has no coherent line states or memory-tile count,
+  and the four-tile benches still use the testbench's memory tile model. The tiles' links keep two classes,
+  and the memory tile has a three-class link of its own (`scn_home_link`), because `scn_noc_if` belongs to
+  the tile builds whose layout has not yet passed. The coherence models leave out the memory tile's reset and
+  recovery mode, the tile's timeouts, DRAM errors, partial stores, READ and WRITE of several lines, a second
+  directory set and the non-coherent packets (protocol models note).
+- The memory tile has not been synthesized or laid out. `make synth` and `make pnr` do not take it yet,
+  so its timing at 360 MHz is not known. The likely long paths are the directory pipeline's grant through
+  the entry fields to the RAM address, the chain lookup over 64 line fields, and the match of an answer
+  against the entries, which decides in the same cycle whether the input writes its data.
+- Coherent READ and WRITE streams through one home are limited by its 32 entries, as the architecture
+  note's Budgets say: 10.7 B/cycle for READ and 12.0 B/cycle for WRITE at the memory tile's bench
+  (`CoherentStreams`, `make test`). Non-coherent packets take slots instead and are not limited by them.
+- The home is slower than the specification allows in three places. A Get's DRAM read waits for all its
+  probes, also a GETM to a shared line. After a directory eviction, the line's read waits for the victim's
+  probes and its dirty write. A coherent READ issues its bursts only once every line is decided. At the
+  memory unit an entry burst that waits for its line holds the entry bursts behind it.
+- A non-coherent packet waits before DRAM while any transaction entry names one of its lines, also an
+  entry taken after it, so coherent transactions that follow each other on that line can hold it back
+  without bound. This arises only when tiles disagree about a region's kind, which is a software error.
+  Waiting only for the entries present when the packet was taken would bound it.
+- A coherent WRITE that covers only part of a word marked bad in the owner's dirty answer is acknowledged
+  with its length, while DRAM keeps its older copy of that word. The coherence specification asks for a
+  failure ACK. No test reaches this case at the memory tile's bench.
+- A WRITE to the memory tile whose data flit count disagrees with its length gets a failure ACK, where a
+  malformed packet should get no reply, because the WRITE was handed on at its head.
+- The row buffers give DRAM read beats the write port ahead of network data, not in round robin as the
+  architecture note says, because read beats cannot wait. The WRITE slot RAM is 288 bits wide, to keep the
+  strobes of each row, and takes 15 register files where the architecture note counts 12.
+- Directory ECC errors are injected only in the unit bench of the entries and the directory pipeline, not
+  at the memory tile's bench. Counter and ERR_COUNT saturation at the memory tile and HOME_GEOMETRY with a
+  COUNT_LOG2 of 1 or 3 are not tested. No formal proof covers the memory tile yet.
+- The memory tile's bench takes its rate figures over the middle three quarters of each stream, where it
+  neither fills nor drains. Over the whole run the non-coherent READ stream reached 27.6 B/cycle. The home's
+  reference model infers which transaction a probe belongs to from what follows, because the entry tags of
+  probes for a victim line and for the line itself look alike, so a rare interleaving could give a false
+  error. The bench runs at about 4,000 cycles per second.
 - The coherence specification's timeout bounds at their worst case ask for a `PROBE_TIMEOUT` above 2.7
-  million cycles, and the tile's 32-bit `REMOTE_TIMEOUT` holds its bound only while fewer than about 1,400
+  million cycles, and the tile's 32-bit `REMOTE_TIMEOUT` holds its bound only while fewer than about 1,370
   requests can wait at one home (coherence specification, Timeouts).
