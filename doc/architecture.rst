@@ -746,7 +746,10 @@ Home agent
 ==========
 
 The home agent runs in the memory tile (``scn_mem_top``) and keeps the directory of the coherent part of
-DRAM that the coherence specification describes. It is later work, and none of it is built yet.
+DRAM that the coherence specification describes. Its RTL is built and tested at the memory tile's own
+bench, and it has not been synthesized or laid out. No tile uses it yet, because the tiles' side of the
+protocol (the COHERENT kind, the coherent line states, the probe engine and the third class at the link)
+is not built.
 READ and WRITE packets with the noncoherent bit set take a packet slot instead of transaction entries and
 never reach the directory.
 
@@ -1037,22 +1040,30 @@ that answers after 150 cycles:
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 54
+   :widths: 36 34 30
 
    * - Traffic
      - Target
+     - Measured (B/cycle)
    * - non-coherent READs alone, DRAM to the link
      - at least 28 B/cycle
+     - 28.44, and 27.62 over the whole run (``BypassReadRate``)
    * - non-coherent WRITEs alone, link to DRAM
      - at least 28 B/cycle
+     - 28.44 (``BypassWriteRate``)
    * - non-coherent READs and WRITEs at once
      - reported against the link's bound of 25.6 B/cycle each way
+     - READ 22.02, WRITE 23.55 (``BypassBothWays``)
    * - coherent READs, and coherent WRITEs, with no holder
      - reported, limited by the entries
+     - READ 10.70, WRITE 12.02 (``CoherentStreams``)
    * - coherent and non-coherent traffic mixed
      - reported
+     - 16.77 of READ data, both kinds together (``BypassMixed``)
 
-No figure has been measured yet.
+The figures were measured at the memory tile's bench under ``make test``. Each is taken over the middle
+three quarters of its stream, where the stream neither fills nor drains, except the whole-run figure of
+READs alone.
 
 
 Synthesis and layout

@@ -571,7 +571,7 @@ contain.
        get failure replies, and a PUTM that finds no entry is written to DRAM. Software ends the mode once
        ``REMOTE_TIMEOUT`` has passed, every tile has cleaned and invalidated its coherent lines, and the
        home has a new incarnation.
-     - COH-9 (not yet written)
+     - memory tile bench ``RecoveryMode``, ``ResetInTraffic``; COH-9 (four-tile test not yet written)
    * - C3
      - Tile A evicts a MODIFIED line, and its PUTM waits in the request class. A is reset, and its new
        GETM of the line overtakes the PUTM and is granted M. The old PUTM then matches the entry owned by
@@ -580,7 +580,8 @@ contain.
      - An owned entry keeps the incarnation of the GETS or GETM that made it, and a PUTM counts as the
        owner's only when its incarnation matches. Any other PUTM is stale: it gets PUT_ACK and its data is
        dropped.
-     - ``scn_coh_msg`` model; COH-3 (not yet written)
+     - ``scn_coh_msg`` model; memory tile bench ``PutmDecisions``; home entries and directory pipeline
+       ``incarnations``; COH-3 (four-tile test not yet written)
    * - C4
      - ``UNBLOCK_TIMEOUT`` set to one network latency closes a live transaction. A chained GETM probes
        tile A before A has installed its E line, gets not present, and A then stores to the line: two
@@ -591,7 +592,8 @@ contain.
        tile's stated bounds from a probe to its PROBE_ACK and from DATA to UNBLOCK. Every timeout is logged
        as an error. A probe that times out counts as answered not present and is never sent again.
      - the coherence specification, Timeouts; ``scn_coh_msg`` model (a probe lost to a tile reset, and its
-       case of a probe timed out early); COH-8 (not yet written)
+       case of a probe timed out early); memory tile bench ``ProbeTimeout``, ``UnblockTimeout``; COH-8
+       (four-tile test not yet written)
    * - C5
      - A GETM's directory eviction makes the victim line busy, but the chain lookup compares only each
        entry's own line. Tile C's GETS of the victim line then starts beside the eviction and ends with
@@ -600,7 +602,8 @@ contain.
      - data corruption, hang
      - A transaction entry has a victim-line field, which the chain lookup compares as well as its line,
        and a second chain link for the victim line.
-     - ``scn_coh_pipe`` and ``scn_coh_msg`` models; COH-10 (not yet written)
+     - ``scn_coh_pipe`` and ``scn_coh_msg`` models; memory tile bench ``RequestToVictimLine``; home
+       entries and directory pipeline ``eviction_full_set``; COH-10 (four-tile test not yet written)
    * - C6
      - The home takes requests in arrival order from one input. Eight coherent 256-byte READs hold all 32
        entries, and an spm tile's non-coherent READs wait behind a ninth at the head, so the bypass runs
@@ -611,7 +614,8 @@ contain.
        waits for entries or a slot holds every request behind it. The reply output takes entries and
        slots in turn at packet boundaries, and the timeout bounds count the slots' replies and bursts. The
        mixed rate is reported, not targeted.
-     - COH-22 (not yet written)
+     - memory tile bench ``BypassMixed``, which reports one figure over both kinds; the rest of COH-22
+       (not yet written)
    * - C7
      - Both directions at 28 B/cycle at once need about 37 slots of 256 bytes in one shared table, and
        one two-port slot RAM would need nearly two row writes and two row reads per cycle. The link itself
@@ -619,7 +623,7 @@ contain.
      - target missed
      - A READ pool and a WRITE pool of 24 slots, each with its own RAM. The target is each direction
        alone, and both at once are reported against the link's bound.
-     - COH-21 (not yet written)
+     - memory tile bench ``BypassReadRate``, ``BypassWriteRate``, ``BypassBothWays`` (COH-21)
    * - C8
      - Tile A holds X MODIFIED, and a directory eviction takes A's dirty X, whose DRAM write waits.
        Software takes X's region off COHERENT, and an spm tile's non-coherent WRITE of X is written and
@@ -628,7 +632,8 @@ contain.
      - A non-coherent packet waits before its DRAM access while a transaction entry names one of its
        lines as line or victim line, and the memory port keeps at most one access per line outstanding
        over entries and slots.
-     - COH-23 (not yet written)
+     - memory tile bench ``BypassHeldByEntry``; home packet slots ``EntryWriteFirst``, ``BusyLineHold``
+       (COH-23)
    * - C9
      - An spm tile's 8 KiB transfer starts in a non-cacheable region that holds a COHERENT entry inside
        it. The transfer check passes on the first byte's region, and the packets in the COHERENT part
@@ -642,9 +647,13 @@ contain.
      - hang
      - A slot, and the entries of a coherent WRITE, are freed at the write response when the WRITE owes
        no reply.
-     - COH-24 (not yet written)
+     - memory tile bench ``NoReplyWrites``; home packet slots ``SilentWrites``; the poisoned and refused
+       WRITEs of COH-24 (not yet written)
 
 Rows C1 to C5 come from a review of the directory coherence design, which is later work. Their fixes are
-in the coherence specification, its RTL is not yet built, and so none of their four-tile tests exists yet.
-Rows C6 to C10 come from a review of the non-coherent bypass at the home, and their fixes are in the
-coherence specification, the memory tile interface and the architecture note.
+in the coherence specification. The memory tile's RTL is built and tested at its own bench, where the
+home's side of C2 to C5 is covered. The tiles' side of the protocol is not built yet, so C1 has no RTL test
+and none of the four-tile tests exists yet. Rows C6 to C10 come from a review of the non-coherent bypass at
+the home. Their fixes are in the coherence specification, the memory tile interface and the architecture
+note. C7 and C8 are covered at the memory tile's bench, and C6 and C10 in part. C9 is a rule of the tiles'
+transfers and waits for the tile side.

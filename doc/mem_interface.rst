@@ -7,8 +7,9 @@ link, a 256-bit AXI4 master to DRAM, APB4 registers and an interrupt. Behind the
 It keeps a sparse, inclusive directory of the coherent lines that caching tiles hold, serves their GETS,
 GETM and PUTM, probes holders before it grants a line, and serves the READ and WRITE packets of transfers
 and core remote ops from any tile. READ and WRITE packets with the noncoherent header bit set bypass the
-directory and are served from packet slots of their own. The memory tile is specified ahead of its RTL,
-none of which is built yet. Until it is, the testbench's memory tile model serves READ and WRITE only.
+directory and are served from packet slots of their own. The memory tile's RTL is built and tested at its
+own bench. The four-tile benches of the tiles still use the testbench's memory tile model, which serves READ
+and WRITE only, until the tiles have their side of coherence.
 
 This note covers what is seen at the memory tile's ports and registers where it differs from a tile. The
 link, header, packet formats, poison, incarnation and register conventions are those of the interface

@@ -4,7 +4,7 @@ Protocol models
 We model-check four parts of the design with rumur before their RTL is written: the request and reply
 classes between tiles (``model/scn_msg.m``), one bank pipeline cycle by cycle (``model/scn_pipe.m``), and,
 for directory coherence, the coherence messages between caching tiles and a home (``model/scn_coh_msg.m``)
-and the home agent's directory pipeline (``model/scn_coh_pipe.m``). The coherence RTL is not built yet.
+and the home agent's directory pipeline (``model/scn_coh_pipe.m``). The home agent's RTL is built and tested at the memory tile's own bench, and the tile side of coherence is not built yet.
 ``make model`` generates each verifier, compiles it with ``cc -O2 -mcx16`` and runs it under a limit of
 five minutes. Deadlock detection is rumur's ``stuck`` mode. Every rule of every model changes the state,
 except a final rule that is enabled only when all work is done, so a state with no enabled rule is a

@@ -1313,14 +1313,21 @@ network, the memory port, the walk and maintenance status and the queue descript
 Directory coherence
 ===================
 
-Directory coherence at the memory tiles is later work, and none of its RTL is built. The tests below come
-from the coherence specification and the memory tile interface, and none of them is written yet. They run
-four tiles of the cache build, or two cache and two spm tiles where the test says so, with the memory
-tile's own top ``scn_mem_top`` at tile 8 in place of the memory tile model and a memory behind it that
-answers after 150 cycles. The network model reorders each of the three classes. A bench test runs
-``scn_mem_top`` alone in the memory tile's bench instead, with drivers at its link and the same memory
-behind its AXI port. The
-reference model gains the home agent and the coherent line states, and it gives every expected value. Each
+The memory tile's RTL is built and runs at its own bench (``dv/home/tb_mem_top.py``). The bench runs
+``scn_mem_top`` alone, with agents that play caching tiles and DMA sources at its link and a memory behind
+its AXI port that answers after 150 cycles, and the home's reference model (``dv/model/home.py``) gives
+every expected value. The home's units also have unit benches under ``dv/unit``: the transaction
+entries and directory pipeline (``home_core``), the packet slots (``home_nc``), the input, the row buffers,
+the memory port, the reply output, the probe sender, the link and the registers. The tiles do not have
+their side of the protocol yet (the COHERENT kind, the coherent line states, the probe engine and the third
+class at the link), so no four-tile test below is written.
+
+The tests below come from the coherence specification and the memory tile interface. They run four tiles
+of the cache build, or two cache and two spm tiles where the test says so, with ``scn_mem_top`` at tile 8
+in place of the memory tile model and the same memory behind it. The network model reorders each of the
+three classes. A bench test runs at the memory tile's bench instead. Where a bench test already covers a
+four-tile test's part at the home, the status names it, and the rest waits for the tile side. The
+reference model gains the coherent line states of the tile, and it gives every expected value. Each
 test sets ``PROBE_TIMEOUT``, ``UNBLOCK_TIMEOUT`` and ``REMOTE_TIMEOUT`` from the formulas of the coherence
 specification, Timeouts, with the figures of its own traffic, and names those figures.
 
@@ -1344,7 +1351,8 @@ home must have every transaction entry and packet slot free.
        PROBE_INV reaches A only after the fill. A's PROBE_ACK drops the line, and B's store and A's next
        load agree on one order
      - directed
-     - not yet written
+     - home's part exists (a Get waits for the UNBLOCK ahead of it), unit bench of the entries and directory
+       pipeline ``unblock_timeout``; four-tile test not yet written
    * - COH-2
      - A PROBE_SHARE and, in a second run, a PROBE_INV reach a MODIFIED line of tile A in the cycles
        around a victim choice of that line, a clean of it by address, and a reconfiguration walk over its
@@ -1360,26 +1368,30 @@ home must have every transaction entry and packet slot free.
        present, and grants M from DRAM. The old PUTM gets PUT_ACK with its data dropped, the home keeps A
        as owner, and tile B's GETS then receives A's new stores
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``PutmDecisions`` and unit bench of the entries and directory
+       pipeline ``incarnations``; four-tile test not yet written
    * - COH-4
      - Tile A evicts a MODIFIED line while the home probes it, with PROBE_SHARE for tile B's GETS and, in
        a second run, PROBE_INV for B's GETM. A answers from the write-back line with the data and counts
        as dropped, B receives A's stores, and A's PUTM arrives stale and gets PUT_ACK
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``GetMeetsPutm`` (the PROBE_INV run) and ``PutmCrossesProbe``
+       (the same crossing with the probes of a READ and a WRITE); four-tile test not yet written
    * - COH-5
      - Tiles A and B hold a line SHARED, with tile C as a third sharer, and A and B store to it in the
        same cycle. Both send GETM, and the one served second loses its copy to a PROBE_INV first. Both
        stores land, every later load sees them in one order, and C's copy is invalidated once
      - directed
-     - not yet written
+     - home's part with two sharers and no third exists, memory tile bench ``GetsMeetGets``; four-tile test
+       not yet written
    * - COH-6
      - Eight lines of one directory set are held, and a GETS to a ninth line of the set evicts a victim
        entry. In one run the victim is MODIFIED in one tile, whose data reaches DRAM, and in another it is
        SHARED by three tiles, which are all invalidated. The victim's holders then miss on it and read
        the value DRAM holds
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``DirectoryEviction`` and unit bench of the entries and directory
+       pipeline ``eviction_full_set``; four-tile test not yet written
    * - COH-7
      - Transfers whose DRAM side lies in a COHERENT region, from an spm tile and from a cache tile, read
        and write lines that another tile holds MODIFIED: whole lines, single bytes at a line's start,
@@ -1387,7 +1399,8 @@ home must have every transaction entry and packet slot free.
        SHARED or INVALID as it kept; a WRITE invalidates every holder and lands over the written-back
        data
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``ReadDecisions`` and ``WriteDecisions``; the transfers of the
+       tiles are not yet written
    * - COH-8
      - A cache tile is reset while it holds coherent lines in S, E and M, has GETMs of its own in flight,
        and has a probe for another tile's GETM in its probe input. The probe's ``PROBE_TIMEOUT`` fires
@@ -1399,7 +1412,8 @@ home must have every transaction entry and packet slot free.
        tile a new incarnation and then its COHERENT entries, and the tile's GETS and GETM of those lines
        are served. An access on each of its ports in the first cycle it opens after the reset
      - directed
-     - not yet written
+     - home's part exists (both timeouts, and an owner entry of an older incarnation probed), memory tile
+       bench ``ProbeTimeout``, ``UnblockTimeout`` and ``GetsDecisions``; four-tile test not yet written
    * - COH-9
      - The memory tile is reset alone under coherent and DMA traffic. Waiting MSHRs and write-back lines of
        the tiles end after ``REMOTE_TIMEOUT`` with SLVERR and a log entry, and a dirty PROBE_ACK that the
@@ -1410,14 +1424,17 @@ home must have every transaction entry and packet slot free.
        A GETS, a PUTM and a READ reach the memory tile in the first cycle its link opens, and its AXI port
        keeps the AXI rules through the reset
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``ResetInTraffic`` (only a READ in the first cycle),
+       ``RecoveryMode`` and ``ResetInStream``; the tiles' timeouts and the four-tile test are not yet written
    * - COH-10
      - A GETM's directory eviction makes its victim line busy while the network holds the PROBE_INV to the
        victim's holder. A GETS of the victim line from another tile and a second request to the GETM's own
        line both wait, and each starts only after the eviction has rewritten the way. The victim line then
        has a new entry with the GETS tile as its only holder
      - directed
-     - not yet written
+     - victim line part exists, memory tile bench ``RequestToVictimLine`` and unit bench of the entries and
+       directory pipeline ``eviction_full_set``; the second request to the evicting Get's own line and the
+       four-tile test are not yet written
    * - COH-11
      - The memory answers SLVERR to the DRAM read of a GETM whose MSHR holds merged stores. The line is
        installed MODIFIED with the stores, a word that the stores wrote whole is good, loads of the other
@@ -1425,13 +1442,15 @@ home must have every transaction entry and packet slot free.
        tile each log the error once. A failed DRAM write of a PUTM gets a failure PUT_ACK, and one of dirty
        data from a PROBE_ACK leaves DRAM with the older data; both are logged at the home
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``DramReadErrors`` and ``DramWriteErrors`` and unit bench of the
+       entries and directory pipeline ``dram_errors``; four-tile test not yet written
    * - COH-12
      - A single and a double flip in directory entries. The correctable entry is corrected, written back
        and logged, and its line's requests are served as before. The uncorrectable entry is logged as
        fatal and dropped, and the home keeps serving the other lines of the set
      - directed
-     - not yet written
+     - exists, unit bench of the entries and directory pipeline ``directory_errors``, which serves the dropped
+       way's line again but no other line of its set
    * - COH-13
      - A lock walk converts a way to scratchpad while a coherent refill targets that way, and in a second
        run while a probe for a MODIFIED line of that way is in flight. The walk waits out the refill, then
@@ -1444,7 +1463,7 @@ home must have every transaction entry and packet slot free.
        ``HOME_GEOMETRY``. Coherent misses, PUTMs and DMA packets go to the home of their 4 KiB page, and a
        request for a line homed at the other memory tile is refused there and logged
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``NotHomed`` and ``ManyRefusals``; four-tile test not yet written
    * - COH-15
      - The DRAM tests of the mixed build (TOP-MIXED-DRAM, TOP-MIXED-DRAM-SOURCE) against ``scn_mem_top``
        instead of the memory tile model: READ and WRITE packets of transfers and core remote ops to
@@ -1459,14 +1478,16 @@ home must have every transaction entry and packet slot free.
        and a PUT_ACK from before their tile's reset are dropped as stale, and the DATA still gets its
        UNBLOCK
      - directed
-     - not yet written
+     - home's part exists, memory tile bench ``UnknownTile``, ``MalformedPackets`` and ``StaleReplies``; the
+       tiles' part is not yet written
    * - COH-17
      - Every line of one directory set is held busy by a running transaction, and a GETM that needs a way
        in that set waits. Requests to lines of that set, and the requests behind them, wait at the home's
        input until the GETM has its way, then run. Two GETMs waiting in one set both get a way, in either
        order
      - directed
-     - not yet written
+     - exists with a GETS waiting, memory tile bench ``WaitForWay`` and unit bench of the entries and
+       directory pipeline ``wait_for_way``; two waiting in one set not yet written
    * - COH-18
      - Latency of a coherent load that misses to a line with no holder, over a 4-cycle network with the
        memory answering after 150 cycles, from the load's AR handshake at the core port to its R beat;
@@ -1493,7 +1514,8 @@ home must have every transaction entry and packet slot free.
        same way. The bench's AXI monitor checks that no two outstanding reads, nor two writes, share an
        ID, and that no two outstanding accesses share a line
      - target
-     - not yet written
+     - exists, memory tile bench ``BypassReadRate``, ``BypassWriteRate``, ``BypassBothWays`` and
+       ``CoherentStreams``; figures in the architecture note, Home agent, Budgets
    * - COH-22
      - Bench test. Eight coherent 256-byte READs hold every entry while the memory holds their data back,
        and a ninth waits at the head of the input with non-coherent READs and WRITEs behind it. They are
@@ -1502,21 +1524,25 @@ home must have every transaction entry and packet slot free.
        coherent and non-coherent streams then reports bytes per cycle of each kind, and the reply output
        takes entries and slots in turn at packet boundaries; reported, no target
      - figure
-     - not yet written
+     - mixed figure exists over both kinds together, memory tile bench ``BypassMixed``, and ENABLE cleared
+       under traffic in ``EnableCleared``; the order test with every entry held not yet written
    * - COH-23
      - Bench test. A GETM's directory eviction takes a dirty answer for line X, and the memory holds back
        the response of its DRAM write. A non-coherent WRITE of X then waits, issues its write only after
        the eviction has ended, and is acknowledged after its own response, and DRAM ends with the WRITE's
        bytes. In a second run a non-coherent READ of X waits behind a PUTM of X and returns the PUTM's data
      - directed
-     - not yet written
+     - first run exists, with a GETS's eviction, memory tile bench ``BypassHeldByEntry``; the second run's
+       rule exists at the unit bench of the packet slots, ``EntryWriteFirst``, with an entry's write in place
+       of the PUTM
    * - COH-24
      - Bench test. WRITEs that owe no reply (flags.core clear, ack address 0), coherent and non-coherent,
        three times as many as there are slots and entries, some with a poisoned data flit and some not
        homed here. No reply leaves for any of them, every slot and entry is freed, and traffic that then
        needs every slot and every entry is served. ``STATUS.IDLE`` reads 1 at the end
      - directed
-     - not yet written
+     - exists without poisoned or refused WRITEs, memory tile bench ``NoReplyWrites`` (40 WRITEs) and unit
+       bench of the packet slots ``SilentWrites``
    * - COH-25
      - An spm tile transfers 8 KiB from a non-cacheable region of DRAM that holds a COHERENT entry inside
        it, with a line of the COHERENT part MODIFIED in a cache tile, and in a second run transfers 8 KiB
@@ -1534,7 +1560,10 @@ Coherence model counterexamples
 
 Each counterexample of the two coherence models in the protocol models note becomes a directed test, named
 as in that note. The message model's cases are four-tile tests, and the home pipeline model's cases are
-tests of the home agent's own bench with the op timing forced. None of them is written yet.
+tests of the home agent's own bench with the op timing forced. No four-tile test is written yet, and no
+pipeline case is written with its timing forced. Where a bench test already meets a case at the home, or
+the random test ``random_dense`` of the unit bench of the entries and directory pipeline must see the
+bypass that a case needs, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -1543,45 +1572,53 @@ tests of the home agent's own bench with the op timing forced. None of them is w
    * - Counterexample
      - Tests
    * - dirty answer lost with its DATA
-     - four-tile directed test, not yet written
+     - four-tile directed test, not yet written; the home writes a dirty answer to DRAM in memory tile
+       bench ``GetmDecisions`` and closes a lost DATA in ``UnblockTimeout``, in separate tests
    * - Get from before a tile's reset
-     - COH-8 (not yet written)
+     - COH-8 (four-tile test not yet written); the home's probe of an owner listed under another
+       incarnation, memory tile bench ``GetsDecisions`` and unit bench of the entries and directory
+       pipeline ``incarnations``
    * - write-back line answering for an old listing
-     - four-tile directed test, not yet written
+     - four-tile directed test, not yet written; the home refusing a dirty answer under another
+       incarnation, unit bench of the entries and directory pipeline ``incarnations``
    * - Get timed out early
      - none: ``REMOTE_TIMEOUT`` within its bound rules the case out (coherence specification, Timeouts)
    * - probe without the write-back line (C1)
-     - COH-2, COH-4 (not yet written)
+     - COH-2, COH-4 (four-tile tests not yet written)
    * - PUTM from before a reset (C3)
-     - COH-3 (not yet written)
+     - COH-3 (four-tile test not yet written); the stale PUTM at the home, memory tile bench
+       ``PutmDecisions``
    * - probe timed out early (C4)
      - four-tile directed test, not yet written
    * - request to a victim line (C5)
-     - COH-10 (not yet written)
+     - memory tile bench ``RequestToVictimLine``; COH-10 (four-tile test not yet written)
    * - probe overtaking its line's DATA
-     - COH-1 (not yet written), with a DMA READ in place of the second GETM
+     - COH-1 (four-tile test not yet written), with a DMA READ in place of the second GETM
    * - write missed by a read
-     - home agent bench, not yet written
+     - not yet written; ``random_dense`` sees the write merged in C and in D
    * - two lookups of one line back to back
-     - home agent bench, not yet written
+     - not yet written; ``random_dense`` sees the chain corrected in C and in D
    * - tail ended under a lookup
-     - home agent bench, not yet written
+     - not yet written; ``random_dense`` sees the chain corrected in C and in D
    * - end applied at its last event
-     - home agent bench, not yet written
+     - not yet written
    * - request to the victim line
-     - home agent bench, not yet written; COH-10 (not yet written)
+     - without forced timing, unit bench of the entries and directory pipeline ``eviction_full_set``
+       and memory tile bench ``RequestToVictimLine``; COH-10 (four-tile test not yet written)
    * - two entries behind an eviction
-     - home agent bench, not yet written
+     - not yet written
    * - two misses in one cycle pair
-     - home agent bench, not yet written
+     - not yet written; ``random_dense`` sees the held ways corrected in C and in D
    * - victim held by a transaction
-     - home agent bench, not yet written
+     - not yet written
    * - way handed on
-     - home agent bench, not yet written
+     - not yet written
    * - wake lost in the pipeline
-     - home agent bench, not yet written
+     - not yet written; ``random_dense`` sees the held ways corrected in C and in D and waiting
+       entries woken
    * - wake lost for good
-     - home agent bench, not yet written; COH-17 (not yet written)
+     - unit bench of the entries and directory pipeline ``wait_for_way`` and memory tile bench
+       ``WaitForWay``; COH-17
 
 
 Requirements corner cases
