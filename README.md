@@ -40,8 +40,8 @@ The interface specification (`doc/interface.rst`) says what is seen at the ports
 architecture note (`doc/architecture.rst`), the review table (`doc/design_review.rst`), the test plan
 (`doc/test_plan.rst`) and the protocol models note (`doc/models.rst`) sit beside it. Software sees the block
 through `sw/include/scn_regs.h`. The directory coherence specification (`doc/coherence.rst`) and the memory
-tile interface (`doc/mem_interface.rst`, with `sw/include/scn_mem_regs.h`) specify later work that is not
-built.
+tile interface (`doc/mem_interface.rst`, with `sw/include/scn_mem_regs.h`) specify the memory tile,
+which is built and tested at its own bench, and the tile side of coherence, which is not built.
 
 ## What works now
 
@@ -249,9 +249,9 @@ them is a hang.
 | memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,035,784, spm build 768,985; the crossbar 123,321 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +217 ps (NI-in's reply path through the region lookup), spm build +285 ps (the same path), no failing endpoint in either | `make synth` |
-| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 25 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet passed on this version (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 31 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet passed on this version (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (968,814 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (702,958 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 51 minutes for both with their synthesis, 9.5 GiB at most | `make gates` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.6% of lines (4,567 of 4,585), 99.3% of branches (1,674 of 1,686), four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,789 of 6,811), 99.4% of branches (2,387 of 2,402), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -263,6 +263,8 @@ routing most runs end below that margin at the fast corner, none below zero. The
 | Run | Cells after synthesis | Cells placed | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted |
 |---|---|---|---|---|---|---|
 | counter_slots-cache | 27,569 | 29,865 | +57.0 / +823.5 | +63.5 / +6.9 | 0 | 0 |
+| csr-cache | 22,799 | 24,128 | +83.3 / +588.6 | +45.6 / +6.2 | 0 | 0 |
+| csr-spm | 22,576 | 24,626 | +140.2 / +628.3 | +57.1 / +5.9 | 0 | 0 |
 | event_claims-cache | 2,319 | 5,100 | +355.5 / +706.5 | +57.0 / +6.0 | 0 | 0 |
 | mem_isolator-cache | 3,329 | 5,737 | +745.8 / +918.1 | +29.9 / +1.6 | 0 | 0 |
 | miss_axi-cache | 2,200 | 3,604 | +635.7 / +867.5 | +23.2 / +4.2 | 0 | 0 |
@@ -273,10 +275,14 @@ routing most runs end below that margin at the fast corner, none below zero. The
 | ni_in_err-cache | 1,404 | 2,652 | +1,179.6 / +1,571.0 | +53.5 / +10.0 | 0 | 0 |
 | ni_in_follow-cache | 1,992 | 2,917 | +1,363.5 / +1,639.1 | +40.1 / +5.3 | 0 | 0 |
 | ni_in_reply-cache | 9,779 | 12,149 | +272.0 / +674.6 | +54.7 / +6.0 | 0 | 0 |
+| ni_out_arbiter-cache | 4,882 | 8,566 | +253.3 / +643.2 | +41.3 / +8.5 | 0 | 0 |
+| ni_out_arbiter-spm | 4,874 | 8,588 | +224.2 / +638.0 | +37.2 / +4.0 | 0 | 0 |
 | ni_out_core-cache | 4,704 | 6,796 | +322.8 / +694.2 | +40.5 / +1.9 | 0 | 0 |
+| ni_out_dma_write-cache | 9,509 | 11,136 | +519.0 / +804.5 | +29.8 / +2.1 | 0 | 0 |
 | ni_out_notifier-cache | 2,766 | 3,725 | +886.1 / +1,000.0 | +18.7 / +0.2 | 0 | 0 |
 | ni_out_packetizer-cache | 8,554 | 9,068 | +33.7 / +558.5 | +41.3 / +5.5 | 0 | 0 |
 | ni_out_source-cache | 12,572 | 18,439 | +809.9 / +1,338.0 | +53.3 / +7.6 | 0 | 0 |
+| ni_out_table-spm | 22,696 | 24,129 | +375.1 / +863.0 | +62.2 / +8.7 | 0 | 0 |
 | noc_if-cache | 27,762 | 33,679 | +574.3 / +836.6 | +37.6 / +4.6 | 0 | 0 |
 | queue_follow-cache | 10,973 | 16,057 | +592.8 / +847.7 | +44.9 / +7.5 | 0 | 0 |
 | reconfig-cache | 4,960 | 5,529 | +387.8 / +749.5 | +33.8 / +7.2 | 0 | 0 |
@@ -292,27 +298,26 @@ routing most runs end below that margin at the fast corner, none below zero. The
 whose sources of these units are the same as this one's. Their hold repair ran with a lower buffer limit,
 which none of them reached. `miss_slice-cache` ran on a layout top that did not yet bring out the slice's
 write-back way. The logic behind that port was in the run all the same, because the same register also
-drives the slice's op request. The other 21 runs are of this version.
+drives the slice's op request. The other 27 runs are of this version.
 
 ## Known issues
 
-- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 25 of the 42 have
+- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 31 of the 42 have
   passed (table under Measured results). The layout tops of the region table, the register block, the
   reconfiguration walk, the core port, the bank, the miss slice and NI-out's transfer table, DRAM writer,
   direct path and shared ports had left some ports of their units unconnected (the write fence, the lookup
   epochs and unanswered accesses, the counter-drain flag and the write-back way), so synthesis removed the
-  logic behind them. The tops now bring out every port. `ni_out_dma_write-cache`, `core_port-spm` and both
-  `ni_out_arbiter` runs had passed on the old tops and are not counted until they pass again, and
-  `reconfig-cache` has passed again. These 17 runs have not passed on this version: `art-cache`, `bank-cache`,
-  `bank-spm`, `core_port-cache`, `core_port-spm`, `csr-cache`, `csr-spm`, `miss_answers-cache`,
-  `miss_memory-cache`, `ni_in_request-cache`, both `ni_out_arbiter` runs, `ni_out_dma_burst-cache`,
-  `ni_out_dma_direct-cache`, `ni_out_dma_write-cache` and both `ni_out_table` runs. None of them has ended
-  with a failing result. `ni_in_request-cache` was stopped at the start of detailed routing to leave memory to
-  other runs, and the kernel's out-of-memory killer stopped `ni_out_dma_burst-cache` there (11 GB) with five
-  runs side by side. The two miss runs were stopped in clock tree synthesis for the same reason and need a
-  fresh run, so whether the memory side's pins on every track route clean is not known yet. The others were
-  not started. The detailed router's memory grows with the die's area, to about 10 GB for a die of 105 um, so
-  only two such runs fit side by side. Both wiring runs pass with no cell of their own. Some modules are laid
+  logic behind them. The tops now bring out every port, and every run counted since was made on them. These
+  11 runs have not passed on this version: `art-cache`, `bank-cache`, `bank-spm`, `core_port-cache`,
+  `core_port-spm`, `miss_answers-cache`, `miss_memory-cache`, `ni_in_request-cache`,
+  `ni_out_dma_burst-cache`, `ni_out_dma_direct-cache` and `ni_out_table-cache`. Only `miss_memory-cache` has
+  failed an attempt. At 20% utilization with a pin on every track its detailed router kept two
+  shorts, one on M4 and one on M6, from its 26th pass to its 58th, where it was stopped. Its second attempt
+  runs at 15%. `ni_out_table-cache` was stopped in detailed routing to leave memory to two other runs, and
+  `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there in earlier runs for the same reason.
+  The others were not started, or not finished by the time this version was committed. The detailed
+  router's memory grows with the die's area, to about 10 GB for a die of 105 um and 9.3 GB for the core port, so only two such
+  runs fit side by side. Both wiring runs pass with no cell of their own. Some modules are laid
   out once for every instance that differs only by a constant: one miss slice, tag pipe and data bank (bank 0)
   and one return arbiter (the core requester's). The core port runs at eight reorder slots. The moved parents'
   logic was checked by the unit and top tests and, for NI-in, NI-out and the DRAM read path, by eqy against
@@ -380,7 +385,8 @@ drives the slice's op request. The other 21 runs are of this version.
   shows it: the store answers SLVERR 2,007 cycles after issue, with `REMOTE_TIMEOUT` at 2,000.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 57 planted faults in `dv/mutants.tsv`, 29 are in control logic and 28 in data paths. M54 to M63
+- Of the 70 planted faults in `dv/mutants.tsv`, 35 are in control logic and 35 in data paths. M64 to M76
+  were drawn with the script over the memory tile's units, after their benches passed, and all 13 are killed. M54 to M63
   were drawn with the script over the miss unit, NI-out's DRAM reader, direct path and counter add, the
   queue follow-on logic and the core port; none fell in the core port's lookup stage or NI-out's DRAM
   writer. M44 survives because it is equivalent (a one-bit pointer), which eqy showed in all 6,334
@@ -388,16 +394,15 @@ drives the slice's op request. The other 21 runs are of this version.
   the miss bench's cycle watchdog, which `make mutants-ci` sets to 30,000 cycles (the longest drain of the
   unmutated miss tests is 9,499 cycles; their own runs keep 150,000).
 - A rehearsal of `.ci/run` on a clean clone of this version's RTL with an empty HOME, on eight cores beside
-  the full-size synthesis, `make test-slow`, `make gates` and a layout run (load up to 23), passed in
-  2,202 s, within the hour but past the half-hour aim: the model builds 1,166 s, the tests 945 s (274
-  passed), the planted faults 1,033 s beside the tests (56 of 57 killed, M44 waived, 1,283 s of CPU),
-  `make coverage` 5 s, and lint (249 s), elaboration (324 s) and the proofs (35 s) beside the model builds.
-  On a quieter machine the same steps took 1,633 s in an earlier rehearsal.
+  two layout runs (load about 8 to 17), passed in 1,245 s: the model builds 529 s, the tests 660 s (440
+  passed), the planted faults 715 s beside the tests (69 of 70 killed, M44 waived, 2,024 s of CPU),
+  `make coverage` 7 s, and lint (137 s), elaboration (165 s) and the proofs (30 s) beside the model builds.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
-  99.6% of the lines (4,567 of 4,585) and 99.3% of the branches (1,674 of 1,686) of the shipped RTL from the
-  unit and single-tile tests; the lines not hit are listed by `make coverage`.
+  99.7% of the lines (6,789 of 6,811) and 99.4% of the branches (2,387 of 2,402) of the shipped RTL of both
+  builds and the memory tile from the unit, single-tile and memory tile tests, the memory tile's own 99.8%
+  (2,219 of 2,223) and 99.6% (711 of 714); the lines not hit are listed by `make coverage`.
 - Two of the test plan's 16 cover points are missed and stand in `dv/coverage_shortfalls.txt`. No test drives
   a crossbar head to the full starvation bound (CV-3): the directed worst-case test reaches 12 of the 47
   counted cycles. A nack with core ops in both T1 and X (CV-4) can no longer arise, because a bank's core
