@@ -415,6 +415,9 @@ follows, no port accepts a transfer:
 - every ``m_axi_*`` valid and ready is low while ``mem_rst_ni`` is also low, as in a system reset;
 - ``irq_o`` is low.
 
+The readies are low from the first cycle in which ``rst_ni`` is low. In that cycle a response, credit or
+flit registered before the reset may still be offered, and it completes if it is taken at that edge.
+
 In the walk every bank writes all its tag sets, one set per cycle: INVALID in the cache build, SCRATCHPAD
 with both data rows zeroed in the spm build. The cache build walk takes one cycle per set of a bank and the
 spm walk one cycle per data row of a bank half (1,024 at full size), plus a few cycles of pipeline.
@@ -654,7 +657,8 @@ These answer SLVERR for every beat, change nothing and are logged as a local acc
   AxSIZE above 5.
 
 An exclusive access (AxLOCK = 1) never succeeds. An exclusive read is served as a normal read with OKAY; an
-exclusive write answers OKAY and writes nothing, which AXI defines as a failed exclusive. Software must use
+exclusive write answers OKAY and writes nothing, which AXI defines as a failed exclusive. An exclusive write
+that the region table refuses answers SLVERR and is logged like any refused write. Software must use
 counters and queues for synchronisation.
 
 A read burst returns one R beat per beat with its own RRESP. A write burst returns one B response, SLVERR if
@@ -725,8 +729,9 @@ Ordering).
 
 The victim is chosen among the ways of the set that are INVALID, CLEAN, or DIRTY while the bank's write-back
 line is free, and are not blocked by a running reconfiguration of that set. The lowest-numbered INVALID way
-is taken first, otherwise the choice of the set's tree pseudo-LRU among the eligible ways. Locked and
-EVICTING ways are never victims. Every hit, victim choice and fill makes its way the most recently used. The victim
+is taken first, otherwise the choice of the set's tree pseudo-LRU among the eligible ways. The tree is
+walked from its root, and a node whose pointed-to subtree holds no eligible way turns to the other. Locked
+and EVICTING ways are never victims. Every hit, victim choice and fill makes its way the most recently used. The victim
 becomes EVICTING when it is chosen and stays reserved until its fill. It keeps its old tag when it was CLEAN
 or DIRTY, so beats to the old line are retried until then, and it takes the new line's tag when it was
 INVALID.
@@ -1291,7 +1296,9 @@ with the incarnation of the tile that will receive its reply: the own ``INCARNAT
 sender itself, else the sender's table entry for it. A request that expects no reply (a notification, or a
 WRITE without an ack address) carries its source tile's stamp. Replies carry the
 stamp of the request they answer. A queue delivery carries its dequeue's stamp, which a parked read keeps
-in its entry, and the Queue section says where a dequeue's stamp is taken.
+in its entry, and the Queue section says where a dequeue's stamp is taken. A transfer's packet reads the
+table when it is scheduled, except that a DRAM-source transfer to another tile (cache build) takes one
+stamp for all its packets.
 
 A tile that receives a reply compares its incarnation with its ``INCARNATION`` and drops and logs the reply
 as stale when they differ. A stale reply touches nothing: no row is written and no counter is added to or
@@ -1679,9 +1686,11 @@ its counter after it, a direct DRAM burst looks up after its first beat and writ
 beats arrive, and a counter add of a DRAM transfer is made after its lookup. A READ packet looks up its
 target at the head and reads its rows once it holds a read slot. NI-out reads the rows of a local transfer
 source under the lookup made when the packet was scheduled (for the first packet of a transfer alone in
-the table, the fire check's lookup), and a drained counter line under the drain's lookup. A core load or
-store is looked up one cycle before it issues and may wait there for a bank queue, a read slot or its write
-data. A row written after its region was unlocked and locked again would land in the new owner's lines,
+the table, the fire check's lookup), and a drained counter line under the drain's lookup. When the lookup of a local
+source packet fails, the transfer ends there: nothing more is sent, COMMAND_REFUSED is logged at the
+packet's first source byte, and the ack counter gains only the bytes of the packets already sent. A core
+load or store is looked up one cycle before it issues and may wait there for a bank queue, a read slot or
+its write data. A row written after its region was unlocked and locked again would land in the new owner's lines,
 and a row read then would return them. The walk therefore waits for these accesses before its first line
 op:
 
@@ -1862,8 +1871,10 @@ Error log
 The log keeps, per class, a sticky status bit, a count of errors (saturating at 65,535) and the address and
 source of the first error since the status bit was last cleared. The source is {scrub, requester[1:0],
 tile[6:0], domain[3:0]}: requester 0 core, 1 network input, 2 network output, 3 miss unit; tile is the
-packet's source tile or the own tile; domain is the access's domain. The scrub bit is set only by the
-patrol scrubber, whose reports have every other source bit zero. The address is that of the line for tag
+packet's source tile or the own tile; domain is the access's domain. A core remote op's TIMEOUT is logged
+with requester 2 (network output), the own tile and the access's domain. A memory port error (refill, write
+back, non-cacheable beat) is logged with requester 3, the own tile, domain 0 and the address of its line.
+The scrub bit is set only by the patrol scrubber, whose reports have every other source bit zero. The address is that of the line for tag
 errors and of the access otherwise, except for data errors. A data error is reported by its bank with the
 RAM location {way, set, row, word, 3'b0} of the word as its address: word in bits [4:3], row in bit 5, the
 set in bits [14:6] ([12:6] at the layout size) and the way above it. ``ERR_FIRST_CLASS`` keeps the class of
@@ -1999,8 +2010,8 @@ ignored.
      - SCRUB_PROGRESS
      - RO
      - 0
-     - [15:0] ROWS checked in the current pass by all banks together, [31:16] PASSES completed,
-       saturating
+     - [15:0] ROWS visited in the current pass by all banks together, checked or skipped, [31:16] PASSES
+       completed, saturating
    * - 0x068
      - SCRUB_CORRECTED
      - RW
@@ -2238,7 +2249,7 @@ every cycle). After reset the scrubbers are off and the interval is 256, the int
 throughput figure is measured. A bank that has checked
 its last row waits for the other banks, and all of them start the next pass together, which increments
 ``SCRUB_PROGRESS.PASSES`` and clears ``ROWS``. Stopping and restarting the scrubbers continues the pass.
-A pass takes at least 2,048 checks per bank (512 at the layout size).
+A pass visits every row of a bank, 2,048 per bank (512 at the layout size).
 
 
 Figures

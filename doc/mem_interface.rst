@@ -378,8 +378,8 @@ Counters
 --------
 
 The counters are 32 bits and saturate at 0xffffffff, and any write clears one. A request is counted when
-the home takes it off its input, whatever its outcome. Packets dropped as malformed or for a poisoned head
-are not counted. A probe is counted when its head flit leaves, and an eviction when the home chooses the
+the home takes it off its input, whatever its outcome. Packets dropped as malformed or for a poisoned head,
+and coherence messages dropped for a poisoned data flit, are not counted. A probe is counted when its head flit leaves, and an eviction when the home chooses the
 victim entry. An event in the cycle of a clearing write may be counted before or after the clear.
 Timeouts are counted in the error log, in ``ERR_COUNT`` of ``PROBE_TIMEOUT`` and ``UNBLOCK_TIMEOUT``.
 
@@ -413,7 +413,7 @@ address of the failed burst's first line. The data source of a write is the tile
 WRITE supplied the data. A directory entry is logged at its RAM location {way, set, 6'b0}, with the set
 in bits [17:6] ([15:6] at the layout size) and the way in the three bits above, because an uncorrectable
 entry has lost its address. The requester is the tile of the request that the op or access serves. The
-domain is the header's domain for the classes with a packet as source and 0 for the others.
+domain is the header's domain for the classes whose source is the source tile, and 0 for the others.
 
 The input checks make at most one report per packet. Directory, memory, stale and timeout reports come
 from the units that find them, and all reports made in one cycle are counted. Which of them is captured as

@@ -359,9 +359,9 @@ drives the slice's op request. The other 27 runs are of this version.
   four line guards.
 - With queues of two, a core stream to one bank reaches at most two ops in five cycles. No target covers it.
 - DRAM-source transfers to other tiles are read one after another, two at a time, so a long one delays the
-  DRAM-source transfers behind it, though not the others. The incarnation stamp of such a transfer is taken
-  once. Own-tile DRAM transfers whose source and destination differ in address bits [4:0] need two bank
-  writes a row and run at about half rate, and a burst's counter add is made one at a time.
+  DRAM-source transfers behind it, though not the others. Own-tile DRAM transfers whose source and
+  destination differ in address bits [4:0] need two bank writes a row and run at about half rate, and a
+  burst's counter add is made one at a time.
 - Data errors found by a privileged core access of another domain are logged with the region owner's domain.
 - The scrubber makes one report per row and per tag set write, so the scrub counts can be low when two
   faults meet in one row or set, and it skips the stale rows of a way being refilled. Its bound of 67
