@@ -449,7 +449,7 @@ module scn_tag_pipe
     if (t2_scrub) begin
       // RAM location of the entry, as data errors are reported
       t2_error_addr = PaddrW'({t2_req.way, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)});
-    end else if (t2_error_class == ErrLocalAccess) begin
+    end else if (t2_error_class inside {ErrLocalAccess, ErrSlotsExhausted}) begin
       t2_error_addr = t2_refused_addr;
     end else if (t2_req.cached || t2_line_op) begin
       t2_error_addr = {1'b0, t2_req.tag, t2_req.bank_set, BankW'(Bank), LineOffsetW'(0)};

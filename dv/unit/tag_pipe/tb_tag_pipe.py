@@ -501,7 +501,8 @@ class TagModel:
                 exp.report = ERR_SLOTS
             elif core and op.op != B_MAINT and exp.resp == ERROR and not exp.full:
                 exp.report = ERR_LOCAL
-            if exp.report == ERR_LOCAL:
+            if exp.report in (ERR_LOCAL, ERR_SLOTS):
+                # Both are logged at the access's address, the alias address for a control alias store
                 exp.addr = self.access_addr(op)
             elif op.cached or line_op(requester, op):
                 exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
@@ -1921,3 +1922,22 @@ async def refusals_logged(dut):
     await bench.drain()
     assert bench.stats.resps.get(ERROR, 0) == errors
     assert len(bench.stats.reports) == 5
+
+
+@cocotb.test()
+async def slots_exhausted_at_beat(dut):
+    """With every counter slot held, an alias store of COUNTER to word 7 of a line answers SLVERR and logs
+    SLOTS_EXHAUSTED at the beat's alias address, not at word 0 of the line."""
+    bank_set, way = 24, 5
+    bench = await setup(dut, 28)
+    bench.lock_set(bank_set)
+    bench.pool.clear()
+    alias = line_of(bank_set, way) | 1 << 31
+    store = ctrl_write(bank_set, way, COUNTER, word=3, row=1)
+    store.tag = TILE << 17 | 1 << 16
+    store.owner = 4
+    bench.push(store)
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (SCRATCHPAD, 0)
+    assert bench.stats.resps.get(ERROR, 0) == 1
+    assert bench.stats.reports == [(ERR_SLOTS, alias + 0x38)], bench.stats.reports
