@@ -216,17 +216,19 @@ module scn_tag_decode
   assign current_poison = by_address ? |(poison_i & way_onehot) : named_poison;
 
   // STORE SHAPE
-  logic          [CommandArgs-1:0] args_full;
-  logic          [CommandArgs-1:0] args_after;
-  logic                            row_full;
-  logic                            value_touched;
-  logic                            value_full;
-  logic                            set_touched;
-  logic                            alias_word_ok;
-  line_state_e                     alias_state;
+  logic          [   CommandArgs-1:0] args_full;
+  logic          [   CommandArgs-1:0] args_after;
+  logic                               row_full;
+  logic                               value_touched;
+  logic                               value_full;
+  logic                               set_touched;
+  logic                               alias_word_ok;
+  line_state_e                        alias_state;
+  logic          [QueueSizeCodeW-1:0] alias_size_code;
+  logic                               alias_size_bad;
   // Only the slot field is read here
   /* verilator lint_off UNUSEDSIGNAL */
-  counter_meta_t                   counter_meta;
+  counter_meta_t                      counter_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -255,8 +257,10 @@ module scn_tag_decode
   end
 
   assign alias_word_ok = |alias_word;
-  assign alias_state   = line_state_e'(alias_value[StateW-1:0]);
-  assign counter_meta  = counter_meta_t'(named.tag);
+  assign alias_state = line_state_e'(alias_value[StateW-1:0]);
+  assign alias_size_code = alias_value[StateW+:QueueSizeCodeW];
+  assign alias_size_bad = (alias_state == StQueue) && (alias_size_code > QueueSizeCodeW'(QueueSizeCodeMax));
+  assign counter_meta = counter_meta_t'(named.tag);
 
   // QUEUE RULE
   queue_meta_t queue_meta;
@@ -611,7 +615,7 @@ module scn_tag_decode
         end
 
         BopCtrlWrite: begin
-          if (!core || !alias_word_ok || !state_locked(alias_state)) begin
+          if (!core || !alias_word_ok || !state_locked(alias_state) || alias_size_bad) begin
             resp = BrspError;
           end else if ((named.state == StCounter) && (alias_state == StCounter)) begin
             op = DopNone;
@@ -640,7 +644,7 @@ module scn_tag_decode
             next.tag = '0;
             if (alias_state == StQueue) begin
               next.tag = TagW'(queue_meta_t
-'{unused: '0, size_code: alias_value[StateW+:QueueSizeCodeW], count: '0, head: '0}
+'{unused: '0, size_code: alias_size_code, count: '0, head: '0}
               );
             end
             if (alias_state == StScratchpad) begin

@@ -59,7 +59,7 @@ module scn_queue_checker
   // A queue op is a data write to a QUEUE line; state changes have their own rules.
   assign queue_op = pass && (t2_req_i.op == BopWrite) && !t2_req_i.cached && !current_poison_i
       && (current_i.state == StQueue);
-  assign sized = (old_meta.size_code <= QueueSizeCodeW'(6));
+  assign sized = (old_meta.size_code <= QueueSizeCodeW'(QueueSizeCodeMax));
   assign entries = QueueCountW'(8) <<< old_meta.size_code;
   assign mask = QueueHeadW'(entries - QueueCountW'(1));
   assign step = (QueueCountW + 1)'(new_meta.count) - (QueueCountW + 1)'(old_meta.count);

@@ -97,7 +97,8 @@ module scn_core_decode
   assign dram_uncached = !Spm && !addr_i[TileBit] && permitted && (region.kind == KindNoncacheable);
 
   // CONTROL ALIAS
-  // A store that makes a queue needs the descriptor line and its body inside the region.
+  // A store that makes a queue needs a size code the head field can index, and the descriptor line and
+  // its body inside the region.
   assign alias_word = wdata_i[addr_i[RowOffsetW-1:RowOffsetW-AliasWordW]*WordW+:StateW+QueueSizeCodeW];
   assign new_state = alias_word[StateW-1:0];
   assign size_code = alias_word[StateW+:QueueSizeCodeW];
@@ -108,7 +109,8 @@ module scn_core_decode
 
   always_comb begin
     alias_ok = (size_i == 3'd3) && (addr_i[2:0] == 3'b000);
-    if (write_i && (new_state == StQueue) && !queue_fits) begin
+    if (write_i && (new_state == StQueue)
+        && ((size_code > QueueSizeCodeW'(QueueSizeCodeMax)) || !queue_fits)) begin
       alias_ok = 1'b0;
     end
   end

@@ -75,7 +75,7 @@ module scn_queue_rule
   logic                          reads_full;
 
   assign count = meta_i.count;
-  assign size_ok = (meta_i.size_code <= QueueSizeCodeW'(6));
+  assign size_ok = (meta_i.size_code <= QueueSizeCodeW'(QueueSizeCodeMax));
   assign entries = QueueCountW'(8) <<< meta_i.size_code;
   assign mask = index_t'(entries - QueueCountW'(1));
   assign items_full = (count == entries);

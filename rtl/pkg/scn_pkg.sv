@@ -118,6 +118,7 @@ package scn_pkg;
   localparam int unsigned QueueHeadW = 9;
   localparam int unsigned QueueCountW = 11;
   localparam int unsigned QueueSizeCodeW = 3;
+  localparam int unsigned QueueSizeCodeMax = 6;  // largest body whose index fits the head field
 
   typedef struct packed {
     logic [TagW-QueueHeadW-QueueCountW-QueueSizeCodeW-1:0] unused;

@@ -812,6 +812,41 @@ async def control_alias(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def alias_queue_size_code(dut):
+    """A control alias store of QUEUE with size code 7 (word 0x3f) answers SLVERR, reaches no bank and is
+    logged as a local access at the beat's address; size code 6 with a body that fits reaches its bank."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(SEED + 14)
+    raw = RawAxi(dut, rng)
+    alias = SPM | (1 << 31)
+    source = (0 << 11) | (TILE << 4) | DOMAIN
+
+    def word(value, addr):
+        data = bytearray(32)
+        lane = addr & 24
+        data[lane] = value
+        return bytes(data), 0xFF << lane
+
+    writes = 0
+    for addr in (alias + 0x40, alias + 0x1938, alias + 0x7FC0):
+        env.errors.clear()
+        raw.write(1, addr, 0, 3, INCR, [word(0x3F, addr)])
+        writes += 1
+        await raw.wait_idle(0, writes)
+        await env.cycles(2)
+        assert raw.b[-1] == (1, SLVERR), f"size code 7 at {addr:#x} answered {raw.b[-1]}"
+        assert env.errors == [(ERR_LOCAL_ACCESS, addr, source)], env.errors
+    assert not env.ops, "a store of size code 7 reached its bank"
+
+    # 512 entries of 8 bytes after the descriptor fit in the 32 KiB region
+    raw.write(1, alias + 0x40, 0, 3, INCR, [word(0x37, alias + 0x40)])
+    await raw.wait_idle(0, writes + 1)
+    assert raw.b[-1] == (1, OKAY)
+    assert [(op["op"], op["set"], op["bank"], op["way"]) for op in env.ops] == [(BOP_CTRL_WRITE, 0, 1, 3)]
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def remote_and_dram(dut):
     """Remote window ops go to NI-out; cached DRAM ops are issued; non-cacheable DRAM faults."""
     env = Env(dut, delay=(0, 4), remote_ready_prob=0.5)

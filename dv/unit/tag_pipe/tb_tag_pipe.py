@@ -447,7 +447,8 @@ class TagModel:
                 words = [w for w in range(4) if op.strb == 0xFF << (8 * w)]
                 value = (op.data >> (64 * words[0])) & 0x3F if words else 0
                 target = value & 7
-                if not core or not words or target < SCRATCHPAD:
+                if not core or not words or target < SCRATCHPAD or (target == QUEUE and value >> 3 > 6):
+                    # A queue's size code is at most 6
                     exp.resp = ERROR
                 elif state == COUNTER and target == COUNTER:
                     pass
@@ -1922,6 +1923,37 @@ async def refusals_logged(dut):
     await bench.drain()
     assert bench.stats.resps.get(ERROR, 0) == errors
     assert len(bench.stats.reports) == 5
+
+
+@cocotb.test()
+async def queue_size_code_refused(dut):
+    """A control alias store of QUEUE with size code 7 answers SLVERR, leaves the line as it was and is
+    logged as a local access at its alias address; size code 6 is taken."""
+    bank_set, way = 22, 7
+    bench = await setup(dut, 27)
+    bench.lock_set(bank_set)
+    alias = line_of(bank_set, way) | 1 << 31
+    for state, word, row in ((SCRATCHPAD, 3, 1), (QUEUE, 0, 0)):
+        if state == QUEUE:
+            bench.push(ctrl_write(bank_set, way, QUEUE, size_code=2))
+            await bench.drain()
+            del bench.stats.reports[:]
+        before = bench.model.lines[bank_set][way]
+        errors = bench.stats.resps.get(ERROR, 0)
+        store = ctrl_write(bank_set, way, QUEUE, word=word, size_code=7, row=row)
+        store.tag = TILE << 17 | 1 << 16
+        store.owner = 3
+        bench.push(store)
+        bench.push(ctrl_read(bank_set, way))
+        await bench.drain()
+        assert bench.stats.resps.get(ERROR, 0) == errors + 1, "size code 7 not refused"
+        assert bench.model.lines[bank_set][way] == before
+        assert bench.stats.reports == [(ERR_LOCAL, alias + 32 * row + 8 * word)], bench.stats.reports
+        del bench.stats.reports[:]
+    bench.push(ctrl_write(bank_set, way, QUEUE, word=2, size_code=6))
+    await bench.drain()
+    assert bench.model.lines[bank_set][way] == (QUEUE, 6 << 20)
+    assert not bench.stats.reports
 
 
 @cocotb.test()
