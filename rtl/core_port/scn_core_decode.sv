@@ -93,8 +93,9 @@ module scn_core_decode
   assign dram_remote = Spm && !addr_i[TileBit];
 
   // Non-cacheable DRAM space of the cache build goes to the miss unit through its bank; without one it
-  // answers SLVERR unlogged.
-  assign dram_uncached = !Spm && !addr_i[TileBit] && permitted && (region.kind == KindNoncacheable);
+  // answers SLVERR unlogged. A refused burst is a local access error there too.
+  assign dram_uncached = !Spm && !addr_i[TileBit] && !bad_i && permitted
+      && (region.kind == KindNoncacheable);
 
   // CONTROL ALIAS
   // A store that makes a queue needs a size code the head field can index, and the descriptor line and
@@ -123,7 +124,7 @@ module scn_core_decode
       local_o  = !remote_window && !dram_remote;
       remote_o = remote_window || dram_remote;
     end
-    if (!bad_i && dram_uncached && MissPresent) begin
+    if (dram_uncached && MissPresent) begin
       local_o = 1'b1;
     end
     fault_o = !local_o && !remote_o;

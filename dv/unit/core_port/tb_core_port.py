@@ -846,6 +846,47 @@ async def alias_queue_size_code(dut):
     assert [(op["op"], op["set"], op["bank"], op["way"]) for op in env.ops] == [(BOP_CTRL_WRITE, 0, 1, 3)]
 
 
+async def refused_bursts_to_uncached_dram(dut):
+    """FIXED, 4 KiB crossing and illegal WRAP bursts to a non-cacheable DRAM region answer SLVERR on every
+    beat, reach no bank and no NI-out, and are logged as a local access at the burst's address."""
+    env = Env(dut)
+    await env.start()
+    region = (0x0100_0000, 24, KIND_NONCACHEABLE, 0, DOMAIN, 1, 1)
+    await env.program(6, region)
+    rng = random.Random(SEED + 15)
+    raw = RawAxi(dut, rng)
+    addr = region[0] + 0x1000 - 0x20
+    source = (0 << 11) | (TILE << 4) | DOMAIN
+    reads = writes = 0
+    for burst in (INCR, FIXED, WRAP):
+        for write in (False, True):
+            env.errors.clear()
+            if write:
+                data_beats = [beat_data(rng, lanes) for _, lanes in beats(addr, 2, 4, INCR)]
+                raw.write(2, addr, 2, 4, burst, data_beats)
+                writes += 1
+            else:
+                raw.read(2, addr, 2, 4, burst)
+                reads += 1
+            await raw.wait_idle(reads, writes)
+            await env.cycles(4)
+            name = f"{'write' if write else 'read'} burst type {burst}"
+            if write:
+                assert raw.b[-1] == (2, SLVERR), f"{name}: {raw.b[-1]}"
+            else:
+                assert [beat[1] for beat in raw.r[-3:]] == [SLVERR] * 3, f"{name}: {raw.r[-3:]}"
+            assert env.errors, f"{name}: not logged"
+            assert env.errors[0] == (ERR_LOCAL_ACCESS, addr, source), f"{name}: {env.errors[0]}"
+            assert all(error[0] == ERR_LOCAL_ACCESS for error in env.errors), f"{name}: {env.errors}"
+    assert len(raw.r) == 9
+    assert not env.ops and not env.remote_ops, "a refused burst left the core port"
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def refused_bursts_uncached_dram(dut):
+    await refused_bursts_to_uncached_dram(dut)
+
+
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def remote_and_dram(dut):
     """Remote window ops go to NI-out; cached DRAM ops are issued; non-cacheable DRAM faults."""

@@ -15,6 +15,7 @@ from tb_core_port import (
     Env,
     Reference,
     make_master,
+    refused_bursts_to_uncached_dram,
     user,
 )
 
@@ -80,3 +81,8 @@ async def dram_faults(dut):
             await env.cycles(2)
             assert env.errors == [(ERR_LOCAL_ACCESS, addr, (0 << 11) | (TILE << 4) | (user_bits & 15))]
     assert not env.remote_ops and not env.ops
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def refused_bursts_uncached_dram_spm(dut):
+    await refused_bursts_to_uncached_dram(dut)
