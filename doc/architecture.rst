@@ -244,15 +244,15 @@ strobe exactly one whole 8-byte word. Entering SCRATCHPAD issues a zero op for b
 SCRATCHPAD. Entering COMMAND clears the flags, also from COMMAND. COUNTER to COUNTER changes nothing and
 answers okay. Entering COUNTER from another state claims a counter slot from the event unit in T2: a claim
 denied while slots are free is a nack, and only a claim with no slot free is an error. Entering QUEUE sets
-head 0, count 0 and the size code; the core port has already checked that the queue fits its region and
-refused size code 7. Leaving COUNTER asks the event unit whether the slot is busy (busy: nack) and frees it
-in D1. A slot counts as busy while it has pending fires, a drain in progress, or a counter op in D1 or D2,
-so a state change can never free a slot whose zero test is still to come. The question is asked in T1 for
-the slot of the way the op names, and T2 takes the registered answer. Only an add of the bank's own makes a
-slot busy, and T2 checks the bank's adds in D1 and D2 itself, so the answer can be stale only toward idle. A
-set that the op ahead writes may hold another slot by T2, so then the slot counts as busy. The rules of
-locked lines read the entry of the named way directly, so they do not wait for the tag compare and victim
-choice that pick the way of a cached op.
+head 0, count 0 and the size code. The core port has already checked that the queue fits its region, and
+both the core port and T2 refuse size code 7. Leaving COUNTER asks the event unit whether the slot is busy
+(busy: nack) and frees it in D1. A slot counts as busy while it has pending fires, a drain in progress, or a
+counter op in D1 or D2, so a state change can never free a slot whose zero test is still to come. The
+question is asked in T1 for the slot of the way the op names, and T2 takes the registered answer. Only an
+add of the bank's own makes a slot busy, and T2 checks the bank's adds in D1 and D2 itself, so the answer
+can be stale only toward idle. A set that the op ahead writes may hold another slot by T2, so then the slot
+counts as busy. The rules of locked lines read the entry of the named way directly, so they do not wait for
+the tag compare and victim choice that pick the way of a cached op.
 
 A command argument word sets its flag when all eight of its bytes are written. The store that completes the
 four flags claims a transfer slot in T2, becomes a command op, and clears the flags in its own tag write. The

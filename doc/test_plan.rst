@@ -195,7 +195,8 @@ Bank pipeline (tag pipe and data bank)
        states below 4, of size code 7, of stores that do not strobe exactly one whole word and of alias
        access to unlocked lines
      - directed
-     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``alias_transitions``; ``dv/top/tb_cache_top.py``
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``alias_transitions``, ``queue_size_code_refused``;
+       ``dv/unit/core_port/tb_core_port.py`` ``alias_queue_size_code``; ``dv/top/tb_cache_top.py``
        ``ControlAlias``
    * - BP-8
      - command line: arguments in every order, four in one 32-byte store, partial argument stores, a store
@@ -240,9 +241,10 @@ Bank pipeline (tag pipe and data bank)
        answering to DRAM space, a control alias store naming a state below 4 or leaving QUEUE with reads
        parked): one local access report each at the beat's address with the access's domain, also for a
        privileged access of another domain whose first strobe lies above its beat address; a full queue and
-       a nacked op that retries report nothing
+       a nacked op that retries report nothing; slot exhaustion reported at the beat's alias address
      - directed
-     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``refusals_logged``; ``dv/top/tb_queue_top.py``
+     - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``refusals_logged``, ``slots_exhausted_at_beat``;
+       ``dv/top/tb_queue_top.py``
        ``QueueWordRules``, ``QueueLeave``
    * - BP-15
      - dequeue stamps: a local core dequeue answering to another tile and core remote dequeues answering to
@@ -306,10 +308,12 @@ Core port
        ``longest_bursts_and_empty_strobes``;
        ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts``, ``NarrowWrapAndStrobes``
    * - CP-2
-     - FIXED bursts, 4 KiB crossings, illegal WRAP and AxSIZE answer SLVERR with no effect; exclusive
-       reads answer OKAY, exclusive writes OKAY with no effect
+     - FIXED bursts, 4 KiB crossings, illegal WRAP and AxSIZE answer SLVERR with no effect and are logged,
+       also to a non-cacheable DRAM region; exclusive reads answer OKAY, exclusive writes OKAY with no effect
      - directed
-     - exists for the refused bursts, ``dv/unit/core_port/tb_core_port.py`` ``burst_errors``;
+     - exists for the refused bursts, ``dv/unit/core_port/tb_core_port.py`` ``burst_errors``,
+       ``refused_bursts_uncached_dram``, ``dv/unit/core_port/tb_core_port_spm.py``
+       ``refused_bursts_uncached_dram_spm``;
        ``dv/top/tb_cache_top.py`` ``FixedAndIllegalBursts``; for exclusive accesses at the top,
        ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts`` (one exclusive write and read of a row)
    * - CP-3
