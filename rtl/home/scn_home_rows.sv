@@ -14,14 +14,16 @@ module scn_home_rows
     scn_home_row_read_if.rows out_read,
     scn_home_row_read_if.rows mem_read,
 
-    // ENTRIES TAKEN
-    scn_home_req_if.monitor requests
+    // ENTRIES AND SLOTS TAKEN
+    scn_home_req_if.monitor requests,
+    scn_home_req_if.monitor slot_requests
 );
 
   localparam int unsigned Pools = 3;
   localparam int unsigned EntryIndexW = $clog2(EntryRows);
   localparam int unsigned PoolRows = NcReadSlots * SlotRows;
   localparam int unsigned PoolIndexW = $clog2(PoolRows);
+  localparam int unsigned BlockRowW = $clog2(SlotRows);
   localparam int unsigned WriteSlotRowW = RowW + RowBytes;  // data and the strobes of its last write
 
   function automatic logic [RowW-1:0] bit_mask(logic [RowBytes-1:0] strb);
@@ -144,6 +146,40 @@ module scn_home_rows
     end
   end
 
+  // WRITE SLOT ROWS WRITTEN
+  // A row that no flit of the slot's packet wrote still holds an earlier packet's data and strobes, so its
+  // strobes are read as none.
+  logic [  PoolRows-1:0] slot_written_q;
+  logic [  PoolRows-1:0] slot_taken;
+  logic [PoolIndexW-1:0] slot_windex;
+
+  assign slot_windex = ram_waddr[PoolNcWrite].index[PoolIndexW-1:0];
+
+  always_comb begin
+    slot_taken = '0;
+    if (slot_requests.valid && slot_requests.ready && (slot_requests.request.kind == KindWrite)) begin
+      for (int unsigned row = 0; row < SlotRows; row++) begin
+        slot_taken[{slot_requests.slot, BlockRowW'(row)}] = 1'b1;
+      end
+    end
+  end
+
+  // As for the entries, the take wins over a write in its cycle.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_written_q <= '0;
+    end else begin
+      if (ram_we[PoolNcWrite]) begin
+        slot_written_q[slot_windex] <= 1'b1;
+      end
+      for (int unsigned row = 0; row < PoolRows; row++) begin
+        if (slot_taken[row]) begin
+          slot_written_q[row] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // RAMS
   logic [RowW-1:0] entry_rdata;
   logic [RowW-1:0] read_pool_rdata;
@@ -207,6 +243,8 @@ module scn_home_rows
   logic                     mem_rvalid_q;
   row_pool_e                mem_pool_q;
   logic      [RowBytes-1:0] mem_mask_q;
+  logic                     out_written_q;
+  logic                     mem_written_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -228,22 +266,30 @@ module scn_home_rows
 
   always_ff @(posedge clk_i) begin
     if (out_read.valid && out_read.ready) begin
-      out_mask_q <= entry_mask_q[out_read.addr.index[EntryIndexW-1:0]];
+      out_mask_q    <= entry_mask_q[out_read.addr.index[EntryIndexW-1:0]];
+      out_written_q <= slot_written_q[out_read.addr.index[PoolIndexW-1:0]];
     end
     if (mem_read.valid && mem_read.ready) begin
-      mem_mask_q <= entry_mask_q[mem_read.addr.index[EntryIndexW-1:0]];
+      mem_mask_q    <= entry_mask_q[mem_read.addr.index[EntryIndexW-1:0]];
+      mem_written_q <= slot_written_q[mem_read.addr.index[PoolIndexW-1:0]];
     end
   end
 
   always_comb begin
     unique case (out_pool_q)
       PoolNcRead: {out_read.rmask, out_read.rdata} = {{RowBytes{1'b1}}, read_pool_rdata};
-      PoolNcWrite: {out_read.rmask, out_read.rdata} = write_pool_rdata;
+      PoolNcWrite: begin
+        out_read.rmask = write_pool_rdata[WriteSlotRowW-1:RowW] & {RowBytes{out_written_q}};
+        out_read.rdata = write_pool_rdata[RowW-1:0];
+      end
       default: {out_read.rmask, out_read.rdata} = {out_mask_q, entry_rdata};
     endcase
     unique case (mem_pool_q)
       PoolNcRead: {mem_read.rmask, mem_read.rdata} = {{RowBytes{1'b1}}, read_pool_rdata};
-      PoolNcWrite: {mem_read.rmask, mem_read.rdata} = write_pool_rdata;
+      PoolNcWrite: begin
+        mem_read.rmask = write_pool_rdata[WriteSlotRowW-1:RowW] & {RowBytes{mem_written_q}};
+        mem_read.rdata = write_pool_rdata[RowW-1:0];
+      end
       default: {mem_read.rmask, mem_read.rdata} = {mem_mask_q, entry_rdata};
     endcase
   end

@@ -203,13 +203,14 @@ module scn_mem_top
 
   // ROW BUFFERS
   scn_home_rows u_rows (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .in_write (in_write),
-      .mem_write(mem_write),
-      .out_read (out_read),
-      .mem_read (mem_read),
-      .requests (coh_req)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_write     (in_write),
+      .mem_write    (mem_write),
+      .out_read     (out_read),
+      .mem_read     (mem_read),
+      .requests     (coh_req),
+      .slot_requests(nc_req)
   );
 
   // PROBES AND REPLIES

@@ -38,10 +38,12 @@ module home_rows_tb
     output logic [     RowW-1:0] mr_rdata,
     output logic [ RowBytes-1:0] mr_rmask,
 
-    // ENTRIES TAKEN
+    // ENTRIES AND WRITE SLOTS TAKEN
     input logic                                  taken_valid,
     input logic [   PacketLineW-1:0]             taken_last_line,
-    input logic [LinesPerPacket-1:0][EntryW-1:0] taken_entries
+    input logic [LinesPerPacket-1:0][EntryW-1:0] taken_entries,
+    input logic                                  slot_taken_valid,
+    input logic [       NcSlotW-1:0]             slot_taken
 );
 
   scn_home_row_write_if in_write ();
@@ -49,6 +51,7 @@ module home_rows_tb
   scn_home_row_read_if out_read ();
   scn_home_row_read_if mem_read ();
   scn_home_req_if taken ();
+  scn_home_req_if slot_take ();
 
   assign in_write.valid       = in_valid;
   assign in_write.addr.pool   = row_pool_e'(in_pool);
@@ -90,16 +93,31 @@ module home_rows_tb
     taken.data_done         = 1'b0;
     taken.data_tag          = '0;
     taken.data_poisoned     = 1'b0;
+    taken.data_malformed    = 1'b0;
+  end
+
+  always_comb begin
+    slot_take.valid          = slot_taken_valid;
+    slot_take.request        = '0;
+    slot_take.request.kind   = KindWrite;
+    slot_take.entries        = '0;
+    slot_take.ready          = 1'b1;
+    slot_take.slot           = slot_taken;
+    slot_take.data_done      = 1'b0;
+    slot_take.data_tag       = '0;
+    slot_take.data_poisoned  = 1'b0;
+    slot_take.data_malformed = 1'b0;
   end
 
   scn_home_rows u_rows (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .in_write (in_write),
-      .mem_write(mem_write),
-      .out_read (out_read),
-      .mem_read (mem_read),
-      .requests (taken)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_write     (in_write),
+      .mem_write    (mem_write),
+      .out_read     (out_read),
+      .mem_read     (mem_read),
+      .requests     (taken),
+      .slot_requests(slot_take)
   );
 
 endmodule

@@ -11,19 +11,22 @@ ROW_BYTES = 32
 ALL = (1 << ROW_BYTES) - 1
 ENTRY, READ_POOL, WRITE_POOL = 0, 1, 2
 POOL_ROWS = {ENTRY: 64, READ_POOL: 192, WRITE_POOL: 192}
+SLOT_ROWS = 8
 WATCHDOG_US = 1000
 
 
 class RowsModel:
     """Rows as the interfaces define them: an entry row's mask holds the bytes written since its entry was
-    taken, and an under write keeps those bytes. A WRITE slot row's mask is the strobes of its last write,
-    and a READ slot row, which DRAM beats fill whole, reads all bytes. A write in the cycle that takes its
-    entry counts as one from before the take."""
+    taken, and an under write keeps those bytes. A WRITE slot row's mask is the strobes of its last write
+    since its slot was taken, and none when no flit of the slot's packet wrote it, so a DRAM write never
+    names a byte that the packet did not carry. A READ slot row, which DRAM beats fill whole, reads all
+    bytes. A write in the cycle that takes its entry counts as one from before the take."""
 
     def __init__(self):
         self.data = {}  # (pool, index) -> bytearray
         self.known = {}  # (pool, index) -> bytes whose value is known
         self.mask = {(ENTRY, index): 0 for index in range(POOL_ROWS[ENTRY])}
+        self.mask.update({(WRITE_POOL, index): 0 for index in range(POOL_ROWS[WRITE_POOL])})
 
     def read(self, pool, index):
         mask = ALL if pool == READ_POOL else self.mask.get((pool, index))
@@ -48,6 +51,10 @@ class RowsModel:
             self.mask[(ENTRY, 2 * entry)] = 0
             self.mask[(ENTRY, 2 * entry + 1)] = 0
 
+    def take_slot(self, slot):
+        for row in range(SLOT_ROWS):
+            self.mask[(WRITE_POOL, SLOT_ROWS * slot + row)] = 0
+
 
 class RowsBench:
     def __init__(self, dut, seed):
@@ -58,12 +65,13 @@ class RowsBench:
         self.offers = {"in": None, "mw": None, "out": None, "mr": None}
         self.queues = {name: [] for name in self.offers}
         self.takes = []
+        self.slot_takes = []
         self.out_first = {pool: True for pool in POOL_ROWS}
         self.pending = {"out": None, "mr": None}
         self.failures = []
         self.log = []  # (cycle, port) of each handshake
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
-        for name in ("in_valid", "mw_valid", "out_valid", "mr_valid", "taken_valid"):
+        for name in ("in_valid", "mw_valid", "out_valid", "mr_valid", "taken_valid", "slot_taken_valid"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
 
@@ -99,10 +107,14 @@ class RowsBench:
             if take is not None:
                 dut.taken_last_line.value = len(take) - 1
                 dut.taken_entries.value = sum(entry << (5 * line) for line, entry in enumerate(take))
+            slot_take = self.slot_takes.pop(0) if self.slot_takes else None
+            dut.slot_taken_valid.value = int(slot_take is not None)
+            if slot_take is not None:
+                dut.slot_taken.value = slot_take
             await ReadOnly()
-            self.check_cycle(take)
+            self.check_cycle(take, slot_take)
 
-    def check_cycle(self, take):
+    def check_cycle(self, take, slot_take):
         dut = self.dut
         # read data of the handshakes of the cycle before
         for name in ("out", "mr"):
@@ -167,6 +179,8 @@ class RowsBench:
         # a take in the cycle of a write to its rows empties them after the write
         if take is not None:
             self.model.take(take)
+        if slot_take is not None:
+            self.model.take_slot(slot_take)
 
     def write(self, port, pool, index, data, strobes, over=1):
         self.queues[port].append(dict(pool=pool, index=index, data=data, strobes=strobes, over=over))
@@ -175,7 +189,8 @@ class RowsBench:
         self.queues[port].append(dict(pool=pool, index=index))
 
     async def drain(self, extra=4):
-        while any(self.queues.values()) or any(offer is not None for offer in self.offers.values()) or self.takes:
+        while (any(self.queues.values()) or any(offer is not None for offer in self.offers.values()) or self.takes
+               or self.slot_takes):
             await FallingEdge(self.dut.clk_i)
         for _ in range(extra):
             await FallingEdge(self.dut.clk_i)
@@ -222,6 +237,36 @@ async def MaskSemantics(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def SlotRowsUnwritten(dut):
+    """A WRITE slot reused by a packet that writes only some of its rows, as one cut by its sender's reset
+    or one whose tail comes early does: the rows it did not write read with no strobes, whatever the slot's
+    earlier packet left there, so the DRAM write leaves those bytes alone."""
+    bench = RowsBench(dut, seed=34)
+    rng = bench.rng
+    await bench.start()
+    slot = 5
+    bench.slot_takes.append(slot)
+    await bench.drain()
+    for k in range(SLOT_ROWS):
+        bench.write("in", WRITE_POOL, SLOT_ROWS * slot + k, row(rng), ALL)
+    await bench.drain()
+    bench.slot_takes.append(slot)
+    await bench.drain()
+    seen = {}
+    bench.write("in", WRITE_POOL, SLOT_ROWS * slot, row(rng), 0xFFFFFF00)
+    bench.write("in", WRITE_POOL, SLOT_ROWS * slot + 1, row(rng), ALL)
+    bench.write("in", WRITE_POOL, SLOT_ROWS * slot + 2, row(rng), 0)
+    await bench.drain()
+    for k in range(SLOT_ROWS):
+        bench.queues["mr"].append(dict(pool=WRITE_POOL, index=SLOT_ROWS * slot + k,
+                                       callback=lambda data, mask, k=k: seen.__setitem__(k, mask)))
+    await bench.drain()
+    want = {0: 0xFFFFFF00, 1: ALL, 2: 0, **{k: 0 for k in range(3, SLOT_ROWS)}}
+    assert seen == want, {k: hex(mask) for k, mask in seen.items()}
+    bench.check()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def Arbitration(dut):
     """Both writers on one RAM: the memory unit's beat goes first and the input's waits a cycle. Both
     readers on one RAM take turns; on different RAMs every port goes in the same cycle."""
@@ -258,7 +303,8 @@ async def RandomPorts(dut):
     for _ in range(3000):
         for port in ("in", "mw", "out", "mr"):
             if len(bench.queues[port]) < 2 and rng.random() < 0.6:
-                pool = rng.choice((ENTRY, READ_POOL, WRITE_POOL))
+                # DRAM read beats never fill a WRITE slot
+                pool = rng.choice((ENTRY, READ_POOL) if port == "mw" else (ENTRY, READ_POOL, WRITE_POOL))
                 index = rng.randrange(6) if pool == ENTRY else rng.choice((0, 1, 8 * 23 + 7, 100))
                 if port in ("in", "mw"):
                     strobes = rng.choice((ALL, 0, rng.getrandbits(ROW_BYTES)))
@@ -267,6 +313,8 @@ async def RandomPorts(dut):
                     bench.read(port, pool, index)
         if rng.random() < 0.05:
             bench.takes.append(rng.sample(range(3), rng.randrange(1, 4)))
+        if rng.random() < 0.03:
+            bench.slot_takes.append(rng.choice((0, 12, 23)))
         await FallingEdge(dut.clk_i)
     await bench.drain()
     print(f"row port handshakes: {len(bench.log)} in {bench.cycle} cycles")

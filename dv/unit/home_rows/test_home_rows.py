@@ -7,7 +7,7 @@ import pytest
 from dv.common.sim import RTL, check
 
 HERE = Path(__file__).resolve().parent
-TESTS = ["MaskSemantics", "Arbitration", "RandomPorts"]
+TESTS = ["MaskSemantics", "SlotRowsUnwritten", "Arbitration", "RandomPorts"]
 
 
 def sources():
