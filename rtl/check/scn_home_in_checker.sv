@@ -11,10 +11,14 @@ module scn_home_in_checker
     input logic                         coh_ready,
     input home_request_t                coh_request,
     input logic                         coh_done,
+    input logic                         coh_done_poisoned,
+    input logic                         coh_done_malformed,
     input logic                         nc_valid,
     input logic                         nc_ready,
     input home_request_t                nc_request,
     input logic                         nc_done,
+    input logic                         nc_done_poisoned,
+    input logic                         nc_done_malformed,
     input logic                         answer_valid,
     input logic                         answer_stale,
     input logic                         answer_take,
@@ -104,13 +108,14 @@ module scn_home_in_checker
   assert property (!(coh_done && nc_done))
   else $error("home_in: two data completions in one cycle");
 
-  // Every WRITE and PUTM served gets one data completion, in the order they were taken.
+  // Every WRITE taken and every PUTM served gets one data completion, in the order they were taken.
   logic [2:0] data_owed_q;
   logic       data_taken;
   logic       data_done;
 
-  assign data_taken = (coh_valid && coh_ready && (coh_request.kind inside {KindWrite, KindPutm})
-      && (coh_request.refuse == RefuseNone)) || (nc_valid && nc_ready && (nc_request.kind == KindWrite));
+  assign data_taken = (coh_valid && coh_ready && ((coh_request.kind == KindWrite)
+      || ((coh_request.kind == KindPutm) && (coh_request.refuse == RefuseNone))))
+      || (nc_valid && nc_ready && (nc_request.kind == KindWrite));
   assign data_done = coh_done || nc_done;
 
   always_ff @(posedge clk_i) begin
@@ -124,6 +129,10 @@ module scn_home_in_checker
   a_done_after_take :
   assert property (data_done |-> data_owed_q != '0)
   else $error("home_in: data completion with no WRITE or PUTM taken");
+
+  a_done_flags :
+  assert property (!(coh_done_poisoned && coh_done_malformed) && !(nc_done_poisoned && nc_done_malformed))
+  else $error("home_in: a data completion both poisoned and malformed");
 
   a_done_bound :
   assert property (data_owed_q <= 3'd4)
@@ -176,30 +185,34 @@ endmodule
 bind scn_home_in scn_home_in_checker #(
     .Sources(Sources)
 ) u_checker (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .coh_valid    (coh_req.valid),
-    .coh_ready    (coh_req.ready),
-    .coh_request  (coh_req.request),
-    .coh_done     (coh_req.data_done),
-    .nc_valid     (nc_req.valid),
-    .nc_ready     (nc_req.ready),
-    .nc_request   (nc_req.request),
-    .nc_done      (nc_req.data_done),
-    .answer_valid (answers.valid),
-    .answer_stale (answers.stale),
-    .answer_take  (answers.take_data),
-    .answer_dirty (answers.answer.dirty),
-    .row_valid    (row_write.valid),
-    .row_ready    (row_write.ready),
-    .row_addr     (row_write.addr),
-    .row_data     (row_write.data),
-    .row_strb     (row_write.strb),
-    .row_over     (row_write.over),
-    .err_valid    (err.valid),
-    .err_class    (err.report.cls),
-    .report_valid (report_valid),
-    .report_free  (report_free),
-    .report_held  (u_err.held_q),
-    .config_enable(config_i.enable)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .coh_valid         (coh_req.valid),
+    .coh_ready         (coh_req.ready),
+    .coh_request       (coh_req.request),
+    .coh_done          (coh_req.data_done),
+    .coh_done_poisoned (coh_req.data_poisoned),
+    .coh_done_malformed(coh_req.data_malformed),
+    .nc_valid          (nc_req.valid),
+    .nc_ready          (nc_req.ready),
+    .nc_request        (nc_req.request),
+    .nc_done           (nc_req.data_done),
+    .nc_done_poisoned  (nc_req.data_poisoned),
+    .nc_done_malformed (nc_req.data_malformed),
+    .answer_valid      (answers.valid),
+    .answer_stale      (answers.stale),
+    .answer_take       (answers.take_data),
+    .answer_dirty      (answers.answer.dirty),
+    .row_valid         (row_write.valid),
+    .row_ready         (row_write.ready),
+    .row_addr          (row_write.addr),
+    .row_data          (row_write.data),
+    .row_strb          (row_write.strb),
+    .row_over          (row_write.over),
+    .err_valid         (err.valid),
+    .err_class         (err.report.cls),
+    .report_valid      (report_valid),
+    .report_free       (report_free),
+    .report_held       (u_err.held_q),
+    .config_enable     (config_i.enable)
 );

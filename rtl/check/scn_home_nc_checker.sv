@@ -15,6 +15,7 @@ module scn_home_nc_checker
     input logic [NcSlotW-1:0] free_slot,
     input logic               data_done,
     input logic [        4:0] data_tag,
+    input logic               data_malformed,
 
     // DRAM
     input logic               dram_valid,
@@ -150,6 +151,28 @@ module scn_home_nc_checker
   assert property (due_count <= DueCountW'(2 * Slots))
   else $error("home nc: more replies due than slots");
 
+  // MALFORMED WRITES
+  // A WRITE whose tail showed it malformed gets no reply.
+  logic [Slots-1:0] malformed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      malformed_q <= '0;
+    end else begin
+      if (accept && is_write) begin
+        malformed_q[free_slot] <= 1'b0;
+      end
+      if (data_done) begin
+        malformed_q[data_tag] <= data_malformed;
+      end
+    end
+  end
+
+  a_malformed_silent :
+  assert property (reply_valid && reply_ready && (reply_request.pool == PoolNcWrite)
+      |-> !malformed_q[reply_request.slot])
+  else $error("home nc: a reply for a malformed WRITE");
+
   // HELD REPLY OFFER
   logic           reply_waiting_q;
   reply_request_t reply_request_q;
@@ -182,6 +205,7 @@ bind scn_home_nc scn_home_nc_checker #(
     .free_slot      (free_slot),
     .data_done      (requests.data_done),
     .data_tag       (requests.data_tag),
+    .data_malformed (requests.data_malformed),
     .dram_valid     (dram.valid),
     .dram_ready     (dram.ready),
     .dram_write     (dram.write),

@@ -11,18 +11,21 @@ module scn_home_tbe_checker
     input home_config_t config_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic           req_valid,
-    input logic           req_ready,
-    input logic           probe_valid,
-    input logic           probe_ready,
-    input probe_request_t probe_request,
-    input logic           dram_valid,
-    input logic           dram_ready,
-    input dram_request_t  dram_request,
-    input logic           reply_valid,
-    input logic           reply_ready,
-    input reply_request_t reply_request,
-    input logic           idle_o,
+    input logic                 req_valid,
+    input logic                 req_ready,
+    input logic                 req_data_done,
+    input logic           [4:0] req_data_tag,
+    input logic                 req_data_malformed,
+    input logic                 probe_valid,
+    input logic                 probe_ready,
+    input probe_request_t       probe_request,
+    input logic                 dram_valid,
+    input logic                 dram_ready,
+    input dram_request_t        dram_request,
+    input logic                 reply_valid,
+    input logic                 reply_ready,
+    input reply_request_t       reply_request,
+    input logic                 idle_o,
 
     input phase_e                   phase_q            [HomeEntries],
     input logic   [HomeEntries-1:0] started_q,
@@ -186,6 +189,28 @@ module scn_home_tbe_checker
   assert property (!tail_twice)
   else $error("home_tbe: two line tails on one line");
 
+  // WRITE TAILS
+  // An ACK leaves only once the WRITE's tail is in, and never for a WRITE found malformed there.
+  logic [HomeEntries-1:0] tail_seen_q;
+  logic [HomeEntries-1:0] malformed_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < HomeEntries; entry++) begin
+      if (!rst_ni || (phase_q[entry] == PhaseFree)) begin
+        tail_seen_q[entry]      <= 1'b0;
+        malformed_seen_q[entry] <= 1'b0;
+      end else if (req_data_done && (req_data_tag == 5'(entry))) begin
+        tail_seen_q[entry]      <= 1'b1;
+        malformed_seen_q[entry] <= req_data_malformed;
+      end
+    end
+  end
+
+  a_ack_after_tail :
+  assert property (reply_valid && reply_ready && (reply_request.kind == ReplyAck)
+      |-> tail_seen_q[reply_request.home_tag] && !malformed_seen_q[reply_request.home_tag])
+  else $error("home_tbe: ACK before the WRITE's tail, or for a malformed WRITE");
+
   // STATUS
   a_idle :
   assert property (idle_o |-> !probe_valid && !dram_valid && !reply_valid)
@@ -206,6 +231,9 @@ bind scn_home_tbe scn_home_tbe_checker u_home_tbe_checker (
     .config_i           (config_i),
     .req_valid          (req.valid),
     .req_ready          (req.ready),
+    .req_data_done      (req.data_done),
+    .req_data_tag       (req.data_tag),
+    .req_data_malformed (req.data_malformed),
     .probe_valid        (probe.valid),
     .probe_ready        (probe.ready),
     .probe_request      (probe.request),

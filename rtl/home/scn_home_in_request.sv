@@ -303,6 +303,7 @@ module scn_home_in_request
   logic      [   RowBytes-1:0]           write_strb_q;
   logic                                  write_done_q;
   logic                                  write_poisoned_q;
+  logic                                  write_malformed_q;
   logic                                  write_nc_q;
   logic      [            4:0]           write_tag_q;
   logic                                  write_leave;
@@ -515,8 +516,9 @@ module scn_home_in_request
           && (refuse_now == RefuseNone);
       write_data_q <= request_in.flit.data;
       write_strb_q <= flit_strb;
-      write_done_q <= request_in.flit.tail && (refuse_now == RefuseNone);
-      write_poisoned_q <= data_poison || broken_q || !count_last;
+      write_done_q <= request_in.flit.tail;
+      write_poisoned_q <= data_poison;
+      write_malformed_q <= !data_poison && (broken_q || !count_last);
       write_nc_q <= nc_now;
       write_tag_q <= nc_now ? 5'(slot_now) : 5'(entries_now[0]);
       if (nc_now) begin
@@ -570,38 +572,45 @@ module scn_home_in_request
   end
 
   // DATA DONE
-  // Refused requests drop their data and report no completion, as their entries wait for none.
+  // A refused WRITE drops its data but reports its tail, because its failure ACK waits to learn whether
+  // the packet is malformed. A refused PUTM reports nothing, as its entry waits for no data.
   logic       done_q;
   logic       done_nc_q;
   logic [4:0] done_tag_q;
   logic       done_poisoned_q;
+  logic       done_malformed_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      done_q          <= 1'b0;
-      done_nc_q       <= 1'b0;
-      done_tag_q      <= '0;
-      done_poisoned_q <= 1'b0;
+      done_q           <= 1'b0;
+      done_nc_q        <= 1'b0;
+      done_tag_q       <= '0;
+      done_poisoned_q  <= 1'b0;
+      done_malformed_q <= 1'b0;
     end else begin
       done_q <= (write_leave && write_done_q) || (stage_leave && stage_row);
       if (write_leave) begin
-        done_nc_q       <= write_nc_q;
-        done_tag_q      <= write_tag_q;
-        done_poisoned_q <= write_poisoned_q;
+        done_nc_q        <= write_nc_q;
+        done_tag_q       <= write_tag_q;
+        done_poisoned_q  <= write_poisoned_q;
+        done_malformed_q <= write_malformed_q;
       end else if (stage_leave) begin
-        done_nc_q       <= 1'b0;
-        done_tag_q      <= 5'(stage_entry_q);
-        done_poisoned_q <= 1'b0;
+        done_nc_q        <= 1'b0;
+        done_tag_q       <= 5'(stage_entry_q);
+        done_poisoned_q  <= 1'b0;
+        done_malformed_q <= 1'b0;
       end
     end
   end
 
-  assign coh_req.data_done     = done_q && !done_nc_q;
-  assign coh_req.data_tag      = done_tag_q;
-  assign coh_req.data_poisoned = done_poisoned_q;
-  assign nc_req.data_done      = done_q && done_nc_q;
-  assign nc_req.data_tag       = done_tag_q;
-  assign nc_req.data_poisoned  = done_poisoned_q;
+  assign coh_req.data_done      = done_q && !done_nc_q;
+  assign coh_req.data_tag       = done_tag_q;
+  assign coh_req.data_poisoned  = done_poisoned_q;
+  assign coh_req.data_malformed = done_malformed_q;
+  assign nc_req.data_done       = done_q && done_nc_q;
+  assign nc_req.data_tag        = done_tag_q;
+  assign nc_req.data_poisoned   = done_poisoned_q;
+  assign nc_req.data_malformed  = done_malformed_q;
 
   // COUNTS
   always_ff @(posedge clk_i) begin

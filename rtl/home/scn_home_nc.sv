@@ -119,7 +119,8 @@ module scn_home_nc
   end
 
   // WRITE DATA AND OUTCOMES
-  // A WRITE owes an ACK when it serves a core op or names an ack address.
+  // A WRITE owes an ACK when it serves a core op or names an ack address, and not once its tail shows it
+  // malformed. Its burst waits for the tail, so no ACK can leave before that.
   logic [Slots-1:0] data_done_q;
   logic [Slots-1:0] poisoned_q;
   logic [Slots-1:0] owes_reply_q;
@@ -149,6 +150,9 @@ module scn_home_nc
       if (requests.data_done) begin
         data_done_q[requests.data_tag] <= 1'b1;
         poisoned_q[requests.data_tag]  <= requests.data_poisoned;
+        if (requests.data_malformed) begin
+          owes_reply_q[requests.data_tag] <= 1'b0;
+        end
       end
       if (done_read) begin
         read_failed_q[dram.done_slot] <= dram.done_error;

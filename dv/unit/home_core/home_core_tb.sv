@@ -13,6 +13,7 @@ module home_core_tb
     input  logic                                              req_data_done,
     input  logic             [               4:0]             req_data_tag,
     input  logic                                              req_data_poisoned,
+    input  logic                                              req_data_malformed,
     input  logic                                              answer_valid,
     input  home_answer_t                                      answer_answer,
     output logic                                              answer_stale,
@@ -60,6 +61,7 @@ module home_core_tb
   assign req.data_done      = req_data_done;
   assign req.data_tag       = req_data_tag;
   assign req.data_poisoned  = req_data_poisoned;
+  assign req.data_malformed = req_data_malformed;
   assign req_ready          = req.ready;
   assign req_entries        = req.entries;
   assign answers.valid      = answer_valid;

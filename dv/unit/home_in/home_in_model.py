@@ -183,7 +183,9 @@ def request_outcome(packet, config, tile_id):
 
 
 def write_rows(outcome, entries, slot):
-    """Row writes of a taken WRITE: (pool, index, data, strobes), and its data completion's poison."""
+    """Row writes of a taken WRITE: (pool, index, data, strobes), and its data completion's flags. A
+    poisoned flit makes the packet poisoned; otherwise a flit count that disagrees with the length makes it
+    malformed, which the interface specification answers with no reply (Receiving errors)."""
     header = outcome.header
     target, length = header["target"], header["length"]
     last = outcome.expected_flits - 1
@@ -201,7 +203,7 @@ def write_rows(outcome, entries, slot):
             else:
                 line = block_row // 2 - target % BLOCK // LINE
                 rows.append((0, entries[line] * 2 + block_row % 2, flit.data, strobes))
-    return rows, outcome.any_poison or not outcome.count_ok
+    return rows, outcome.any_poison, not outcome.any_poison and not outcome.count_ok
 
 
 def answer_outcome(packet, tile_id):

@@ -40,6 +40,7 @@ module home_in_tb
     output logic                                           coh_data_done,
     output logic          [               4:0]             coh_data_tag,
     output logic                                           coh_data_poisoned,
+    output logic                                           coh_data_malformed,
     output logic                                           nc_valid,
     input  logic                                           nc_ready,
     output home_request_t                                  nc_request,
@@ -48,6 +49,7 @@ module home_in_tb
     output logic                                           nc_data_done,
     output logic          [               4:0]             nc_data_tag,
     output logic                                           nc_data_poisoned,
+    output logic                                           nc_data_malformed,
 
     // ANSWERS
     output logic                      answer_valid,
@@ -116,6 +118,7 @@ module home_in_tb
   assign coh_data_done          = coh_req.data_done;
   assign coh_data_tag           = coh_req.data_tag;
   assign coh_data_poisoned      = coh_req.data_poisoned;
+  assign coh_data_malformed     = coh_req.data_malformed;
   assign nc_valid               = nc_req.valid;
   assign nc_req.ready           = nc_ready;
   assign nc_request             = nc_req.request;
@@ -124,6 +127,7 @@ module home_in_tb
   assign nc_data_done           = nc_req.data_done;
   assign nc_data_tag            = nc_req.data_tag;
   assign nc_data_poisoned       = nc_req.data_poisoned;
+  assign nc_data_malformed      = nc_req.data_malformed;
 
   assign answer_valid           = answers.valid;
   assign answer                 = answers.answer;

@@ -178,7 +178,8 @@ class Bench:
                                        entries=[entries_word >> (5 * line) & 31 for line in range(4)], cycle=self.cycle))
             if int(getattr(dut, f"{sink}_data_done").value):
                 self.dones.append((sink, int(getattr(dut, f"{sink}_data_tag").value),
-                                   int(getattr(dut, f"{sink}_data_poisoned").value)))
+                                   int(getattr(dut, f"{sink}_data_poisoned").value),
+                                   int(getattr(dut, f"{sink}_data_malformed").value)))
         if int(dut.row_valid.value) and int(dut.row_ready.value):
             address = unpack_msb(ROW_ADDR, int(dut.row_addr.value))
             self.rows.append((int(dut.row_over.value), address["pool"], address["index"], int(dut.row_data.value),
@@ -244,13 +245,13 @@ class Bench:
             kinds[KIND_COUNT[outcome.kind]] += 1
             entries, slot = seen["entries"], seen["slot"]
             if outcome.kind == KIND_WRITE:
-                rows, poisoned = write_rows(outcome, entries, slot)
+                # A refused WRITE writes no row but reports its tail, which its failure ACK waits for.
+                rows, poisoned, malformed = write_rows(outcome, entries, slot)
                 expected_rows += [(1, *row) for row in rows]
-                if outcome.request["refuse"] == REFUSE_NONE:
-                    expected_dones.append((sink, slot if outcome.to_nc else entries[0], int(poisoned)))
+                expected_dones.append((sink, slot if outcome.to_nc else entries[0], int(poisoned), int(malformed)))
             elif outcome.kind == KIND_PUTM and outcome.request["refuse"] == REFUSE_NONE:
                 expected_rows += [(1, 0, entries[0] * 2 + row, outcome.data[row].data, ALL_ONES) for row in range(2)]
-                expected_dones.append(("coh", entries[0], 0))
+                expected_dones.append(("coh", entries[0], 0, 0))
         got_rows = [row for row in self.rows if row[0] == 1]
         self.compare("request rows", got_rows, expected_rows)
         self.compare("data completions", self.dones, expected_dones)
@@ -451,3 +452,28 @@ async def test_reset_in_traffic(dut):
     await bench.drain()
     bench.check()
     assert bench.taken, "nothing taken after the reset"
+
+
+@cocotb.test()
+async def test_write_flit_count(dut):
+    """WRITEs of 152 bytes, five data flits due, sent with four and with six and no flit poisoned, coherent,
+    non-coherent and refused: MALFORMED at the tail and a completion marked malformed, not poisoned, so no
+    reply follows. A WRITE cut after two good flits by a poisoned tail is poisoned instead."""
+    bench = Bench(dut, 19, NORMAL)
+    await bench.start()
+    page = 0x12345 << 12 | 1 << 12
+    cases = [(1, 4, ()), (1, 6, ()), (0, 4, ()), (0, 6, ()), (1, 5, ()), (1, 3, (2,))]
+    for noncoherent, count, poisoned in cases:
+        header = dict(dest_tile=TILE_ID, source_tile=KNOWN[0], domain=2, incarnation=7, core_tag=5, opcode=0,
+                      target=page + 0x100, length=151, noncoherent=noncoherent, core=1)
+        bench.add_request(make_packet(bench.rng, header, count, poison_data=poisoned))
+    # Not homed here: refused, and still malformed at its tail
+    header = dict(dest_tile=TILE_ID, source_tile=KNOWN[0], domain=2, incarnation=7, core_tag=5, opcode=0,
+                  target=(page & ~(1 << 12)) + 0x100, length=151, noncoherent=1, core=1)
+    bench.add_request(make_packet(bench.rng, header, 6))
+    await bench.drain()
+    bench.check()
+    flags = [(poisoned, malformed) for _, _, poisoned, malformed in bench.dones]
+    assert flags == [(0, 1), (0, 1), (0, 1), (0, 1), (0, 0), (1, 0), (0, 1)], flags
+    classes = [report[0] for report in bench.reports]
+    assert classes.count(ERR_MALFORMED) == 5, classes

@@ -46,6 +46,7 @@ module home_memory_tb
     input  logic                    data_done,
     input  logic [             4:0] data_tag,
     input  logic                    data_poisoned,
+    input  logic                    data_malformed,
 
     // ROWS FROM THE INPUT
     input  logic                 in_valid,
@@ -176,6 +177,7 @@ module home_memory_tb
     taken.data_done         = 1'b0;
     taken.data_tag          = '0;
     taken.data_poisoned     = 1'b0;
+    taken.data_malformed    = 1'b0;
   end
 
   // PACKET SIDE
@@ -196,6 +198,7 @@ module home_memory_tb
     packets.data_done           = data_done;
     packets.data_tag            = data_tag;
     packets.data_poisoned       = data_poisoned;
+    packets.data_malformed      = data_malformed;
   end
 
   assign req_ready           = packets.ready;
@@ -287,13 +290,14 @@ module home_memory_tb
   logic                s_axi_rready;
 
   scn_home_rows u_rows (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .in_write (in_write),
-      .mem_write(mem_write),
-      .out_read (out_read),
-      .mem_read (mem_read),
-      .requests (taken)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_write     (in_write),
+      .mem_write    (mem_write),
+      .out_read     (out_read),
+      .mem_read     (mem_read),
+      .requests     (taken),
+      .slot_requests(packets)
   );
 
   scn_home_nc u_nc (

@@ -282,9 +282,9 @@ class Bench:
 
     def quiet_inputs(self):
         dut = self.dut
-        for name in ("dram_valid", "taken_valid", "req_valid", "data_done", "in_valid", "out_valid", "reply_ready",
-                     "reply_sent", "busy_line_valid", "busy_victim_valid", "m_axi_arready", "m_axi_awready",
-                     "m_axi_wready", "m_axi_rvalid", "m_axi_bvalid"):
+        for name in ("dram_valid", "taken_valid", "req_valid", "data_done", "data_malformed", "in_valid", "out_valid",
+                     "reply_ready", "reply_sent", "busy_line_valid", "busy_victim_valid", "m_axi_arready",
+                     "m_axi_awready", "m_axi_wready", "m_axi_rvalid", "m_axi_bvalid"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         dut.mem_rst_ni.value = 0

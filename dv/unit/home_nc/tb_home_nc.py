@@ -44,6 +44,8 @@ class Packet:
     core: int = 0
     data: bytes = b""
     poisoned_flits: set = field(default_factory=set)
+    written: list = None  # rows the input writes, when a cut or malformed packet leaves some out
+    malformed: bool = False  # flit count broken, no flit poisoned
     slot: int = -1
     accepted: int = -1
     reply: dict = None
@@ -65,7 +67,11 @@ class Packet:
 
     @property
     def owes_reply(self):
-        return not self.write or self.core or self.ack_addr != 0
+        return not self.write or ((self.core or self.ack_addr != 0) and not self.malformed)
+
+    @property
+    def written_rows(self):
+        return list(range(self.rows)) if self.written is None else self.written
 
     def row_strobes(self, k):
         first = self.target - self.target % ROW_BYTES + ROW_BYTES * k
@@ -105,6 +111,7 @@ class InputStream:
             dut.data_done.value = 1
             dut.data_tag.value = packet.slot
             dut.data_poisoned.value = int(bool(packet.poisoned_flits))
+            dut.data_malformed.value = int(packet.malformed)
             self.done_due = None
         else:
             dut.data_done.value = 0
@@ -137,10 +144,13 @@ class InputStream:
             self.accepted.append(packet)
             self.bench.model_accept(packet)
             if packet.write:
-                for k in range(packet.rows):
+                rows_in = packet.written_rows
+                if not rows_in:
+                    self.done_due = packet
+                for k in rows_in:
                     data = packet.data[ROW_BYTES * k:ROW_BYTES * (k + 1)]
                     strobes = 0 if k in packet.poisoned_flits else packet.row_strobes(k)
-                    last = k == packet.rows - 1
+                    last = k == rows_in[-1]
 
                     def written(packet=packet, last=last):
                         if last:
@@ -336,14 +346,17 @@ def random_extent(rng, block):
 
 
 def apply_write(bench, packet):
-    """A WRITE that succeeds stores its bytes, but those of a poisoned flit."""
+    """A WRITE that succeeds stores the bytes that its flits carried, but those of a poisoned flit. Every
+    other byte of its lines keeps its value."""
     memory = bench.memory
+    rows = rows_of_burst(packet.first_line, packet.last_line)
+    for addr in rows:
+        bench.image.setdefault(addr, memory.read_row(addr))
     if packet.outcome["failure"] and not packet.poisoned_flits:
         return
-    rows = rows_of_burst(packet.first_line, packet.last_line)
     if any(row in memory.bad_writes for row in rows):
         return
-    for k in range(packet.rows):
+    for k in packet.written_rows:
         if k in packet.poisoned_flits:
             continue
         addr = packet.target - packet.target % ROW_BYTES + ROW_BYTES * k
@@ -562,6 +575,39 @@ async def SilentWrites(dut):
         offer(bench, packet)
     await settle(bench, silent + loud)
     assert all(packet.reply is None for packet in silent)
+    final_check(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def CutAndMalformedWrites(dut):
+    """Slots first used by whole-block WRITEs, then reused by WRITEs that leave rows unwritten. A 128-byte
+    WRITE cut by its sender's reset after two good flits (poisoned tail) and one cut right after its head
+    get a failure ACK and change only their good rows. WRITEs of 152 bytes sent with four or six data flits
+    and no poison (malformed) get no reply and change only the rows whose flits agreed with the length."""
+    bench = SlotBench(dut, seed=27, latency=150)
+    rng = bench.rng
+    bench.memory.fill(BASE, block_data(rng, 16 * BLOCK_BYTES))
+    await bench.start()
+    earlier = [make_write(rng, BASE + (8 + index) * BLOCK_BYTES, 255, ack=True) for index in range(4)]
+    for packet in earlier:
+        offer(bench, packet)
+    await settle(bench, earlier)
+    cut = make_write(rng, BASE, 127, core=True)
+    cut.poisoned_flits, cut.written = {2}, [0, 1, 2]
+    headless = make_write(rng, BASE + BLOCK_BYTES, 127, core=True)
+    headless.poisoned_flits, headless.written = {0}, []
+    early = make_write(rng, BASE + 2 * BLOCK_BYTES, 151, core=True)
+    early.malformed, early.written = True, [0, 1, 2]
+    late = make_write(rng, BASE + 3 * BLOCK_BYTES, 151, core=True)
+    late.malformed, late.written = True, [0, 1, 2, 3]
+    packets = [cut, headless, early, late]
+    for packet in packets:
+        offer(bench, packet)
+    await settle(bench, packets)
+    for packet in (cut, headless):
+        assert packet.reply is not None and packet.reply["failure"] == 1, packet.reply
+    for packet in (early, late):
+        assert packet.reply is None, packet.reply
     final_check(bench)
 
 

@@ -16,6 +16,7 @@ TESTS = [
     "WriteRate",
     "BusyLineHold",
     "SilentWrites",
+    "CutAndMalformedWrites",
     "ResetUnderTraffic",
     "EntryWriteFirst",
     "EntriesAndSlots",

@@ -10,9 +10,11 @@ interface scn_home_req_if;
   logic [NcSlotW-1:0] slot;  // packet slot taken, in the accepting cycle
 
   // The data flits of a taken WRITE or PUTM are all in the rows; data_tag is its first entry or its slot.
+  // A refused WRITE reports its tail too, with no rows written.
   logic data_done;
   logic [4:0] data_tag;
   logic data_poisoned;  // some data flit was poisoned
+  logic data_malformed;  // tail early or late, no flit poisoned
 
   modport source(
       output valid,
@@ -22,7 +24,8 @@ interface scn_home_req_if;
       input slot,
       output data_done,
       output data_tag,
-      output data_poisoned
+      output data_poisoned,
+      output data_malformed
   );
   modport sink(
       input valid,
@@ -32,7 +35,8 @@ interface scn_home_req_if;
       output slot,
       input data_done,
       input data_tag,
-      input data_poisoned
+      input data_poisoned,
+      input data_malformed
   );
   modport monitor(
       input valid,
@@ -42,6 +46,7 @@ interface scn_home_req_if;
       input slot,
       input data_done,
       input data_tag,
-      input data_poisoned
+      input data_poisoned,
+      input data_malformed
   );
 endinterface
