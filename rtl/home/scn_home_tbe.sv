@@ -33,20 +33,24 @@ module scn_home_tbe
     return tile;
   endfunction
 
-  // Words of line k of a packet that its bytes cover whole
-  function automatic logic [WordsPerLine-1:0] covered_words(
-      logic [LineOffsetW-1:0] offset, logic [PacketLenW-1:0] length, logic [PacketLineW-1:0] line);
-    logic [WordsPerLine-1:0] covered;
+  // Words of line k of a packet that its bytes cover whole, or with whole clear, touch at all
+  function automatic logic [WordsPerLine-1:0] packet_words(
+      logic [LineOffsetW-1:0] offset, logic [PacketLenW-1:0] length, logic [PacketLineW-1:0] line,
+      logic whole);
+    logic [WordsPerLine-1:0] words;
     logic [    PacketLenW:0] first;
     logic [    PacketLenW:0] last;
     logic [    PacketLenW:0] word_first;
+    logic [    PacketLenW:0] word_last;
     first = (PacketLenW + 1)'(offset);
     last  = first + (PacketLenW + 1)'(length);
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
-      word_first    = (PacketLenW + 1)'({line, LineOffsetW'(0)}) + (PacketLenW + 1)'(word * 8);
-      covered[word] = (word_first >= first) && ((word_first + 7) <= last);
+      word_first = (PacketLenW + 1)'({line, LineOffsetW'(0)}) + (PacketLenW + 1)'(word * 8);
+      word_last = word_first + 7;
+      words[word] = whole ? ((word_first >= first) && (word_last <= last))
+          : ((word_last >= first) && (word_first <= last));
     end
-    return covered;
+    return words;
   endfunction
 
   function automatic logic [PaddrW-1:0] line_address(logic [LineW-1:0] line);
@@ -76,6 +80,7 @@ module scn_home_tbe
   logic [HomeEntries-1:0] write_error_q;
   logic [HomeEntries-1:0] data_in_q;  // PUTM or WRITE data flits all in
   logic [HomeEntries-1:0] data_poisoned_q;
+  logic [HomeEntries-1:0] data_malformed_q;
   logic [HomeEntries-1:0] reply_busy_q;  // reply taken by the output
   logic [HomeEntries-1:0] reply_sent_q;
   logic [HomeEntries-1:0] granted_q;  // a DATA that is not a failure was taken
@@ -101,6 +106,7 @@ module scn_home_tbe
   logic [LinesPerPacket-1:0][EntryW-1:0] packet_entries_q[HomeEntries];
   logic [PacketLineW-1:0] packet_last_q[HomeEntries];
   logic [WordsPerLine-1:0] covered_q[HomeEntries];
+  logic [WordsPerLine-1:0] partial_q[HomeEntries];
   logic [EntryW-1:0] burst_head_q[HomeEntries];
   logic [PacketLineW-1:0] burst_index_q[HomeEntries];
   logic access_write_q[HomeEntries];
@@ -122,7 +128,7 @@ module scn_home_tbe
   logic [HomeEntries-1:0] get_reads;  // a Get whose data comes from DRAM
   logic [HomeEntries-1:0] line_data_in;  // READ: the line's data is in the rows
   logic [HomeEntries-1:0] needs_read;  // READ: line waits for its run's burst
-  logic [HomeEntries-1:0] line_bad;  // READ: DRAM error or a bad word in a dirty answer
+  logic [HomeEntries-1:0] line_bad;  // DRAM error or a bad word in a dirty answer that the packet needs
   logic [HomeEntries-1:0] single_write;  // one-line DRAM write due
   logic [HomeEntries-1:0] single_read;  // Get's DRAM read due
   logic [HomeEntries-1:0] end_ready;
@@ -137,15 +143,17 @@ module scn_home_tbe
       is_read[entry] = request_q[entry].kind == KindRead;
       is_write[entry] = request_q[entry].kind == KindWrite;
       is_head[entry] = packet_line_q[entry] == '0;
-      owes_reply[entry] = !is_write[entry] || request_q[entry].core
-          || (request_q[entry].ack_addr != '0);
+      owes_reply[entry] = !is_write[entry] || (!data_malformed_q[entry]
+          && (request_q[entry].core || (request_q[entry].ack_addr != '0)));
       probes_done[entry] = probe_mask_q[entry] == '0;
       decided[entry] = started_q[entry] && probes_done[entry] && (!dirty_q[entry] || rows_in_q[entry]);
       get_reads[entry] = !(dirty_q[entry] && !victim_valid_q[entry]);
       line_data_in[entry] = decided[entry] && (dirty_q[entry] ? rows_in_q[entry] : read_done_q[entry]);
       needs_read[entry] = is_read[entry] && decided[entry] && !dirty_q[entry]
           && !read_done_q[entry] && !access_busy_q[entry];
-      line_bad[entry] = read_error_q[entry] || (dirty_q[entry] && (poison_q[entry] != '0));
+      // A WRITE's bytes in a bad word that they cover only in part cannot be written.
+      line_bad[entry] = read_error_q[entry] || (dirty_q[entry]
+          && ((poison_q[entry] & (is_write[entry] ? partial_q[entry] : '1)) != '0));
 
       single_write[entry] = active[entry] && !access_busy_q[entry] && !write_done_q[entry]
           && (((is_get[entry] || is_read[entry]) && dirty_q[entry] && rows_in_q[entry])
@@ -199,7 +207,7 @@ module scn_home_tbe
       .write_error_i    (write_error_q),
       .owes_reply_i     (owes_reply),
       .reply_sent_i     (reply_sent_q),
-      .waits_data_i     ((is_write | is_putm) & ~data_in_q & ~refused_q),
+      .waits_data_i     ((is_write & ~data_in_q) | (is_putm & ~data_in_q & ~refused_q)),
       .member_o         (member),
       .all_decided_o    (all_decided),
       .all_data_in_o    (all_data_in),
@@ -326,7 +334,7 @@ module scn_home_tbe
   always_comb begin
     for (int unsigned entry = 0; entry < HomeEntries; entry++) begin
       if (refused_q[entry]) begin
-        reply_wanted[entry] = is_head[entry] && owes_reply[entry];
+        reply_wanted[entry] = is_head[entry] && owes_reply[entry] && (!is_write[entry] || data_in_q[entry]);
       end else begin
         unique case (request_q[entry].kind)
           KindGets, KindGetm: begin
@@ -511,6 +519,7 @@ module scn_home_tbe
       write_error_q       <= '0;
       data_in_q           <= '0;
       data_poisoned_q     <= '0;
+      data_malformed_q    <= '0;
       reply_busy_q        <= '0;
       reply_sent_q        <= '0;
       granted_q           <= '0;
@@ -551,6 +560,7 @@ module scn_home_tbe
             write_error_q[entry] <= 1'b0;
             data_in_q[entry] <= 1'b0;
             data_poisoned_q[entry] <= 1'b0;
+            data_malformed_q[entry] <= 1'b0;
             reply_busy_q[entry] <= 1'b0;
             reply_sent_q[entry] <= 1'b0;
             granted_q[entry] <= 1'b0;
@@ -646,8 +656,9 @@ module scn_home_tbe
           rows_in_q[entry] <= 1'b1;
         end
         if (req.data_done && (req.data_tag == this_entry)) begin
-          data_in_q[entry]       <= 1'b1;
-          data_poisoned_q[entry] <= req.data_poisoned;
+          data_in_q[entry]        <= 1'b1;
+          data_poisoned_q[entry]  <= req.data_poisoned;
+          data_malformed_q[entry] <= req.data_malformed;
         end
 
         // Probes and their timer
@@ -726,8 +737,13 @@ module scn_home_tbe
           packet_line_q[entry] <= PacketLineW'(index);
           packet_entries_q[entry] <= free_entry;
           packet_last_q[entry] <= req.request.last_line;
-          covered_q[entry] <= covered_words(
-              req.request.target[LineOffsetW-1:0], req.request.length, PacketLineW'(index)
+          covered_q[entry] <= packet_words(
+              req.request.target[LineOffsetW-1:0], req.request.length, PacketLineW'(index), 1'b1
+          );
+          partial_q[entry] <= packet_words(
+              req.request.target[LineOffsetW-1:0], req.request.length, PacketLineW'(index), 1'b0
+          ) & ~packet_words(
+              req.request.target[LineOffsetW-1:0], req.request.length, PacketLineW'(index), 1'b1
           );
           poison_q[entry] <= '0;
         end

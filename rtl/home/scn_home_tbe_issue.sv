@@ -188,25 +188,26 @@ module scn_home_tbe_issue
       KindWrite: failure = data_poisoned_q[reply_entry] || any_write_error[reply_entry];
       default:   failure = 1'b0;
     endcase
-    failure                   = failure || refused_q[reply_entry];
-    reply_request             = '0;
-    reply_request.failure     = failure;
-    reply_request.error       = failure || (is_get[reply_entry] && read_error_q[reply_entry]);
-    reply_request.dest_tile   = reply_head.source_tile;
-    reply_request.target      = reply_head.target;
-    reply_request.length      = reply_head.length;
-    reply_request.domain      = reply_head.domain;
-    reply_request.ack_addr    = reply_head.ack_addr;
+    // A WRITE line's bad word that the packet covers only in part
+    failure = failure || (is_write[reply_entry] && any_bad[reply_entry]) || refused_q[reply_entry];
+    reply_request = '0;
+    reply_request.failure = failure;
+    reply_request.error = failure || (is_get[reply_entry] && read_error_q[reply_entry]);
+    reply_request.dest_tile = reply_head.source_tile;
+    reply_request.target = reply_head.target;
+    reply_request.length = reply_head.length;
+    reply_request.domain = reply_head.domain;
+    reply_request.ack_addr = reply_head.ack_addr;
     reply_request.return_addr = reply_head.return_addr;
-    reply_request.core_tag    = reply_head.core_tag;
-    reply_request.core        = reply_head.core;
+    reply_request.core_tag = reply_head.core_tag;
+    reply_request.core = reply_head.core;
     reply_request.incarnation = reply_head.incarnation;
-    reply_request.req_tag     = reply_head.req_tag;
-    reply_request.req_gen     = reply_head.req_gen;
-    reply_request.home_tag    = reply_entry;
-    reply_request.home_gen    = gen_q[reply_entry];
-    reply_request.pool        = PoolEntry;
-    reply_request.entries     = packet_entries_q[reply_entry];
+    reply_request.req_tag = reply_head.req_tag;
+    reply_request.req_gen = reply_head.req_gen;
+    reply_request.home_tag = reply_entry;
+    reply_request.home_gen = gen_q[reply_entry];
+    reply_request.pool = PoolEntry;
+    reply_request.entries = packet_entries_q[reply_entry];
     unique case (reply_head.kind)
       KindGets, KindGetm: begin
         reply_request.kind = ReplyData;

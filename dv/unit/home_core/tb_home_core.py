@@ -100,7 +100,9 @@ class Tx:
         self.members = [self]
         self.refused = False
         fields = request["fields"]
-        self.owes_reply = kind != WRITE or bool(fields["flags"] & FLAG_CORE) or fields["ack_addr"] != 0
+        # A WRITE whose tail came early or late owes nothing (interface specification, Receiving errors).
+        self.owes_reply = kind != WRITE or ((bool(fields["flags"] & FLAG_CORE) or fields["ack_addr"] != 0)
+                                            and not request.get("malformed", False))
 
 
 class Bench:
@@ -142,6 +144,7 @@ class Bench:
         self.held_unblocks = []
         self.failing = set()  # (line, write) whose DRAM accesses fail
         self.stop_answers = set()
+        self.answer_poison = {}  # (tile index, line): word poison mask of its dirty answers
         if not getattr(dut, "_clock_started", False):
             cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
             dut._clock_started = True
@@ -188,7 +191,7 @@ class Bench:
         dut = self.dut
         await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 0
-        for name in ("req_valid", "req_request", "req_data_done", "req_data_tag", "req_data_poisoned",
+        for name in ("req_valid", "req_request", "req_data_done", "req_data_tag", "req_data_poisoned", "req_data_malformed",
                      "answer_valid", "answer_answer", "answer_rows_done", "answer_rows_entry", "probe_ready",
                      "probe_sent", "probe_sent_entry", "dram_ready", "dram_done", "dram_response", "reply_ready",
                      "reply_sent", "reply_sent_tag"):
@@ -267,6 +270,7 @@ class Bench:
         dut.req_data_done.value = int(done is not None)
         dut.req_data_tag.value = done[0] if done else 0
         dut.req_data_poisoned.value = int(done[1]) if done else 0
+        dut.req_data_malformed.value = int(done[3]) if done else 0
         dut.answer_rows_done.value = int(rows is not None)
         dut.answer_rows_entry.value = rows[0] if rows is not None else 0
         dut.probe_sent.value = int(sent is not None)
@@ -297,8 +301,14 @@ class Bench:
                 self.apply(tx)
         if done:
             head_tx = done[2]
-            for member in head_tx.members:
-                self.rows[member.entry] = head_tx.request["value"]
+            if head_tx.refused:
+                # A refused WRITE waits only for its tail; one that owes no reply ends there.
+                if not head_tx.owes_reply:
+                    for member in head_tx.members:
+                        self.end(member)
+            else:
+                for member in head_tx.members:
+                    self.rows[member.entry] = head_tx.request["value"]
 
         await ReadOnly()
         self.sample(head, answer)
@@ -354,9 +364,11 @@ class Bench:
             members.append(tx)
         for tx in members:
             tx.members = members
-        # The input drops the data flits of a refused request and reports no completion for it.
-        if fields["kind"] in (PUTM, WRITE) and fields["refuse"] == REFUSE_NONE:
-            self.schedule(self.rng.randint(1, 12), "data_done", (entries[0], head.get("poisoned", False), members[0]))
+        # The input drops the data flits of a refused request. It reports the tail of a refused WRITE, whose
+        # failure ACK waits to learn whether the packet is malformed, and nothing for a refused PUTM.
+        if fields["kind"] == WRITE or (fields["kind"] == PUTM and fields["refuse"] == REFUSE_NONE):
+            self.schedule(self.rng.randint(1, 12), "data_done", (entries[0], head.get("poisoned", False), members[0],
+                                                                 head.get("malformed", False)))
 
     # PROBES AND ANSWERS
     def probe(self, probe):
@@ -424,6 +436,7 @@ class Bench:
         self.answer_queue.append(dict(unblock=0, home_tag=probe["entry"], home_gen=probe["gen"], home_inc=HOME_INC,
                                       source_tile=tile.number, tile_known=1, tile_index=index, line=line,
                                       incarnation=tile.incarnation, kept=kept, dirty=dirty,
+                                      word_poison=self.answer_poison.get((index, line), 0) if dirty else 0,
                                       _value=value))
 
     def answered(self, answer, stale, take):
@@ -577,6 +590,8 @@ class Bench:
             self.error(f"reply for free entry {entry}")
             return
         tx.reply = reply
+        if not tx.owes_reply:
+            self.error(f"reply to a WRITE of {tx.line:#x} that owes none")
         self.schedule(self.rng.randint(1, 12), "reply_sent", split(reply["entries"], 4, 5)[0])
         if not tx.refused:
             self.first_action(tx, None)
@@ -1068,6 +1083,61 @@ async def dram_errors(dut):
     assert not replies[(PUT_ACK, lines[2])]["failure"]
     assert replies[(ACK, lines[4])]["failure"]
     assert (ACK, lines[5]) not in replies
+    assert int(dut.idle_o.value)
+    bench.finish()
+
+
+@cocotb.test()
+async def partial_bad_word(dut):
+    """Coherent WRITEs to lines whose owner answers dirty with a bad word (coherence specification,
+    Decisions): one byte inside the bad word gets a failure ACK, as DRAM keeps its older copy of that word;
+    all eight bytes of it make it good and are acknowledged; bytes beside it are acknowledged too. The bad
+    word's strobes are off in every DRAM write that leaves it old."""
+    bench = await start(dut, 13)
+    inside, whole, beside, second = (line_of(100 + index, 1) for index in range(4))
+    cases = [
+        (inside, 0, 3, inside * 64 + 8 * 3 + 2, 0, 1, 1 << 3),
+        (whole, 1, 5, whole * 64 + 8 * 5, 7, 0, 0),
+        (beside, 2, 0, beside * 64 + 16, 7, 0, 1 << 0),
+        (second, 0, 6, second * 64 - 64 + 40, 64 + 8 * 6 + 3 - 40, 1, 1 << 6),
+    ]
+    for line, tile, word, target, length, failure, strobes_off in cases:
+        get(bench, GETM, line, tile)
+        await settle(bench)
+        bench.answer_poison[(tile, line)] = 1 << word
+        bench.request(WRITE, target=target, length=length, core=True, value=bench.value())
+        await settle(bench)
+        acks = [reply for _, reply in bench.replies if reply["kind"] == ACK and reply["target"] == target]
+        assert len(acks) == 1, acks
+        assert (acks[0]["failure"], acks[0]["error"]) == (failure, failure), (line, acks[0])
+        assert acks[0]["length"] == length
+        writes = [request for _, request in bench.dram_log if request["write"]
+                  and request["first_line"] <= line <= request["first_line"] + request["last_line"]]
+        assert writes, f"no DRAM write of {line:#x}"
+        offset = line - writes[-1]["first_line"]
+        assert split(writes[-1]["word_poison"], 4, 8)[offset] == strobes_off, writes[-1]
+    bench.finish()
+
+
+@cocotb.test()
+async def malformed_writes(dut):
+    """WRITEs whose data flit count disagreed with their length, with no flit poisoned (the input reports
+    them malformed at the tail): no reply, also when the WRITE probes an owner or was refused, and the
+    entries are freed. A refused WRITE that is well formed gets its failure ACK after its tail."""
+    bench = await start(dut, 14)
+    owned, free, refused, good = (line_of(110 + index, 2) for index in range(4))
+    get(bench, GETM, owned, 1)
+    await settle(bench)
+    bench.request(WRITE, target=owned * 64, length=151, core=True, value=bench.value())
+    bench.requests[-1]["malformed"] = True
+    bench.request(WRITE, target=free * 64 + 8, length=151, value=bench.value())
+    bench.requests[-1]["malformed"] = True
+    bench.request(WRITE, target=refused * 64, length=151, core=True, refuse=REFUSE_RECOVERY, value=bench.value())
+    bench.requests[-1]["malformed"] = True
+    bench.request(WRITE, target=good * 64, length=151, core=True, refuse=REFUSE_RECOVERY, value=bench.value())
+    await settle(bench)
+    acks = [reply for _, reply in bench.replies if reply["kind"] == ACK]
+    assert [(reply["target"] >> 6, reply["failure"]) for reply in acks] == [(good, 1)], acks
     assert int(dut.idle_o.value)
     bench.finish()
 

@@ -24,7 +24,8 @@ SOURCES = rtl_files(
 ) + [HERE / "home_core_tb.sv"]
 TESTS = ["empty_directory", "random_traffic", "decision_rows", "chain_on_one_line", "eviction_full_set", "wait_for_way",
          "probe_timeout", "unblock_timeout", "refused_requests", "recovery_mode", "dram_errors", "random_dense",
-         "directory_errors", "reset_in_traffic", "incarnations"]
+         "directory_errors", "reset_in_traffic", "incarnations",
+         "partial_bad_word", "malformed_writes"]
 
 
 @pytest.mark.parametrize("name", TESTS)
