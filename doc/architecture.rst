@@ -999,6 +999,11 @@ RAMs
      - eight rows of 256 bits per slot
      - 192 rows by 256 bits: 3 deep by 4 wide of fakeregfile 64x64, 12 macros
      - as full size
+   * - WRITE slot rows written
+     - one bit per row, cleared when the slot is taken, so a row that the packet left out is written
+       with no strobes
+     - flops
+     - flops
 
 The RAMs sit behind ``scn_ram_1r1w_mask``, the two-port wrapper with a bit write mask. The directory needs a
 read and a write in every cycle, which none of the one-port fakeram7 macros (the 2048x39 included) can give,
