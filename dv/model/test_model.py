@@ -153,6 +153,15 @@ def test_counter_slots_run_out():
     assert tile.slot_of(WINDOW + 64 * 64, 3) == 0
 
 
+def test_slots_exhausted_logged_at_the_beat():
+    tile = locked_tile(owner=2)
+    for index in range(64):
+        assert tile.write_beat(WINDOW + 64 * index | ALIAS, row(bytes([ST_COUNTER]) + bytes(7)), 0xFF, domain=2) == OKAY
+    beat = (WINDOW + 0x1900) | ALIAS | 0x38
+    assert tile.write_beat(beat, row(bytes([ST_COUNTER]) + bytes(7), 24), 0xFF << 24, domain=2) == SLVERR
+    assert tile.errors.first[ERR_SLOTS_EXHAUSTED].addr == beat
+
+
 # EVENT LINES
 
 

@@ -550,8 +550,7 @@ class TileModel:
                 return OKAY
             free = [slot for slot in range(NUM_COUNTER_SLOTS) if slot not in self.slots_used]
             if not free:
-                line_addr = addr - addr % LINE_BYTES
-                self.errors.report(ErrorReport(ERR_SLOTS_EXHAUSTED, line_addr, REQ_CORE, self.tile_id, domain))
+                self.errors.report(ErrorReport(ERR_SLOTS_EXHAUSTED, addr, REQ_CORE, self.tile_id, domain))
                 return SLVERR
             self._leave(line)
             line.state = ST_COUNTER
