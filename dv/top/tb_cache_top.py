@@ -27,6 +27,7 @@ WAY_BYTES = SETS * 64
 WAY_LOG2 = WAY_BYTES.bit_length() - 1
 ALIAS = 1 << 31
 DOMAIN = 3
+QUEUE_REGION_LOG2 = 15
 
 
 def scratchpad(offset, size_log2, way, owner=DOMAIN, read=1, write=1):
@@ -509,6 +510,60 @@ class ControlAlias(CoreTest):
         answer = await self.store_word(lines[-1] | ALIAS, ST_COUNTER)
         assert answer.resp == OKAY
         await self.read(lines[-1] | ALIAS, 8, size=3)
+        await env.settle()
+
+
+@pyuvm.test()
+class AliasQueueCodeSeven(CoreTest):
+    """A control alias store of QUEUE with size code 7 (the word 0x3f, AWSIZE 3) is refused whatever room its
+    region has, here lines at the start of a 32 KiB region, after which a body of 1,024 entries would fit:
+    to word 0 of a SCRATCHPAD line and to word 5 of a COMMAND line. Each answers SLVERR, leaves the line's
+    state and data as they were, and is logged as a local access error at the beat's alias address."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        region = await self.open_scratchpad(index=3, way=7, size_log2=WAY_LOG2)
+        if WAY_LOG2 < QUEUE_REGION_LOG2:
+            # One way spans less at the layout size, so the larger entry is committed over the locked lines and
+            # its addresses wrap onto the way's sets (interface specification, Size and placement rules)
+            region = scratchpad(0, QUEUE_REGION_LOG2, region.way)
+            await env.regs.program(3, region)
+            await env.regs.commit(3)
+        rng = random.Random(env.seed + 17)
+        line = region.base
+        command = region.base + 0x40
+        await self.write(line, bytes(rng.randrange(256) for _ in range(128)))
+        await self.store_word(command | ALIAS, ST_COMMAND)
+        await self.store_word(command + 8, 0x1234)
+        for beat in (line | ALIAS, command | ALIAS | 0x28):
+            answer = await self.store_word(beat, ST_QUEUE | 7 << 3)
+            assert answer.resp == SLVERR, f"QUEUE with size code 7 at {beat:#x} answered {answer.resp}"
+            await self.read(beat & ~0x3F, 8, size=3)
+            await self.read(beat & ~(ALIAS | 0x3F), 64)
+            await self.check_error_log(ERR_LOCAL_ACCESS, addr=beat, count=1)
+        await env.settle()
+
+
+@pyuvm.test()
+class SlotsExhaustedAtBeat(CoreTest):
+    """64 lines made COUNTER through their control alias hold every counter slot. An alias store of COUNTER to
+    word 7 of a 65th line answers SLVERR, leaves the line as it was, and is logged as SLOTS_EXHAUSTED at the
+    beat's alias address, not at word 0 of the line's alias."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        region = await self.open_scratchpad(index=3, way=7, size_log2=WAY_LOG2)
+        for index in range(NUM_COUNTER_SLOTS):
+            addr = (region.base + 64 * index) | ALIAS | 8 * (index % 8)
+            answer = await self.store_word(addr, ST_COUNTER, ident=index % 8)
+            assert answer.resp == OKAY, f"COUNTER store {index} at {addr:#x} answered {answer.resp}"
+        beat = (region.base + 0x1900) | ALIAS | 0x38
+        answer = await self.store_word(beat, ST_COUNTER)
+        assert answer.resp == SLVERR, f"COUNTER store with every slot held answered {answer.resp}"
+        await self.read(beat & ~0x3F, 8, size=3)
+        await self.check_error_log(ERR_SLOTS_EXHAUSTED, addr=beat, count=1)
         await env.settle()
 
 

@@ -27,7 +27,7 @@ from dv.net.packet import window as tile_window
 
 from .env import MEMORY_LATENCY, SETS, TILE_ID, last_flit_cycle, send_held, window
 from .link_env import MEMORY_TILE, LinkTest, LinkTopEnv
-from .tb_cache_top import ALIAS, DOMAIN, CoreTest, RandomTraffic
+from .tb_cache_top import ALIAS, DOMAIN, AliasQueueCodeSeven, CoreTest, RandomTraffic, SlotsExhaustedAtBeat
 
 WAY_BYTES = SETS * 64
 WAY_LOG2 = WAY_BYTES.bit_length() - 1
@@ -191,6 +191,16 @@ class SpmRandomShort(SpmRandom):
 class SpmRandomLong(SpmRandom):
     operations = 20000
     watchdog_cycles = 3000000
+
+
+@pyuvm.test()
+class SpmAliasQueueCodeSeven(SpmTest, AliasQueueCodeSeven):
+    """AliasQueueCodeSeven in the spm build, where one way spans the 32 KiB."""
+
+
+@pyuvm.test()
+class SpmSlotsExhaustedAtBeat(SpmTest, SlotsExhaustedAtBeat):
+    """SlotsExhaustedAtBeat in the spm build."""
 
 
 @pyuvm.test()

@@ -25,6 +25,8 @@ TESTS = [
     "SameLineOrder",
     "ControlAlias",
     "AliasBurst",
+    "AliasQueueCodeSeven",
+    "SlotsExhaustedAtBeat",
     "CommandArguments",
     "CounterRules",
     "CommitUnderTraffic",

@@ -12,6 +12,8 @@ TESTS = [
     "SpmStartsRefused",
     "SpmRandomShort",
     "SpmEventLines",
+    "SpmAliasQueueCodeSeven",
+    "SpmSlotsExhaustedAtBeat",
     "SpmResetInTraffic",
     "SpmDramThroughMemoryTile",
     "SpmDramToScratchpad64KiB",
