@@ -5,6 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBurstType
 
+from dv.model import burst as axb
 from dv.model import registers as reg
 from dv.model.cached import CachedRegisters, CachedTileModel, MemoryFault, line_of
 from dv.model.params import (
@@ -346,6 +347,60 @@ class UncachedStoresOneBank(CacheTest):
         for line in lines:
             await self.read(line, 64, size=3)
         await env.settle()
+
+
+@pyuvm.test()
+class IllegalBurstsToDram(CacheTest):
+    """An INCR burst of three 16-byte beats that starts 32 bytes below a 4 KiB boundary, the same as FIXED,
+    and a WRAP of three beats, each as a read and as a write, to a non-cacheable entry over 16 MiB of DRAM
+    and to a cacheable one. Each answers SLVERR on every beat, puts nothing on the memory port and is
+    logged as a local access error at the burst's address (interface specification, Bursts and sizes)."""
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        await env.reset()
+        regions = [Region(1, KIND_NONCACHEABLE, 24, 0x0100_0000, 0, DOMAIN, 1, 1),
+                   Region(1, KIND_CACHEABLE, 24, 0x0200_0000, 0, DOMAIN, 1, 1)]
+        for index, region in enumerate(regions, start=23):
+            await regs.program(index, region)
+            await regs.commit(index)
+        problems = []
+        for region in regions:
+            addr = region.base + 0x5000 - 32
+            for burst, name in ((axb.INCR, "INCR"), (axb.FIXED, "FIXED"), (axb.WRAP, "WRAP")):
+                for write in (False, True):
+                    what = f"{'write' if write else 'read'} {name} at {addr:#x}, region kind {region.kind}"
+                    port = (len(env.port.history), len(env.port.w_beats))
+                    if write:
+                        beats = [(bytes(range(32)), 0xFFFFFFFF)] * 3
+                        resp = await env.raw_write(addr, 2, 4, burst, beats, ident=1, user_value=user(DOMAIN))
+                    else:
+                        resp = await env.raw_read(addr, 2, 4, burst, ident=2, user_value=user(DOMAIN))
+                    await ClockCycles(env.dut.clk_i, 20)
+                    assert resp == SLVERR, f"{what} answered {resp}"
+                    if (len(env.port.history), len(env.port.w_beats)) != port:
+                        problems.append(f"{what} reached the memory port")
+                    problems += await self.local_access_logged(what, addr)
+        await env.settle()
+        assert not problems, "\n".join(problems)
+
+    async def local_access_logged(self, what, addr):
+        """The burst's LOCAL_ACCESS entry against the model; the log cleared in both."""
+        regs = self.env.regs
+        first = self.env.model.errors.first[ERR_LOCAL_ACCESS]
+        assert first is not None and first.addr == addr
+        problems = []
+        status = await regs.read(reg.ERR_STATUS, check=False)
+        if not status >> ERR_LOCAL_ACCESS & 1:
+            problems.append(f"{what}: not logged, ERR_STATUS {status:#x}")
+        else:
+            logged = await regs.read(reg.err_addr_lo(ERR_LOCAL_ACCESS), check=False)
+            logged |= await regs.read(reg.err_addr_hi(ERR_LOCAL_ACCESS), check=False) << 32
+            if logged != addr:
+                problems.append(f"{what}: logged at {logged:#x}")
+        await self.clear_log()
+        return problems
 
 
 @pyuvm.test()

@@ -16,6 +16,7 @@ RELEASE = "reconfig,network,miss"
 TESTS = [
     "StoresToMissingLine",
     "UncachedStoresOneBank",
+    "IllegalBurstsToDram",
     "YoungerStoreWins",
     "LoadThenStore",
     "SecondaryMisses",
