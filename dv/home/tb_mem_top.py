@@ -37,7 +37,7 @@ from dv.model.home_messages import (
     line_message,
     packet_message,
 )
-from dv.net.packet import Flit, window
+from dv.net.packet import FLIT_BYTES, Flit, window
 
 from . import apb as reg
 from . import env as env_module
@@ -1590,6 +1590,195 @@ class NoReplyWrites(HomeCase):
         for index in range(8):
             done.append(await self.dma_read(d1, homed(105, index * PACKET), PACKET, wait=False))
         await self.until(lambda: all(item.fired for item in done), "every slot and entry served again", 100000)
+        await self.finish()
+
+
+# CUT AND MALFORMED WRITES
+
+WRITE_SLOTS = 24
+
+
+def closing_flit():
+    """The flit the network adds to close a packet cut by its sender's reset."""
+    return Flit(REQUEST, 0, 1, 1, 0)
+
+
+def write_flits(message, shape):
+    """A WRITE's flits as they arrive: whole, cut after its head or after two data flits, or with one data
+    flit too few or too many."""
+    flits = message.flits()
+    if shape == "head":
+        return [flits[0], closing_flit()]
+    if shape == "two":
+        return flits[:3] + [closing_flit()]
+    if shape == "few":
+        flits = flits[:-1]
+        flits[-1].tail = 1
+        return flits
+    if shape == "many":
+        flits[-1].tail = 0
+        extra = pattern(message.header.target, FLIT_BYTES)
+        return flits + [Flit(REQUEST, 0, 1, 0, int.from_bytes(extra, "little"))]
+    return flits
+
+
+def dram_copy(dram):
+    return {line: bytearray(data) for line, data in dram.lines.items()}
+
+
+def dram_put(image, addr, data):
+    for offset, value in enumerate(data):
+        byte = addr + offset
+        image.setdefault(byte - byte % LINE, bytearray(LINE))[byte % LINE] = value
+
+
+def dram_differences(dram, expected):
+    """Lines whose bytes differ from expected, as text; a line in neither reads 0."""
+    problems = []
+    for line in sorted(set(dram.lines) | set(expected)):
+        seen = bytes(dram.lines.get(line, bytes(LINE)))
+        want = bytes(expected.get(line, bytes(LINE)))
+        wrong = [offset for offset in range(LINE) if seen[offset] != want[offset]]
+        if wrong:
+            problems.append(f"line {line:#x}: {len(wrong)} bytes from byte {wrong[0]} to {wrong[-1]} "
+                            f"read {seen[wrong[0]:wrong[-1] + 1].hex()}, expected {want[wrong[0]:wrong[-1] + 1].hex()}")
+    return problems
+
+
+class WriteShapeCase(HomeCase):
+    """WRITEs sent by hand in a given shape, one at a time, with DRAM compared whole after each."""
+
+    async def use_write_slots(self, page):
+        """Full-packet non-coherent WRITEs of both DMA tiles, twice as many as there are slots, all at once."""
+        done = []
+        for index in range(2 * WRITE_SLOTS):
+            addr = homed(page + index // 16, index % 16 * PACKET)
+            done.append(await self.dma_write(self.dma_agents[index % 2], addr, pattern(300 + index, PACKET),
+                                             noncoherent=True, wait=False))
+        await self.until(lambda: all(item.fired for item in done), "earlier WRITEs acknowledged")
+        assert all(item.ok for item in done), "an earlier WRITE failed"
+        await self.env.settle()
+
+    async def send_shape(self, target, nbytes, shape, noncoherent, core, seed, rows):
+        """Sends the WRITE and checks its reply and DRAM: rows counts the data flits that must land, and
+        None means none and no reply (a malformed packet)."""
+        env = self.env
+        tag = seed & 0xFF
+        fields = dict(dest_tile=HOME_TILE, source_tile=RAW, incarnation=5, noncoherent=int(noncoherent))
+        if core:
+            fields.update(core=1, core_tag=tag)
+        else:
+            fields.update(ack_addr=window(RAW) + 0x40 * tag)
+        data = pattern(seed, nbytes)
+        message = packet_message(WRITE, target, nbytes, data, **fields)
+        expected = dram_copy(env.dram)
+        if rows:
+            dram_put(expected, target, data[: rows * FLIT_BYTES - target % FLIT_BYTES])
+        what = f"{'non-coherent' if noncoherent else 'coherent'} WRITE of {nbytes} bytes at {target:#x} ({shape})"
+        mark = env.cycle
+        self.raw_flits(write_flits(message, shape))
+        if rows is None:
+            await self.cycles(1500)
+        else:
+            await self.reply(RAW, mark)
+        await env.settle()
+        replies = self.replies_to(RAW, mark)
+        if rows is None:
+            assert not replies, f"{what}: malformed, answered by {replies[0]}"
+        else:
+            assert len(replies) == 1, f"{what}: {len(replies)} replies"
+            header = replies[0].header
+            assert replies[0].kind == ACK and header.error and header.failure, f"{what}: answered by {replies[0]}"
+            assert header.nbytes == nbytes and header.core == int(core), f"{what}: answered by {replies[0]}"
+            assert header.core_tag == tag if core else header.target == fields["ack_addr"], f"{what}: {replies[0]}"
+        problems = dram_differences(env.dram, expected)
+        assert not problems, f"{what}: DRAM differs in " + "; ".join(problems[:6])
+
+
+@pyuvm.test()
+class CutBypassWrites(WriteShapeCase):
+    """Once every WRITE slot has held another tile's packet: a non-coherent WRITE of 128 bytes with the core
+    flag cut by its sender's reset after two data flits writes those two rows and gets a failure ACK, one cut
+    after its head writes nothing, and one with a data flit too few or too many writes nothing and gets no
+    reply. Coherent WRITEs are cut the same way alongside."""
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        # targets filled behind the home's back, so that no slot has held their bytes
+        targets = [homed(130, index * PACKET) for index in range(6)]
+        for index, target in enumerate(targets):
+            env.dram.write(target, pattern(280 + index, PACKET))
+        await self.use_write_slots(132)
+        cases = [("two", True, 2), ("head", True, 0), ("few", True, None), ("many", True, None),
+                 ("two", False, 2), ("head", False, 0)]
+        for index, (shape, noncoherent, rows) in enumerate(cases):
+            await self.send_shape(targets[index], 128, shape, noncoherent, True, 290 + index, rows)
+        await regs.read(reg.err_count(ERR_POISON), expect=4)
+        await regs.read(reg.err_count(ERR_MALFORMED), expect=2)
+        await self.finish()
+
+
+@pyuvm.test()
+class WriteFlitCounts(WriteShapeCase):
+    """WRITEs of 152 bytes (five data flits) sent with four or six, coherent and not, with the core flag or an
+    ack address, after every WRITE slot has been used: each is logged MALFORMED, answered by nothing and
+    writes nothing."""
+
+    async def body(self):
+        env = self.env
+        await self.use_write_slots(135)
+        cases = [(shape, noncoherent, core) for noncoherent in (True, False) for shape in ("few", "many")
+                 for core in (True, False)]
+        for index, (shape, noncoherent, core) in enumerate(cases):
+            target = homed(138, index * PACKET)
+            env.dram.write(target, pattern(310 + index, PACKET))
+            await self.send_shape(target, 152, shape, noncoherent, core, 320 + index, None)
+        await env.regs.read(reg.err_count(ERR_MALFORMED), expect=len(cases))
+        await self.finish()
+
+
+@pyuvm.test()
+class WritePartOfBadWord(HomeCase):
+    """A coherent WRITE to a line whose owner answers dirty with a word marked bad: one byte of that word gets
+    a failure ACK and DRAM keeps its older copy of the word; all eight bytes make the word good; a WRITE
+    beside the word writes its bytes, and the word keeps its older copy."""
+
+    async def body(self):
+        env = self.env
+        a = self.caching_agents[0]
+        dma = self.dma_agents[0]
+        word = 3
+        cases = [(word * 8 + 3, 1, True), (word * 8, 9, False), (word * 8 + 8, 4, False)]
+        for index, (offset, nbytes, failure) in enumerate(cases):
+            x = homed(139, index * LINE)
+            older = pattern(330 + index, LINE)
+            assert (await self.dma_write(dma, x, older)).ok
+            owner = pattern(340 + index, LINE)
+            assert (await self.store(a, x, owner)).ok
+            assert self.state(a, x) == LineState.M
+            a.lines[x].bad_words = 1 << word
+            env.scoreboard.forget(x + word * 8, 8)
+            # the dirty answer merged under the packet's bytes, and the bad word old unless the packet covers it
+            data = pattern(350 + index, nbytes)
+            expected = dram_copy(env.dram)
+            dram_put(expected, x, owner)
+            dram_put(expected, x + offset, data)
+            if not (offset <= word * 8 and offset + nbytes >= word * 8 + 8):
+                dram_put(expected, x + word * 8, older[word * 8 : word * 8 + 8])
+            mark = env.cycle
+            done = await self.dma_write(dma, x + offset, data, core=True)
+            assert self.sent(PROBE_INV, mark, dest=a.tile), f"WRITE at {x + offset:#x}: the owner was not probed"
+            acks = self.sent(ACK, mark, dest=dma.tile)
+            assert len(acks) == 1, f"WRITE at {x + offset:#x}: {len(acks)} ACKs"
+            header = acks[0].header
+            assert header.nbytes == nbytes, f"WRITE at {x + offset:#x}: ACK credits {header.nbytes} bytes"
+            assert (header.error, header.failure) == (int(failure), int(failure)), \
+                f"WRITE of {nbytes} bytes at {x + offset:#x} over part of bad word {word}: ACK {acks[0]}"
+            assert done.ok != failure
+            await env.settle()
+            problems = dram_differences(env.dram, expected)
+            assert not problems, f"WRITE at {x + offset:#x}: DRAM differs in " + "; ".join(problems[:6])
         await self.finish()
 
 

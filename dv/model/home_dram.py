@@ -197,8 +197,8 @@ class DramChecks:
         access.plans = plans
         for position, plan in enumerate(plans):
             got_strobe = strobe[position * LINE_BYTES : (position + 1) * LINE_BYTES]
-            if plan.purpose == "write-partial" and got_strobe != plan.alternative:
-                # the packet's bytes in a bad word stayed unwritten, so its ACK must not credit them
+            if plan.purpose == "write-partial":
+                # the packet's bytes in a bad word stay unwritten, so its ACK must not credit them
                 owners[position].request.failed = True
                 owners[position].partial_failed = True
         for owner in owners:
@@ -216,7 +216,7 @@ class DramChecks:
         for position, plan in enumerate(plans):
             start = position * LINE_BYTES
             got_strobe = strobe[start : start + LINE_BYTES]
-            if got_strobe != list(plan.strobe) and got_strobe != plan.alternative:
+            if got_strobe != list(plan.strobe):
                 return (f"line {plan.line:#x} ({plan.purpose}) has strobes {bytes_mask(got_strobe):#018x}, "
                         f"expected {bytes_mask(plan.strobe):#018x}")
             for offset in range(LINE_BYTES):
@@ -278,19 +278,13 @@ class DramChecks:
             return LineWrite(part.line, self._packet_line(request, part.line, bytes(LINE_BYTES)), covered,
                              request.source, "write")
         strobe = poison_strobes([True] * LINE_BYTES, answer.word_poison, covered)
-        alternative = list(strobe)
         purpose = "write"
         for word in range(LINE_WORDS):
             span = covered[word * WORD_BYTES : (word + 1) * WORD_BYTES]
             if answer.word_poison >> word & 1 and any(span) and not all(span):
-                # a bad word that the packet only partly rewrites: its bytes written or not
                 purpose = "write-partial"
-                for offset in range(word * WORD_BYTES, (word + 1) * WORD_BYTES):
-                    alternative[offset] = covered[offset]
-        plan = LineWrite(part.line, self._packet_line(request, part.line, answer.data), strobe, request.source,
+        return LineWrite(part.line, self._packet_line(request, part.line, answer.data), strobe, request.source,
                          purpose)
-        plan.alternative = alternative
-        return plan
 
     def _slot_plan(self, request, line):
         return LineWrite(line, self._packet_line(request, line, bytes(LINE_BYTES)), self._covered(request, line),

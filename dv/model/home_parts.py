@@ -64,8 +64,7 @@ class LineWrite:
     data: bytes
     strobe: list  # 64 booleans
     source: int  # data source tile for DRAM_WRITE
-    purpose: str  # "putm", "dirty", "victim", "write", "nc"
-    alternative: list = None  # other strobes the specification allows
+    purpose: str  # "putm", "dirty", "victim", "write", "write-partial", "nc"
 
 
 class Part:

@@ -874,7 +874,7 @@ def test_axi_memory_answers_out_of_order_and_injects_errors():
 # BAD WORDS AND THE BYPASS
 
 
-def test_write_that_partly_rewrites_a_bad_word_fails_unless_its_bytes_land():
+def test_write_that_partly_rewrites_a_bad_word_fails_and_leaves_the_word():
     home = Home()
     owned(home, 1, value=0x10)
     home.send(dma_write(LINE + 4, bytes([7] * 8)))
@@ -902,11 +902,8 @@ def test_write_that_partly_rewrites_a_bad_word_fails_unless_its_bytes_land():
     line = bytearray([0x44] * 64)
     line[4:12] = bytes([7] * 8)
     strobe = 0xFFFF0000 | 0x0FF0
-    model.dram_write(1, LINE, [bytes(line[:32]), bytes(line[32:])], [strobe, 0xFFFFFFFF], 9)
-    model.dram_write_response(1, 0, 10)
-    ok = packet_message(ACK, window(DMA) | 0x2000, 8, dest_tile=DMA, source_tile=HOME, incarnation=3)
-    model.packet_out(ok, 11)
-    model.check_quiet(12)
+    with pytest.raises(HomeModelError, match="strobes"):
+        model.dram_write(1, LINE, [bytes(line[:32]), bytes(line[32:])], [strobe, 0xFFFFFFFF], 9)
 
 
 def test_noncoherent_write_waits_for_an_entry_taken_before_it():
