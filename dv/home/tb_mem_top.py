@@ -1645,8 +1645,31 @@ def dram_differences(dram, expected):
     return problems
 
 
+# data flits that land of each shape, None for a malformed packet (no reply, nothing written)
+SHAPE_ROWS = {"two": 2, "head": 0, "few": None, "many": None}
+
+
 class WriteShapeCase(HomeCase):
-    """WRITEs sent by hand in a given shape, one at a time, with DRAM compared whole after each."""
+    """WRITEs of nbytes sent by hand in the shapes of cases, (shape, noncoherent, core) each, one at a time
+    to targets of their own once every WRITE slot has held another tile's packet. Each checks its reply and
+    DRAM whole."""
+
+    nbytes = 128
+    cases = []
+
+    async def body(self):
+        env = self.env
+        # targets filled behind the home's back, so that no slot has held their bytes
+        targets = [homed(130, index * PACKET) for index in range(len(self.cases))]
+        for index, target in enumerate(targets):
+            env.dram.write(target, pattern(280 + index, PACKET))
+        await self.use_write_slots(132)
+        for index, (shape, noncoherent, core) in enumerate(self.cases):
+            await self.send_shape(targets[index], shape, noncoherent, core, 290 + index)
+        malformed = sum(1 for shape, _, _ in self.cases if SHAPE_ROWS[shape] is None)
+        await env.regs.read(reg.err_count(ERR_POISON), expect=len(self.cases) - malformed)
+        await env.regs.read(reg.err_count(ERR_MALFORMED), expect=malformed)
+        await self.finish()
 
     async def use_write_slots(self, page):
         """Full-packet non-coherent WRITEs of both DMA tiles, twice as many as there are slots, all at once."""
@@ -1659,10 +1682,10 @@ class WriteShapeCase(HomeCase):
         assert all(item.ok for item in done), "an earlier WRITE failed"
         await self.env.settle()
 
-    async def send_shape(self, target, nbytes, shape, noncoherent, core, seed, rows):
-        """Sends the WRITE and checks its reply and DRAM: rows counts the data flits that must land, and
-        None means none and no reply (a malformed packet)."""
+    async def send_shape(self, target, shape, noncoherent, core, seed):
         env = self.env
+        nbytes = self.nbytes
+        rows = SHAPE_ROWS[shape]
         tag = seed & 0xFF
         fields = dict(dest_tile=HOME_TILE, source_tile=RAW, incarnation=5, noncoherent=int(noncoherent))
         if core:
@@ -1696,46 +1719,59 @@ class WriteShapeCase(HomeCase):
 
 
 @pyuvm.test()
-class CutBypassWrites(WriteShapeCase):
-    """Once every WRITE slot has held another tile's packet: a non-coherent WRITE of 128 bytes with the core
-    flag cut by its sender's reset after two data flits writes those two rows and gets a failure ACK, one cut
-    after its head writes nothing, and one with a data flit too few or too many writes nothing and gets no
-    reply. Coherent WRITEs are cut the same way alongside."""
+class CutWriteAfterTwoFlits(WriteShapeCase):
+    """A non-coherent WRITE of 128 bytes with the core flag, cut by its sender's reset after two data flits:
+    those two rows land, the others keep their bytes, and a failure ACK follows."""
 
-    async def body(self):
-        env = self.env
-        regs = env.regs
-        # targets filled behind the home's back, so that no slot has held their bytes
-        targets = [homed(130, index * PACKET) for index in range(6)]
-        for index, target in enumerate(targets):
-            env.dram.write(target, pattern(280 + index, PACKET))
-        await self.use_write_slots(132)
-        cases = [("two", True, 2), ("head", True, 0), ("few", True, None), ("many", True, None),
-                 ("two", False, 2), ("head", False, 0)]
-        for index, (shape, noncoherent, rows) in enumerate(cases):
-            await self.send_shape(targets[index], 128, shape, noncoherent, True, 290 + index, rows)
-        await regs.read(reg.err_count(ERR_POISON), expect=4)
-        await regs.read(reg.err_count(ERR_MALFORMED), expect=2)
-        await self.finish()
+    cases = [("two", True, True)]
 
 
 @pyuvm.test()
-class WriteFlitCounts(WriteShapeCase):
-    """WRITEs of 152 bytes (five data flits) sent with four or six, coherent and not, with the core flag or an
-    ack address, after every WRITE slot has been used: each is logged MALFORMED, answered by nothing and
-    writes nothing."""
+class CutWriteAfterHead(WriteShapeCase):
+    """A non-coherent WRITE of 128 bytes with the core flag, cut right after its head: nothing lands and a
+    failure ACK follows."""
 
-    async def body(self):
-        env = self.env
-        await self.use_write_slots(135)
-        cases = [(shape, noncoherent, core) for noncoherent in (True, False) for shape in ("few", "many")
-                 for core in (True, False)]
-        for index, (shape, noncoherent, core) in enumerate(cases):
-            target = homed(138, index * PACKET)
-            env.dram.write(target, pattern(310 + index, PACKET))
-            await self.send_shape(target, 152, shape, noncoherent, core, 320 + index, None)
-        await env.regs.read(reg.err_count(ERR_MALFORMED), expect=len(cases))
-        await self.finish()
+    cases = [("head", True, True)]
+
+
+@pyuvm.test()
+class BypassWriteFlitShort(WriteShapeCase):
+    """A non-coherent WRITE of 128 bytes with the core flag and one data flit too few: malformed, nothing
+    lands and no reply."""
+
+    cases = [("few", True, True)]
+
+
+@pyuvm.test()
+class BypassWriteFlitLong(WriteShapeCase):
+    """A non-coherent WRITE of 128 bytes with the core flag and one data flit too many: malformed, nothing
+    lands and no reply."""
+
+    cases = [("many", True, True)]
+
+
+@pyuvm.test()
+class CutCoherentWrites(WriteShapeCase):
+    """Coherent WRITEs of 128 bytes with the core flag, cut after two data flits and after the head."""
+
+    cases = [("two", False, True), ("head", False, True)]
+
+
+@pyuvm.test()
+class BypassWriteFlitCounts(WriteShapeCase):
+    """Non-coherent WRITEs of 152 bytes (five data flits) with four and six, with the core flag or an ack
+    address: malformed, nothing lands and no reply."""
+
+    nbytes = 152
+    cases = [(shape, True, core) for shape in ("few", "many") for core in (True, False)]
+
+
+@pyuvm.test()
+class CoherentWriteFlitCounts(WriteShapeCase):
+    """Coherent WRITEs of 152 bytes with four and six data flits, with the core flag or an ack address."""
+
+    nbytes = 152
+    cases = [(shape, False, core) for shape in ("few", "many") for core in (True, False)]
 
 
 @pyuvm.test()
