@@ -37,7 +37,7 @@ from dv.model.home_messages import (
     line_message,
     packet_message,
 )
-from dv.net.packet import FLIT_BYTES, Flit, window
+from dv.net.packet import FLIT_BYTES, Flit, data_flits, window
 
 from . import apb as reg
 from . import env as env_module
@@ -1645,8 +1645,11 @@ def dram_differences(dram, expected):
     return problems
 
 
-# data flits that land of each shape, None for a malformed packet (no reply, nothing written)
-SHAPE_ROWS = {"two": 2, "head": 0, "few": None, "many": None}
+def landing_rows(shape, due):
+    """Data flits of a shape that land, and those after them that may land or not. A malformed packet (a
+    flit too few or too many, none poisoned) has no reply, and its rows before the flit that breaks its
+    length may land (interface specification, Receiving errors)."""
+    return {"two": (2, 0), "head": (0, 0), "few": (0, due - 2), "many": (0, due - 1)}[shape]
 
 
 class WriteShapeCase(HomeCase):
@@ -1656,17 +1659,18 @@ class WriteShapeCase(HomeCase):
 
     nbytes = 128
     cases = []
+    other_home = False  # targets homed at another memory tile, so every WRITE is refused
 
     async def body(self):
         env = self.env
         # targets filled behind the home's back, so that no slot has held their bytes
-        targets = [homed(130, index * PACKET) for index in range(len(self.cases))]
+        targets = [homed(130, index * PACKET) ^ (1 << 12 if self.other_home else 0) for index in range(len(self.cases))]
         for index, target in enumerate(targets):
             env.dram.write(target, pattern(280 + index, PACKET))
         await self.use_write_slots(132)
         for index, (shape, noncoherent, core) in enumerate(self.cases):
             await self.send_shape(targets[index], shape, noncoherent, core, 290 + index)
-        malformed = sum(1 for shape, _, _ in self.cases if SHAPE_ROWS[shape] is None)
+        malformed = sum(1 for shape, _, _ in self.cases if shape in ("few", "many"))
         await env.regs.read(reg.err_count(ERR_POISON), expect=len(self.cases) - malformed)
         await env.regs.read(reg.err_count(ERR_MALFORMED), expect=malformed)
         await self.finish()
@@ -1685,7 +1689,8 @@ class WriteShapeCase(HomeCase):
     async def send_shape(self, target, shape, noncoherent, core, seed):
         env = self.env
         nbytes = self.nbytes
-        rows = SHAPE_ROWS[shape]
+        malformed = shape in ("few", "many")
+        rows, free = (0, 0) if self.other_home else landing_rows(shape, data_flits(target, nbytes))
         tag = seed & 0xFF
         fields = dict(dest_tile=HOME_TILE, source_tile=RAW, incarnation=5, noncoherent=int(noncoherent))
         if core:
@@ -1695,18 +1700,22 @@ class WriteShapeCase(HomeCase):
         data = pattern(seed, nbytes)
         message = packet_message(WRITE, target, nbytes, data, **fields)
         expected = dram_copy(env.dram)
-        if rows:
-            dram_put(expected, target, data[: rows * FLIT_BYTES - target % FLIT_BYTES])
+        dram_put(expected, target, data[: rows * FLIT_BYTES])
         what = f"{'non-coherent' if noncoherent else 'coherent'} WRITE of {nbytes} bytes at {target:#x} ({shape})"
         mark = env.cycle
         self.raw_flits(write_flits(message, shape))
-        if rows is None:
+        if malformed:
             await self.cycles(1500)
         else:
             await self.reply(RAW, mark)
         await env.settle()
+        # a row that may land is taken whole or not at all
+        for row in range(rows, rows + free):
+            bytes_in = data[row * FLIT_BYTES : (row + 1) * FLIT_BYTES]
+            if env.dram.read(target + row * FLIT_BYTES, FLIT_BYTES) == bytes_in:
+                dram_put(expected, target + row * FLIT_BYTES, bytes_in)
         replies = self.replies_to(RAW, mark)
-        if rows is None:
+        if malformed:
             assert not replies, f"{what}: malformed, answered by {replies[0]}"
         else:
             assert len(replies) == 1, f"{what}: {len(replies)} replies"
@@ -1736,16 +1745,16 @@ class CutWriteAfterHead(WriteShapeCase):
 
 @pyuvm.test()
 class BypassWriteFlitShort(WriteShapeCase):
-    """A non-coherent WRITE of 128 bytes with the core flag and one data flit too few: malformed, nothing
-    lands and no reply."""
+    """A non-coherent WRITE of 128 bytes with the core flag and one data flit too few: malformed, no reply,
+    and only its first two rows may land."""
 
     cases = [("few", True, True)]
 
 
 @pyuvm.test()
 class BypassWriteFlitLong(WriteShapeCase):
-    """A non-coherent WRITE of 128 bytes with the core flag and one data flit too many: malformed, nothing
-    lands and no reply."""
+    """A non-coherent WRITE of 128 bytes with the core flag and one data flit too many: malformed, no reply,
+    and only its first three rows may land."""
 
     cases = [("many", True, True)]
 
@@ -1760,7 +1769,7 @@ class CutCoherentWrites(WriteShapeCase):
 @pyuvm.test()
 class BypassWriteFlitCounts(WriteShapeCase):
     """Non-coherent WRITEs of 152 bytes (five data flits) with four and six, with the core flag or an ack
-    address: malformed, nothing lands and no reply."""
+    address: malformed and no reply."""
 
     nbytes = 152
     cases = [(shape, True, core) for shape in ("few", "many") for core in (True, False)]
@@ -1773,6 +1782,15 @@ class CoherentWriteFlitCounts(WriteShapeCase):
     nbytes = 152
     cases = [(shape, False, core) for shape in ("few", "many") for core in (True, False)]
 
+
+@pyuvm.test()
+class RefusedWriteFlitCounts(WriteShapeCase):
+    """WRITEs of 152 bytes for lines that another home serves, with four and six data flits: malformed goes
+    first, so each is logged MALFORMED alone, answered by nothing and writes nothing."""
+
+    nbytes = 152
+    other_home = True
+    cases = [(shape, noncoherent, True) for shape in ("few", "many") for noncoherent in (True, False)]
 
 @pyuvm.test()
 class WritePartOfBadWord(HomeCase):

@@ -58,6 +58,7 @@ TESTS = [
     "CutCoherentWrites",
     "BypassWriteFlitCounts",
     "CoherentWriteFlitCounts",
+    "RefusedWriteFlitCounts",
     "WritePartOfBadWord",
     "EnableCleared",
     "RandomShort",

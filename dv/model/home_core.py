@@ -401,7 +401,11 @@ class HomeModel(EvictionChecks, ReplyChecks, DramChecks):
         self.advance(cycle)
         message = flits if isinstance(flits, Message) else Message.from_flits(flits)
         outcome = self._input_check(message, REQUEST)
-        if outcome == ERR_MALFORMED or message.head_poisoned:
+        if message.head_poisoned:
+            return
+        short_or_long = outcome == ERR_MALFORMED and message.kind == WRITE and self.drops[-1][2] is message \
+            and self.drops[-1][1].startswith("flit count")
+        if outcome == ERR_MALFORMED and not short_or_long:
             return
         if outcome == ERR_POISON and message.kind != WRITE:
             # staged coherence messages with a poisoned flit never take an entry
@@ -410,6 +414,11 @@ class HomeModel(EvictionChecks, ReplyChecks, DramChecks):
         self.seq += 1
         request = Request(message, self.seq, cycle)
         request.refusal_logged = outcome is None
+        if short_or_long:
+            # taken at its head, its tail shows it malformed: it owes no reply, and the rows before the flit
+            # that broke the length may land or not (interface specification, Receiving errors)
+            self.drops.pop()
+            request.malformed = True
         if message.kind == WRITE:
             self._write_rows(request)
         self.input.append(request)
@@ -418,6 +427,10 @@ class HomeModel(EvictionChecks, ReplyChecks, DramChecks):
     def _write_rows(self, request):
         header = request.header
         first_row = header.target // FLIT_BYTES
+        if request.malformed:
+            agreeing = min(len(request.message.poison) - 1, data_flits(header.target, header.nbytes)) - 1
+            request.present_rows = {(first_row + index) * FLIT_BYTES for index in range(max(agreeing, 0))}
+            return
         for index, poisoned in enumerate(request.message.poison[1:]):
             row = (first_row + index) * FLIT_BYTES
             request.present_rows.add(row)
@@ -462,7 +475,11 @@ class HomeModel(EvictionChecks, ReplyChecks, DramChecks):
         header = request.header
         kind = request.kind
         request.taken = True
-        self.count[COUNT_OF_KIND[kind]] += 1
+        if request.malformed:
+            # taken off the input, and also a packet dropped as malformed, so counted or not
+            self.count_extra[COUNT_OF_KIND[kind]] += 1
+        else:
+            self.count[COUNT_OF_KIND[kind]] += 1
         self.requests.append(request)
         request.tile_index = self.tile_index(request.source)
         request.recovery = config.recovery

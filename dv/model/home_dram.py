@@ -216,7 +216,8 @@ class DramChecks:
         for position, plan in enumerate(plans):
             start = position * LINE_BYTES
             got_strobe = strobe[start : start + LINE_BYTES]
-            if got_strobe != list(plan.strobe):
+            free = plan.optional or [False] * LINE_BYTES
+            if any(got != want and not either for got, want, either in zip(got_strobe, plan.strobe, free)):
                 return (f"line {plan.line:#x} ({plan.purpose}) has strobes {bytes_mask(got_strobe):#018x}, "
                         f"expected {bytes_mask(plan.strobe):#018x}")
             for offset in range(LINE_BYTES):
@@ -276,7 +277,7 @@ class DramChecks:
         answer = part.taken_answer()
         if answer is None:
             return LineWrite(part.line, self._packet_line(request, part.line, bytes(LINE_BYTES)), covered,
-                             request.source, "write")
+                             request.source, "write", covered if request.malformed else None)
         strobe = poison_strobes([True] * LINE_BYTES, answer.word_poison, covered)
         purpose = "write"
         for word in range(LINE_WORDS):
@@ -287,8 +288,9 @@ class DramChecks:
                          purpose)
 
     def _slot_plan(self, request, line):
-        return LineWrite(line, self._packet_line(request, line, bytes(LINE_BYTES)), self._covered(request, line),
-                         request.source, "nc")
+        covered = self._covered(request, line)
+        return LineWrite(line, self._packet_line(request, line, bytes(LINE_BYTES)), covered, request.source, "nc",
+                         covered if request.malformed else None)
 
     def dram_write_response(self, ident, response, cycle):
         """B handshake: BID and BRESP."""

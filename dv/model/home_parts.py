@@ -65,6 +65,7 @@ class LineWrite:
     strobe: list  # 64 booleans
     source: int  # data source tile for DRAM_WRITE
     purpose: str  # "putm", "dirty", "victim", "write", "write-partial", "nc"
+    optional: list = None  # bytes whose strobe may be set or not, with the planned data when set
 
 
 class Part:
@@ -156,6 +157,7 @@ class Request:
         self.read_error = False
         self.write_error = False
         self.failed = False  # a reply flag known before the reply
+        self.malformed = False  # a WRITE whose data flit count broke its length, no flit poisoned: no reply
         self.taken = False
         self.read_issued = False  # slot bursts
         self.write_issued = False

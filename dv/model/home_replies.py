@@ -70,6 +70,8 @@ class ReplyChecks:
             return PUT_ACK
         if kind == READ:
             return RDATA
+        if request.malformed:
+            return None
         if request.header.core or request.header.ack_addr:
             return ACK
         return None

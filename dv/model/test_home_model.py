@@ -36,7 +36,7 @@ from dv.model.home_messages import (
     line_message,
     packet_message,
 )
-from dv.net.packet import window
+from dv.net.packet import Flit, window
 
 HOME = 64
 HOME_INC = 7
@@ -595,6 +595,43 @@ def test_write_with_poisoned_flit_writes_other_rows_and_fails():
     assert ack.header.failure and ack.header.nbytes == 64
     assert home.line(LINE) == bytes([6] * 32 + [0] * 32)
     assert [report.cls for report in home.model.errors()] == [ERR_POISON]
+
+
+def malformed_write(addr, data, extra, noncoherent=False):
+    """A WRITE with one data flit too many (extra) or its last data flit left out."""
+    flits = dma_write(addr, data, noncoherent=noncoherent).flits()
+    if extra:
+        flits[-1].tail = 0
+        flits.append(Flit(REQUEST, 0, 1, 0, int.from_bytes(bytes([0xEE] * 32), "little")))
+    else:
+        flits = flits[:-1]
+        flits[-1].tail = 1
+    return Message.from_flits(flits)
+
+
+def test_write_with_a_data_flit_too_few_or_too_many_owes_no_reply():
+    home = Home()
+    home.send(malformed_write(LINE, bytes([4] * 128), extra=False, noncoherent=True))
+    home.send(malformed_write(LINE + 0x100, bytes([5] * 96), extra=True))
+    assert home.run() == []
+    # the acting model lands the rows before the flit that broke the length
+    assert home.line(LINE) + home.line(LINE + 0x40) == bytes([4] * 64 + [0] * 64)
+    assert home.line(LINE + 0x100) + home.line(LINE + 0x140) == bytes([5] * 64 + [0] * 64)
+    assert [report.cls for report in home.model.errors()] == [ERR_MALFORMED] * 2
+    assert home.model.counters()["COUNT_WRITES"] == (0, 2)
+
+
+def test_checker_leaves_the_agreeing_rows_of_a_malformed_write_free():
+    for written in (0, 0xFFFFFFFF):
+        model = Home(acting=False).model
+        model.packet_in(malformed_write(LINE, bytes([4] * 128), extra=False, noncoherent=True), 1)
+        model.dram_write(0, LINE, [bytes([4] * 32)] * 4, [written, written, 0, 0], 2)
+        model.dram_write_response(0, 0, 3)
+        model.check_quiet(4)
+    model = Home(acting=False).model
+    model.packet_in(malformed_write(LINE, bytes([4] * 128), extra=False, noncoherent=True), 1)
+    with pytest.raises(HomeModelError, match="strobes"):
+        model.dram_write(0, LINE, [bytes([4] * 32)] * 4, [0xFFFFFFFF] * 3 + [0], 2)
 
 
 def test_stale_answers_are_logged_and_dropped():
