@@ -1555,6 +1555,18 @@ home must have every transaction entry and packet slot free.
        it set. A core remote load and store of the spm tile on each side of the nested entry do the same
      - directed
      - not yet written
+   * - COH-26
+     - Bench test. Once every WRITE slot has held another tile's packet, 128-byte WRITEs, non-coherent and
+       coherent, are closed by the network after their head and after two data flits, and WRITEs of 128
+       and 152 bytes arrive with one data flit too few or too many, also for lines of another home. A cut
+       WRITE gets a failure ACK and writes only the rows that came. A malformed one gets no reply, one
+       MALFORMED report and no other, and writes at most the rows before the flit that breaks its length. A
+       coherent WRITE of part of a word that the owner's dirty answer marks bad gets a failure ACK, and DRAM
+       keeps the older copy of that word. DRAM is compared whole after each packet
+     - directed
+     - exists, memory tile bench ``CutWriteAfterTwoFlits``, ``CutWriteAfterHead``, ``BypassWriteFlitShort``,
+       ``BypassWriteFlitLong``, ``CutCoherentWrites``, ``BypassWriteFlitCounts``, ``CoherentWriteFlitCounts``,
+       ``RefusedWriteFlitCounts`` and ``WritePartOfBadWord``
 
 The first release's targets keep their tests in the top-level section, which run unchanged on tiles with
 the third class.
