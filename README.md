@@ -441,11 +441,6 @@ drives the slice's op request. The other 27 runs are of this version.
   entry taken after it, so coherent transactions that follow each other on that line can hold it back
   without bound. This arises only when tiles disagree about a region's kind, which is a software error.
   Waiting only for the entries present when the packet was taken would bound it.
-- A coherent WRITE that covers only part of a word marked bad in the owner's dirty answer is acknowledged
-  with its length, while DRAM keeps its older copy of that word. The coherence specification asks for a
-  failure ACK. No test reaches this case at the memory tile's bench.
-- A WRITE to the memory tile whose data flit count disagrees with its length gets a failure ACK, where a
-  malformed packet should get no reply, because the WRITE was handed on at its head.
 - The row buffers give DRAM read beats the write port ahead of network data, not in round robin as the
   architecture note says, because read beats cannot wait. The WRITE slot RAM is 288 bits wide, to keep the
   strobes of each row, and takes 15 register files where the architecture note counts 12.
