@@ -691,6 +691,11 @@ The core port keeps one remote op per line in flight. A remote op that has had n
 comes, is dropped and logged as a stale reply. From then on, the order of that line's remote ops is no longer
 guaranteed: a later remote op to the line may take effect before the timed-out one.
 
+Remote ops in flight are tracked by four line guards, the lowest free one taken first, each with 32
+generations. A generation whose op timed out stays out of use until its reply comes. A remote op whose guard
+has all 32 generations held that way answers SLVERR at once, sends nothing and is logged as a local access
+error at the beat's address.
+
 Remote ops
 ----------
 
