@@ -40,6 +40,7 @@ module scn_ni_out_core
   localparam int unsigned WriteBit = CoreTagW - 1;
   localparam int unsigned GuardLsb = WriteBit - GuardW;
   localparam int unsigned GenW = GuardLsb;
+  localparam int unsigned Generations = 1 << GenW;
   localparam int unsigned LaneW = RowOffsetW;
 
   // STROBES
@@ -72,47 +73,70 @@ module scn_ni_out_core
   end
 
   // GUARD TABLE
-  logic        [  Guards-1:0] busy_q;
-  logic        [  Guards-1:0] expired_q;
-  logic        [CoreTagW-1:0] tag_q              [Guards];
-  logic        [    GenW-1:0] gen_q              [Guards];
-  logic        [        31:0] timer_q            [Guards];
-  logic        [  PaddrW-1:0] addr_q             [Guards];
-  logic        [ DomainW-1:0] domain_q           [Guards];
-  logic                       accept;
-  logic                       send;
-  logic        [  GuardW-1:0] guard;
-  logic        [  GuardW-1:0] reply_guard;
-  logic                       reply_match;
-  logic        [  Guards-1:0] expired_first;
-  logic        [  GuardW-1:0] expired_guard;
-  logic                       timeout_done;
+  logic        [     Guards-1:0] busy_q;
+  logic        [     Guards-1:0] expired_q;
+  logic        [   CoreTagW-1:0] tag_q              [Guards];
+  logic        [       GenW-1:0] gen_q              [Guards];
+  logic        [           31:0] timer_q            [Guards];
+  logic        [     PaddrW-1:0] addr_q             [Guards];
+  logic        [    DomainW-1:0] domain_q           [Guards];
+  logic                          accept;
+  logic                          send;
+  logic        [     GuardW-1:0] guard;
+  logic        [     GuardW-1:0] reply_guard;
+  logic                          reply_match;
+  logic                          reply_late;
+  logic        [     Guards-1:0] expired_first;
+  logic        [     GuardW-1:0] expired_guard;
+  logic                          timeout_done;
 
   // IMMEDIATE ANSWERS
-  logic                       answer_valid_q;
-  logic        [CoreTagW-1:0] answer_tag_q;
-  logic                       answer_error_q;
-  logic        [  PaddrW-1:0] answer_addr_q;
-  logic        [ DomainW-1:0] answer_domain_q;
-  logic                       answer_log;
-  logic                       answer_done;
+  logic                          answer_valid_q;
+  logic        [   CoreTagW-1:0] answer_tag_q;
+  logic                          answer_error_q;
+  logic        [     PaddrW-1:0] answer_addr_q;
+  logic        [    DomainW-1:0] answer_domain_q;
+  logic                          answer_log;
+  logic                          answer_done;
 
   // PACKET
-  logic                       packet_valid_q;
-  logic                       packet_data_q;
-  logic                       packet_head_sent_q;
-  noc_header_t                header_q;
-  logic        [    RowW-1:0] data_q;
+  logic                          packet_valid_q;
+  logic                          packet_data_q;
+  logic                          packet_head_sent_q;
+  noc_header_t                   header_q;
+  logic        [       RowW-1:0] data_q;
+
+  // GENERATIONS
+  // A generation whose op timed out stays out of use until its reply comes, however late. An op that finds
+  // every generation of its guard held that way is refused, because any tag it took could match an old reply.
+  logic        [Generations-1:0] timed_out_q        [Guards];
+  logic        [Generations-1:0] free_first         [Guards];
+  logic        [       GenW-1:0] free_gen           [Guards];
+  logic        [     Guards-1:0] gen_free;
+
+  always_comb begin
+    for (int index = 0; index < Guards; index++) begin
+      free_first[index] = ~timed_out_q[index] & (timed_out_q[index] + 1'b1);
+      gen_free[index]   = (timed_out_q[index] != '1);
+      free_gen[index]   = '0;
+      for (int generation = 0; generation < Generations; generation++) begin
+        if (free_first[index][generation]) begin
+          free_gen[index] = GenW'(generation);
+        end
+      end
+    end
+  end
 
   assign guard = req_i.tag[GuardLsb+:GuardW];
   assign req_ready_o = !packet_valid_q && !answer_valid_q;
   assign accept = req_valid_i && req_ready_o;
-  assign send = accept && !no_bytes && one_run;
+  assign send = accept && !no_bytes && one_run && gen_free[guard];
 
   assign reply_guard = reply_tag_i[GuardLsb+:GuardW];
   assign reply_match = reply_valid_i && busy_q[reply_guard]
       && (reply_tag_i[GenW-1:0] == gen_q[reply_guard])
       && (reply_tag_i[WriteBit] == tag_q[reply_guard][WriteBit]);
+  assign reply_late = reply_valid_i && timed_out_q[reply_guard][reply_tag_i[GenW-1:0]];
 
   assign expired_first = expired_q & (~expired_q + 1'b1);
 
@@ -128,7 +152,7 @@ module scn_ni_out_core
   // A reply always completes at once; a timeout waits for a free response cycle and the error log.
   assign timeout_done = (expired_q != '0) && !reply_match && err_ready_i;
 
-  // A refused store is logged in the cycle it answers, after any timeout that waits.
+  // A refused op is logged in the cycle it answers, after any timeout that waits.
   assign answer_log = answer_valid_q && answer_error_q && (expired_q == '0) && !reply_match;
   assign answer_done = answer_valid_q && !reply_match && !timeout_done
       && (!answer_error_q || (answer_log && err_ready_i));
@@ -138,7 +162,7 @@ module scn_ni_out_core
       busy_q    <= '0;
       expired_q <= '0;
       for (int index = 0; index < Guards; index++) begin
-        gen_q[index] <= '0;
+        timed_out_q[index] <= '0;
       end
     end else begin
       for (int index = 0; index < Guards; index++) begin
@@ -151,14 +175,16 @@ module scn_ni_out_core
         busy_q[guard]    <= 1'b1;
         expired_q[guard] <= 1'b0;
       end
+      if (reply_late) begin
+        timed_out_q[reply_guard][reply_tag_i[GenW-1:0]] <= 1'b0;
+      end
       if (reply_match) begin
         busy_q[reply_guard]    <= 1'b0;
         expired_q[reply_guard] <= 1'b0;
-        gen_q[reply_guard]     <= gen_q[reply_guard] + 1'b1;
       end else if (timeout_done) begin
         busy_q[expired_guard]    <= 1'b0;
         expired_q[expired_guard] <= 1'b0;
-        gen_q[expired_guard]     <= gen_q[expired_guard] + 1'b1;
+        timed_out_q[expired_guard][gen_q[expired_guard]] <= 1'b1;
       end
     end
   end
@@ -169,6 +195,7 @@ module scn_ni_out_core
     end
     if (send) begin
       tag_q[guard]    <= req_i.tag;
+      gen_q[guard]    <= free_gen[guard];
       timer_q[guard]  <= '0;
       addr_q[guard]   <= req_i.addr;
       domain_q[guard] <= req_i.domain;
@@ -205,7 +232,8 @@ module scn_ni_out_core
     end
   end
 
-  // A store without bytes is done; bytes that are not one run are refused without a packet.
+  // A store without bytes is done. Bytes that are not one run, or no free generation, refuse the op
+  // without a packet.
   always_ff @(posedge clk_i) begin
     if (accept && !send) begin
       answer_tag_q    <= req_i.tag;
@@ -227,7 +255,7 @@ module scn_ni_out_core
     end
   end
 
-  // A reply for no waiting op, or of an older generation, is dropped and logged.
+  // A reply that completes no waiting op is dropped and logged.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       stale_valid_o <= 1'b0;
@@ -266,7 +294,7 @@ module scn_ni_out_core
       header_q.length      <= PacketLenW'(last_lane - first_lane);
       header_q.domain      <= req_i.domain;
       header_q.target      <= {req_i.addr[PaddrW-1:LaneW], first_lane};
-      header_q.core_tag    <= {req_i.write, guard, gen_q[guard]};
+      header_q.core_tag    <= {req_i.write, guard, free_gen[guard]};
       header_q.incarnation <= incarnation_i;
       header_q.flags.core  <= 1'b1;
       packet_data_q        <= req_i.write;

@@ -14,6 +14,7 @@ ERR_COMMAND_REFUSED = 11
 ERR_LOCAL_ACCESS = 2
 REQUESTER_CORE = 0
 REQUESTER_NI_OUT = 2
+GENERATIONS = 32  # per guard, in the core tag's low five bits
 
 
 def err_source(tile, domain, requester=REQUESTER_NI_OUT):
@@ -213,17 +214,19 @@ class NiOutModel:
         return packets, refused
 
     # CORE REMOTE OPS
-    def core_op(self, write, addr, domain, strb, data, tag, generation):
-        """('packet', Expected), ('done', error) for an op answered at once."""
+    def core_op(self, write, addr, domain, strb, data, tag, unanswered):
+        """('packet', Expected), ('done', error) for an op answered at once. unanswered counts the generations of
+        the op's guard whose op timed out and whose reply has not come; with all of them held the op is refused.
+        The expected core tag leaves the generation at 0, because which free one is taken is the unit's choice."""
         lanes = [lane for lane in range(32) if (strb >> lane) & 1]
         if write and not lanes:
             return "done", 0
-        if not lanes or lanes[-1] - lanes[0] + 1 != len(lanes):
+        if not lanes or lanes[-1] - lanes[0] + 1 != len(lanes) or unanswered >= GENERATIONS:
             return "done", 1
         first = lanes[0]
         target = (addr & ~31) | first
         guard = (tag >> 5) & 3
-        core_tag = (write << 7) | (guard << 5) | (generation & 31)
+        core_tag = (write << 7) | (guard << 5)
         header = Header(
             dest_tile=self.tile_of(addr),
             source_tile=self.tile,

@@ -3,6 +3,7 @@
 import os
 import random
 from collections import Counter, deque
+from dataclasses import replace
 
 import cocotb
 from cocotb.clock import Clock
@@ -144,6 +145,7 @@ class Bench:
         self.command_cycles = []
         self.sent_packets = []
         self.poisoned_flits = []
+        self.core_outcomes = []  # (guard, "packet" or "done") of every core op taken
         self.released_total = 0
         self.commands_total = 0
         self.in_reset = False
@@ -165,7 +167,7 @@ class Bench:
         self.drain_done = deque()
         self.notify_expected = deque()
         self.guards = {}  # guard -> dict(op, expected, sent, reply_cycle)
-        self.generation = [0] * 4
+        self.unanswered = [set() for _ in range(4)]  # generations of timed-out ops whose reply has not come
         self.blocked = set()  # cycles in which no timeout can complete
         self.immediate = deque()
         self.replies = {}
@@ -256,9 +258,9 @@ class Bench:
     def drain(self, slot, line):
         self.drains.append((slot, line))
 
-    def core(self, write, addr, strb, data=0, domain=OWNER, slot=0, reply_after=(5, 30), error=0):
+    def core(self, write, addr, strb, data=0, domain=OWNER, slot=0, reply_after=(5, 30), error=0, guard=None):
         self.core_ops.append(dict(write=write, addr=addr, strb=strb, data=data, domain=domain, slot=slot,
-                                  reply_after=reply_after, error=error))
+                                  reply_after=reply_after, error=error, guard=guard))
 
     def busy(self):
         return bool(
@@ -299,9 +301,11 @@ class Bench:
         if self.notify_presented is not None:
             dut.notify_slot.value, dut.notify_line.value = self.notify_presented
 
-        # Core ops: one request until taken, a free guard each
+        # Core ops: one request until taken, a free guard each, or the op's own guard once it is free
         if self.core_presented is None and self.core_ops and not self.in_reset and rng.random() < 0.5:
             free = [guard for guard in range(4) if guard not in self.guards]
+            if self.core_ops[0]["guard"] is not None:
+                free = [guard for guard in free if guard == self.core_ops[0]["guard"]]
             if free:
                 op = self.core_ops.popleft()
                 op["guard"] = rng.choice(free)
@@ -465,10 +469,14 @@ class Bench:
 
         if header.core:
             guard = (header.core_tag >> 5) & 3
+            generation = header.core_tag & 31
             entry = self.guards.get(guard)
             assert entry is not None and not entry["sent"], f"{where}: core packet for no waiting op"
-            self.compare(header, flits, entry["expected"], where)
+            assert generation not in self.unanswered[guard], (
+                f"{where}: generation {generation} of guard {guard} still awaits the reply of a timed-out op")
+            self.compare(replace(header, core_tag=header.core_tag & ~31), flits, entry["expected"], where)
             entry["sent"] = True
+            entry["core_tag"] = header.core_tag
             if entry["reply_cycle"] is not None:
                 due = self.cycle + entry["reply_cycle"]
                 while due in self.replies:
@@ -551,11 +559,12 @@ class Bench:
     def accept_core(self, op):
         guard = op["guard"]
         kind, result = self.model.core_op(op["write"], op["addr"], op["domain"], op["strb"], op["data"],
-                                          op["tag"], self.generation[guard])
+                                          op["tag"], len(self.unanswered[guard]))
+        self.core_outcomes.append((guard, kind))
         if kind == "done":
             self.immediate.append((op["tag"], result))
             if result:
-                # bytes that are not one run are refused and logged as the core's access
+                # a refused op is logged as the core's access
                 self.errors_expected.append(
                     (ERR_LOCAL_ACCESS, op["addr"], err_source(TILE, op["domain"], REQUESTER_CORE)))
             return
@@ -571,13 +580,13 @@ class Bench:
         error, tag, data = reply
         guard = (tag >> 5) & 3
         entry = self.guards.get(guard)
-        live = entry is not None and ((entry["expected"].header.core_tag) == tag) and not entry.get("timed_out")
+        live = entry is not None and entry.get("core_tag") == tag and not entry.get("timed_out")
         if live:
             self.blocked.add(self.cycle)
             self.completions.append((entry["op"]["tag"], error, data if not entry["op"]["write"] else None))
             del self.guards[guard]
-            self.generation[guard] = (self.generation[guard] + 1) % 32
         else:
+            self.unanswered[guard].discard(tag & 31)
             # The stale report takes the error port in the next cycle, so no timeout completes then
             self.blocked.add(self.cycle + 1)
             self.errors_expected.append((ERR_STALE_REPLY, None, None))
@@ -587,6 +596,8 @@ class Bench:
         op = entry["op"]
         self.errors_expected.append((ERR_TIMEOUT, op["addr"], err_source(TILE, op["domain"])))
         entry["timed_out"] = True
+        assert entry["sent"], f"cycle {self.cycle}: op of guard {guard} timed out before its packet left"
+        self.unanswered[guard].add(entry["core_tag"] & 31)
 
     def completion(self, tag, error, data):
         where = f"cycle {self.cycle}: core completion tag {tag:#x}"
@@ -601,7 +612,7 @@ class Bench:
                 if expected_data is not None:
                     assert data == expected_data, f"{where}: load data"
                 return
-        # A timeout completes with error and advances the generation
+        # A timeout completes with error
         guard = (tag >> 5) & 3
         entry = self.guards.get(guard)
         assert entry is not None and entry["op"]["tag"] == tag, f"{where}: completion of no waiting op"
@@ -617,7 +628,6 @@ class Bench:
             f"{due - entry['accepted']}")
         self.blocked.add(self.cycle)
         self.timeout(guard)
-        self.generation[guard] = (self.generation[guard] + 1) % 32
         # A reply still to come finds no waiting op and is dropped as stale
         del self.guards[guard]
 
@@ -932,6 +942,36 @@ async def test_core_ops(dut):
 
 
 @cocotb.test()
+async def test_core_replies_far_late(dut):
+    """Loads of one address and one guard, each after the last answered, get their RDATA 1,492 cycles after the
+    READ left, with new bytes each time, and then stores get their ACKs 300 to 9,000 cycles late, with a
+    timeout of 40. Every op answers SLVERR, at its timeout or at once while every generation of its guard
+    waits for a reply, and every reply is dropped and logged as stale, however late it comes."""
+    bench = await start_bench(dut, 34)
+    rng = bench.rng
+    dut.remote_timeout_i.value = 40
+    addr = remote(REMOTE, 0x4A0)
+    everything = (1 << 32) - 1
+    for number in range(100):
+        bench.core(0, addr, everything, slot=number % 32, guard=0)
+        bench.core_ops[-1]["late"] = 1492
+    for number in range(60):
+        bench.core(1, addr, everything, rng.getrandbits(256), slot=number % 32, guard=0)
+        bench.core_ops[-1]["late"] = rng.randrange(300, 9001)
+    await bench.run()
+    bench.check_errors()
+    outcomes = [kind for _, kind in bench.core_outcomes]
+    sent = outcomes.count("packet")
+    stale = sum(1 for cls, _, _ in bench.errors_seen if cls == ERR_STALE_REPLY)
+    assert len(outcomes) == 160 and sent > 32, f"{sent} of {len(outcomes)} ops sent"
+    assert stale == sent, f"{stale} stale replies logged for {sent} late replies"
+    refused = outcomes.count("done")
+    assert any(first == "done" and second == "packet" for first, second in zip(outcomes, outcomes[1:])), (
+        "no op was sent again after one was refused")
+    dut._log.info(f"{sent} ops sent, {refused} refused with every generation of the guard waiting")
+
+
+@cocotb.test()
 async def test_incarnation(dut):
     """Requests carry the incarnation of the tile that receives the reply."""
     bench = await start_bench(dut, 15)
@@ -963,7 +1003,7 @@ async def test_reset_mid_transfer(dut):
     bench.drain(1, lines[0])
     while len(bench.sent_packets) < 6 or not bench.packet or not bench.guards:
         await bench.step()
-    old_tags = [entry["expected"].header.core_tag for entry in bench.guards.values()]
+    old_tags = [entry.get("core_tag", entry["expected"].header.core_tag) for entry in bench.guards.values()]
     await bench.reset()
     assert not bench.packet
 
