@@ -2,7 +2,12 @@
 module scn_ni_out_checker
   import scn_pkg::*;
 #(
-    parameter int unsigned SourceCountW = 6  // width of the source unit's row counts
+    parameter int unsigned SourceCountW = 6,  // width of the source unit's row counts
+    localparam int unsigned Guards = 4,
+    localparam int unsigned GuardW = $clog2(Guards),
+    localparam int unsigned GuardLsb = CoreTagW - 1 - GuardW,
+    localparam int unsigned GenW = GuardLsb,
+    localparam int unsigned Generations = 1 << GenW
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -26,6 +31,14 @@ module scn_ni_out_checker
     input remote_rsp_t             rsp,
     input logic                    err_valid,
     input err_report_t             err_report,
+
+    // CORE REPLIES AND GENERATIONS
+    input logic                   reply_valid,
+    input logic [   CoreTagW-1:0] reply_tag,
+    input logic                   core_reply_match,
+    input logic [     Guards-1:0] core_busy,
+    input logic [       GenW-1:0] core_gen        [Guards],
+    input logic [Generations-1:0] core_timed_out  [Guards],
 
     // DRAM BURSTS
     input logic                ar_valid,
@@ -54,9 +67,6 @@ module scn_ni_out_checker
 );
 
   localparam int unsigned CountW = $clog2(NumXferSlots + 1);
-  localparam int unsigned Guards = 4;
-  localparam int unsigned GuardW = $clog2(Guards);
-  localparam int unsigned GuardLsb = CoreTagW - 1 - GuardW;
 
   // Checks start with the first reset, so the random state before it is never judged. The flag
   // has an initial value on purpose: it is testbench state, never synthesized.
@@ -74,10 +84,17 @@ module scn_ni_out_checker
   assign checks_on = rst_ni && reset_seen;
 
   logic unused_fields;
-  assign unused_fields = ^{remote_req, rsp, err_report.addr, err_report.source};
+  assign unused_fields = ^{remote_req, rsp, err_report.addr, err_report.source, reply_tag};
 
   // REQUEST OUTPUT
-  logic in_packet_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  noc_header_t sent_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        sent_head;
+  logic        in_packet_q;
+
+  assign sent_header = noc_header_t'(out_flit.data);
+  assign sent_head   = out_valid && out_ready && out_flit.head && !out_flit.poison;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -194,6 +211,50 @@ module scn_ni_out_checker
 
   completion_of_waiting_op :
   assert property (@(posedge clk_i) disable iff (!checks_on) rsp_valid |-> waiting_q[rsp_guard]);
+
+  // CORE TAGS IN THE NETWORK
+  // A core tag is in the network from its request's head to the first reply that carries it, however
+  // late. A second request with that tag could take the first one's reply.
+  localparam int unsigned TagIndexW = GuardW + GenW;
+
+  logic [(1 << TagIndexW)-1:0] in_network_q;
+  logic [       TagIndexW-1:0] sent_index;
+  logic [       TagIndexW-1:0] reply_index;
+  logic [          GuardW-1:0] reply_guard;
+  logic [            GenW-1:0] reply_gen;
+  logic                        core_head;
+
+  assign core_head   = sent_head && sent_header.flags.core;
+  assign sent_index  = sent_header.core_tag[TagIndexW-1:0];
+  assign reply_index = reply_tag[TagIndexW-1:0];
+  assign reply_guard = reply_tag[GuardLsb+:GuardW];
+  assign reply_gen   = reply_tag[GenW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_network_q <= '0;
+    end else begin
+      if (reply_valid) begin
+        in_network_q[reply_index] <= 1'b0;
+      end
+      if (core_head) begin
+        in_network_q[sent_index] <= 1'b1;
+      end
+    end
+  end
+
+  core_tag_not_in_network :
+  assert property (@(posedge clk_i) disable iff (!checks_on) core_head |-> !in_network_q[sent_index]);
+
+  reply_never_matches_timed_out_generation :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    core_reply_match |-> !core_timed_out[reply_guard][reply_gen]);
+
+  for (genvar index = 0; index < Guards; index++) begin : g_guard
+    waiting_generation_not_timed_out :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      core_busy[index] |-> !core_timed_out[index][core_gen[index]]);
+  end
 
   // ERRORS
   own_error_classes :
@@ -314,14 +375,6 @@ module scn_ni_out_checker
 
   // COVER POINTS
   // Requests sent, by opcode and core flag
-  /* verilator lint_off UNUSEDSIGNAL */
-  noc_header_t sent_header;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        sent_head;
-
-  assign sent_header = noc_header_t'(out_flit.data);
-  assign sent_head   = out_valid && out_ready && out_flit.head && !out_flit.poison;
-
   c_sent_write :
   cover property (@(posedge clk_i) disable iff (!checks_on)
       sent_head && (sent_header.opcode == OpWrite) && !sent_header.flags.core);
@@ -335,50 +388,61 @@ module scn_ni_out_checker
   cover property (@(posedge clk_i) disable iff (!checks_on)
       sent_head && (sent_header.opcode == OpRead) && sent_header.flags.core);
 
+  // Core op taken while every generation of its guard waits for a late reply
+  c_generations_exhausted :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      remote_valid && remote_ready && (core_timed_out[req_guard] == '1));
+
 endmodule
 
 bind scn_ni_out scn_ni_out_checker u_ni_out_checker (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .out_valid     (request_out.valid),
-    .out_ready     (request_out.ready),
-    .out_flit      (request_out.flit),
-    .bank_valid    (bank_req.valid),
-    .bank_ready    (bank_req.ready),
-    .bank          (bank_req.bank),
-    .bank_req      (bank_req.req),
-    .command_valid (command.command_valid),
-    .xfer_available(command.xfer_available),
-    .xfer_released (command.xfer_released),
-    .notify_valid  (command.notify_valid),
-    .notify_ready  (command.notify_ready),
-    .notify_done   (command.notify_done),
-    .remote_valid  (remote.req_valid),
-    .remote_ready  (remote.req_ready),
-    .remote_req    (remote.req),
-    .rsp_valid     (remote.rsp_valid),
-    .rsp           (remote.rsp),
-    .err_valid     (err.valid),
-    .err_report    (err.report),
-    .ar_valid      (dma.ar_valid),
-    .ar_ready      (dma.ar_ready),
-    .ar_addr       (dma.ar_addr),
-    .ar_len        (dma.ar_len),
-    .ar_tag        (dma.ar_tag),
-    .r_valid       (dma.r_valid),
-    .r_tag         (dma.r_tag),
-    .r_last        (dma.r_last),
-    .aw_valid      (dma.aw_valid),
-    .aw_ready      (dma.aw_ready),
-    .aw_addr       (dma.aw_addr),
-    .aw_len        (dma.aw_len),
-    .aw_tag        (dma.aw_tag),
-    .w_valid       (dma.w_valid),
-    .w_ready       (dma.w_ready),
-    .w_strb        (dma.w_strb),
-    .w_last        (dma.w_last),
-    .b_valid       (dma.b_valid),
-    .b_tag         (dma.b_tag),
-    .source_open   (u_source.u_unlanded.count_q),
-    .source_used   (u_source.used_q)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .out_valid       (request_out.valid),
+    .out_ready       (request_out.ready),
+    .out_flit        (request_out.flit),
+    .bank_valid      (bank_req.valid),
+    .bank_ready      (bank_req.ready),
+    .bank            (bank_req.bank),
+    .bank_req        (bank_req.req),
+    .command_valid   (command.command_valid),
+    .xfer_available  (command.xfer_available),
+    .xfer_released   (command.xfer_released),
+    .notify_valid    (command.notify_valid),
+    .notify_ready    (command.notify_ready),
+    .notify_done     (command.notify_done),
+    .remote_valid    (remote.req_valid),
+    .remote_ready    (remote.req_ready),
+    .remote_req      (remote.req),
+    .rsp_valid       (remote.rsp_valid),
+    .rsp             (remote.rsp),
+    .err_valid       (err.valid),
+    .err_report      (err.report),
+    .reply_valid     (core_reply.valid),
+    .reply_tag       (core_reply.tag),
+    .core_reply_match(u_core.reply_match),
+    .core_busy       (u_core.busy_q),
+    .core_gen        (u_core.gen_q),
+    .core_timed_out  (u_core.timed_out_q),
+    .ar_valid        (dma.ar_valid),
+    .ar_ready        (dma.ar_ready),
+    .ar_addr         (dma.ar_addr),
+    .ar_len          (dma.ar_len),
+    .ar_tag          (dma.ar_tag),
+    .r_valid         (dma.r_valid),
+    .r_tag           (dma.r_tag),
+    .r_last          (dma.r_last),
+    .aw_valid        (dma.aw_valid),
+    .aw_ready        (dma.aw_ready),
+    .aw_addr         (dma.aw_addr),
+    .aw_len          (dma.aw_len),
+    .aw_tag          (dma.aw_tag),
+    .w_valid         (dma.w_valid),
+    .w_ready         (dma.w_ready),
+    .w_strb          (dma.w_strb),
+    .w_last          (dma.w_last),
+    .b_valid         (dma.b_valid),
+    .b_tag           (dma.b_tag),
+    .source_open     (u_source.u_unlanded.count_q),
+    .source_used     (u_source.used_q)
 );
