@@ -85,7 +85,6 @@ module scn_ni_out_core
   logic        [     GuardW-1:0] guard;
   logic        [     GuardW-1:0] reply_guard;
   logic                          reply_match;
-  logic                          reply_late;
   logic        [     Guards-1:0] expired_first;
   logic        [     GuardW-1:0] expired_guard;
   logic                          timeout_done;
@@ -110,9 +109,13 @@ module scn_ni_out_core
   // A generation whose op timed out stays out of use until its reply comes, however late. An op that finds
   // every generation of its guard held that way is refused, because any tag it took could match an old reply.
   logic        [Generations-1:0] timed_out_q        [Guards];
+  logic        [Generations-1:0] timed_out_set      [Guards];
+  logic        [Generations-1:0] timed_out_clear    [Guards];
   logic        [Generations-1:0] free_first         [Guards];
   logic        [       GenW-1:0] free_gen           [Guards];
   logic        [     Guards-1:0] gen_free;
+  logic        [       GenW-1:0] reply_gen;
+  logic        [       GenW-1:0] expired_gen;
 
   always_comb begin
     for (int index = 0; index < Guards; index++) begin
@@ -133,10 +136,9 @@ module scn_ni_out_core
   assign send = accept && !no_bytes && one_run && gen_free[guard];
 
   assign reply_guard = reply_tag_i[GuardLsb+:GuardW];
-  assign reply_match = reply_valid_i && busy_q[reply_guard]
-      && (reply_tag_i[GenW-1:0] == gen_q[reply_guard])
+  assign reply_gen = reply_tag_i[GenW-1:0];
+  assign reply_match = reply_valid_i && busy_q[reply_guard] && (reply_gen == gen_q[reply_guard])
       && (reply_tag_i[WriteBit] == tag_q[reply_guard][WriteBit]);
-  assign reply_late = reply_valid_i && timed_out_q[reply_guard][reply_tag_i[GenW-1:0]];
 
   assign expired_first = expired_q & (~expired_q + 1'b1);
 
@@ -151,6 +153,24 @@ module scn_ni_out_core
 
   // A reply always completes at once; a timeout waits for a free response cycle and the error log.
   assign timeout_done = (expired_q != '0) && !reply_match && err_ready_i;
+
+  // TIMED-OUT SET
+  // A timeout adds its generation and every reply clears its own. A reply that completes an op finds its bit
+  // clear already, because the generation of a waiting op is never in the set.
+  assign expired_gen  = gen_q[expired_guard];
+
+  always_comb begin
+    for (int index = 0; index < Guards; index++) begin
+      timed_out_set[index]   = '0;
+      timed_out_clear[index] = '0;
+      if (timeout_done && (expired_guard == GuardW'(index))) begin
+        timed_out_set[index] = Generations'(1) << expired_gen;
+      end
+      if (reply_valid_i && (reply_guard == GuardW'(index))) begin
+        timed_out_clear[index] = Generations'(1) << reply_gen;
+      end
+    end
+  end
 
   // A refused op is logged in the cycle it answers, after any timeout that waits.
   assign answer_log = answer_valid_q && answer_error_q && (expired_q == '0) && !reply_match;
@@ -170,13 +190,11 @@ module scn_ni_out_core
             && (timer_q[index] == timeout_i - 1'b1)) begin
           expired_q[index] <= 1'b1;
         end
+        timed_out_q[index] <= (timed_out_q[index] & ~timed_out_clear[index]) | timed_out_set[index];
       end
       if (send) begin
         busy_q[guard]    <= 1'b1;
         expired_q[guard] <= 1'b0;
-      end
-      if (reply_late) begin
-        timed_out_q[reply_guard][reply_tag_i[GenW-1:0]] <= 1'b0;
       end
       if (reply_match) begin
         busy_q[reply_guard]    <= 1'b0;
@@ -184,7 +202,6 @@ module scn_ni_out_core
       end else if (timeout_done) begin
         busy_q[expired_guard]    <= 1'b0;
         expired_q[expired_guard] <= 1'b0;
-        timed_out_q[expired_guard][gen_q[expired_guard]] <= 1'b1;
       end
     end
   end
