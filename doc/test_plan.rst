@@ -402,10 +402,12 @@ Network interface
      - directed
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``, ``reset_mid_packet``
    * - NI-3
-     - stale incarnation on ACK and RDATA, late core reply after a timeout
+     - stale incarnation on ACK and RDATA, late core reply after a timeout, also thousands of cycles late
+       behind more than 32 later ops of its guard, and an op refused while every generation of its guard
+       waits for a late reply
      - directed
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``; ``dv/unit/ni_out/tb_ni_out.py``
-       ``test_core_ops``
+       ``test_core_ops``, ``test_core_replies_far_late``
    * - NI-4
      - reply landing rules: replies to COMMAND or QUEUE lines, to no region and to a denied region are
        dropped and credit nothing
