@@ -16,9 +16,11 @@ from .params import (
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
     ERR_STALE_REPLY,
+    ERR_TIMEOUT,
     KIND_SCRATCHPAD,
     LINE_BYTES,
     OKAY,
+    REQ_CORE,
     REQ_NI_IN,
     REQ_NI_OUT,
     ROW_BYTES,
@@ -243,10 +245,13 @@ class LinkTileModel(QueueTileModel):
 
     def __init__(self, tile_id=0, sets=512, release=None, spm=False):
         self.memory = None
+        # Tiles that the testbench makes answer core remote ops later than REMOTE_TIMEOUT
+        self.late_tiles = set()
         super().__init__(tile_id, sets, release, spm)
 
     def reset(self):
         super().reset()
+        self.timed_out = []  # tile of each timed-out core remote op whose reply has not come
         self.sent = []
         self.landed = []  # (address, bytes) written by replies and loopback packets
         # While the testbench holds the tile's output, fires stay pending (up to the saturation) until released
@@ -277,6 +282,48 @@ class LinkTileModel(QueueTileModel):
             self.receive(header, payload)
         else:
             self.sent.append(Sent(header, payload))
+
+    # CORE REMOTE OPS TIMED OUT
+
+    def _late(self, addr, write, domain, privileged):
+        """Whether a core beat is a remote op to a late tile that the table allows."""
+        tile = tile_of(addr)
+        timeout = self.registers.remote_timeout if self.registers is not None else 0
+        if tile is None or tile == self.tile_id or tile not in self.late_tiles or not timeout:
+            return False
+        return self._lookup(addr, write, domain, privileged, False) is not None
+
+    def _time_out(self, addr, domain, log=True):
+        if log:
+            self._report(ERR_TIMEOUT, addr, REQ_CORE, self.tile_id, domain)
+            self.timed_out.append(tile_of(addr))
+        return BeatResult(SLVERR, None)
+
+    def read_beat(self, addr, nbytes, domain=0, privileged=False, log=True, size=None):
+        if self._late(addr, False, domain, privileged):
+            return self._time_out(addr, domain, log)
+        return super().read_beat(addr, nbytes, domain, privileged, log, size)
+
+    def write_beat(self, addr, data, strobes, domain=0, privileged=False, exclusive=False, size=None):
+        if not self._late(addr, True, domain, privileged):
+            return super().write_beat(addr, data, strobes, domain, privileged, exclusive, size)
+        # no WRITE leaves for these, so they answer at once
+        if exclusive or not strobes:
+            return OKAY
+        run = strobes >> ((strobes & -strobes).bit_length() - 1)
+        if run & (run + 1):
+            self._fault(addr, domain)
+            return SLVERR
+        return self._time_out(addr, domain).resp
+
+    def _late_reply(self, header):
+        """A core reply is stale when its op timed out, however late it comes. The model completes every other
+        core remote op at its beat, so it has no other core reply to take. The reply is logged at its target,
+        which tests do not compare, because the specification gives no address for a stale core reply."""
+        if header.source_tile not in self.timed_out:
+            raise NotImplementedError("core replies of ops that did not time out are checked at the core port")
+        self.timed_out.remove(header.source_tile)
+        self._report(ERR_STALE_REPLY, header.target, REQ_NI_IN, header.source_tile, header.domain)
 
     # PACKETS RECEIVED
 
@@ -408,7 +455,8 @@ class LinkTileModel(QueueTileModel):
 
     def _receive_rdata(self, header, payload, poisoned):
         if header.core:
-            raise NotImplementedError("core replies are checked at the core port")
+            self._late_reply(header)
+            return
         if self._stale(header):
             return
         line, region = self._reply_line(header, header.target)
@@ -437,7 +485,8 @@ class LinkTileModel(QueueTileModel):
 
     def _receive_ack(self, header):
         if header.core:
-            raise NotImplementedError("core replies are checked at the core port")
+            self._late_reply(header)
+            return
         if self._stale(header):
             return
         counter, _ = self._reply_line(header, header.target)

@@ -7,6 +7,8 @@ from dv.model.params import (
     ERR_LOCAL_ACCESS,
     ERR_REMOTE_ACCESS,
     ERR_REPLY_DROPPED,
+    ERR_STALE_REPLY,
+    ERR_TIMEOUT,
     KIND_NONCACHEABLE,
     OKAY,
     SLVERR,
@@ -172,6 +174,28 @@ def test_core_remote_dequeue_is_acknowledged_and_stamped_for_its_response():
         (delivery,) = tile.sent
         assert (delivery.header.target, delivery.header.incarnation) == (response, stamp)
         tile.sent.clear()
+
+
+def test_late_core_replies_time_out_and_are_stale():
+    tile = queue_tile(0)
+    tile.regions.active[1] = Region(1, KIND_NONCACHEABLE, 32, PEER, 0, DOMAIN, 1, 1, 0, 0)
+    tile.late_tiles.add(9)
+    # no timeout set: the model has no outcome for the op
+    with pytest.raises(NotImplementedError):
+        tile.read_beat(PEER + 0x40, 32, DOMAIN)
+    tile.registers.remote_timeout = 40
+    assert tile.read_beat(PEER + 0x40, 32, DOMAIN).resp == SLVERR
+    assert store(tile, PEER + 0x80, 5) == SLVERR
+    assert tile.write_beat(PEER + 0x80, bytes(32), 0, DOMAIN) == OKAY
+    assert tile.write_beat(PEER + 0x80, bytes(32), 0x0F0F, DOMAIN) == SLVERR
+    assert tile.errors.count[ERR_TIMEOUT] == 2 and tile.errors.first[ERR_TIMEOUT].addr == PEER + 0x40
+    assert tile.errors.count[ERR_LOCAL_ACCESS] == 1
+    for opcode, target in ((OP_RDATA, PEER + 0x40), (OP_ACK, 0)):
+        tile.receive(Header(dest_tile=TILE, source_tile=9, opcode=opcode, length=31, domain=DOMAIN, target=target,
+                            core=1, incarnation=0x11), bytes(32) if opcode == OP_RDATA else None)
+    assert tile.errors.count[ERR_STALE_REPLY] == 2 and tile.errors.first[ERR_STALE_REPLY].addr == PEER + 0x40
+    with pytest.raises(NotImplementedError):
+        tile.receive(Header(dest_tile=TILE, source_tile=9, opcode=OP_ACK, length=31, domain=DOMAIN, core=1))
 
 
 def test_leaving_queue_waits_for_no_parked_read():
