@@ -20,7 +20,6 @@ from .params import (
     KIND_SCRATCHPAD,
     LINE_BYTES,
     OKAY,
-    REQ_CORE,
     REQ_NI_IN,
     REQ_NI_OUT,
     ROW_BYTES,
@@ -295,7 +294,7 @@ class LinkTileModel(QueueTileModel):
 
     def _time_out(self, addr, domain, log=True):
         if log:
-            self._report(ERR_TIMEOUT, addr, REQ_CORE, self.tile_id, domain)
+            self._report(ERR_TIMEOUT, addr, REQ_NI_OUT, self.tile_id, domain)
             self.timed_out.append(tile_of(addr))
         return BeatResult(SLVERR, None)
 

@@ -6,7 +6,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.model import registers as reg
-from dv.model.params import ERR_STALE_REPLY, ERR_TIMEOUT, KIND_NONCACHEABLE, SLVERR
+from dv.model.params import ERR_LOCAL_ACCESS, ERR_STALE_REPLY, ERR_TIMEOUT, KIND_NONCACHEABLE, SLVERR
 from dv.model.tile import Region
 from dv.net.memory_tile import MemoryTile
 from dv.net.packet import OP_ACK, OP_RDATA, OP_READ, tile_of
@@ -29,12 +29,13 @@ LAGS = (32, 1, 64, 2, 16, 33, 4, 31, 8, 63, 65, 3)
 
 class LatePeer(MemoryTile):
     """Another tile whose window serves core READs and WRITEs from a byte store. It holds the reply to its
-    k-th request, with that request's core tag and incarnation, until request k + LAGS[k mod 12] has arrived,
-    and the replies still held when the ops end until release(). It rewrites the bytes a READ read once it
-    has read them."""
+    k-th request, with that request's core tag and incarnation, until request k + lags[k mod len(lags)] has
+    arrived, and the replies still held when the ops end until release(). It rewrites the bytes a READ read
+    once it has read them."""
 
-    def __init__(self, log):
+    def __init__(self, lags, log):
         super().__init__(latency=0, log=log)
+        self.lags = lags
         self.requests = 0
         self.held = []  # (request that releases it, flits)
         self.reads = 0
@@ -46,7 +47,7 @@ class LatePeer(MemoryTile):
         super()._reply(cycle, reply, request, failed, payload)
         _, flits = self.outbox.pop()
         index = self.requests
-        self.held.append((index + LAGS[index % len(LAGS)], flits))
+        self.held.append((index + self.lags[index % len(self.lags)], flits))
 
     def receive(self, packet, cycle):
         super().receive(packet, cycle)
@@ -75,6 +76,7 @@ class LateRepliesTest(CoreTest):
     late, so every answer that the scoreboard sees must be SLVERR."""
 
     store_ops = False
+    lags = LAGS
     watchdog_cycles = 200000
 
     async def body(self):
@@ -85,7 +87,7 @@ class LateRepliesTest(CoreTest):
         await env.regs.write(reg.REMOTE_TIMEOUT, REMOTE_TIMEOUT)
         await env.regs.program(LATE_INDEX, Region(1, KIND_NONCACHEABLE, 32, window(LATE_TILE), 0, DOMAIN, 1, 1, 0, 0))
         await env.regs.commit(LATE_INDEX)
-        peer = LatePeer(env.log)
+        peer = LatePeer(self.lags, env.log)
         env.network.attach_model(LATE_TILE, peer)
         env.model.late_tiles.add(LATE_TILE)
         replies = []
@@ -111,11 +113,15 @@ class LateRepliesTest(CoreTest):
                 break
         await ClockCycles(env.dut.clk_i, 40)
         await env.settle()
-        assert peer.requests == OPS, f"{peer.requests} requests reached the late tile for {OPS} ops"
-        assert len(replies) == OPS, f"{len(replies)} of {OPS} replies reached the tile"
         assert not peer.errors, peer.errors[:3]
-        self.check_answer_times()
-        await self.check_logged(target)
+        problems = []
+        if peer.requests != OPS:
+            problems.append(f"{peer.requests} requests reached the late tile for {OPS} ops")
+        if len(replies) != peer.requests:
+            problems.append(f"{len(replies)} replies reached the tile for {peer.requests} requests")
+        problems += self.early_answers()
+        problems += await self.logged(target)
+        assert not problems, "\n".join(problems)
 
     def reply_delivered(self, packet, replies):
         header = packet.header
@@ -123,31 +129,37 @@ class LateRepliesTest(CoreTest):
             replies.append(header)
             self.env.model.receive(header)
 
-    def check_answer_times(self):
-        """No load may answer before its timeout."""
+    def early_answers(self):
+        """Loads that answered before their timeout."""
         early = [(index, first - start) for index, (start, first, _) in enumerate(self.env.scoreboard.latencies)
                  if first - start < REMOTE_TIMEOUT]
-        assert not early, f"loads answered before REMOTE_TIMEOUT (load, cycles): {early[:4]}"
+        if not early:
+            return []
+        return [f"{len(early)} loads answered before REMOTE_TIMEOUT, the first (load, cycles from AR): {early[:4]}"]
 
-    async def check_logged(self, target):
-        """TIMEOUT and STALE_REPLY counts, and the first timeout's address, against the model. The specification
-        names no requester for either report and no address for a stale core reply, so those are not
-        compared."""
+    async def logged(self, target):
+        """The error log against the model: status, the counts of the classes in play, and the first timeout's
+        address and source. The specification gives no address or requester for a stale core reply, so those
+        are not compared."""
         regs = self.env.regs
         errors = self.env.model.errors
-        assert errors.count[ERR_TIMEOUT] == errors.count[ERR_STALE_REPLY] == OPS
-        assert errors.first[ERR_TIMEOUT].addr == target
-        await regs.read(reg.ERR_STATUS)
         problems = []
-        for cls, name in ((ERR_TIMEOUT, "TIMEOUT"), (ERR_STALE_REPLY, "STALE_REPLY")):
+        status = await regs.read(reg.ERR_STATUS, check=False)
+        if status != errors.status:
+            problems.append(f"ERR_STATUS {status:#x}, model {errors.status:#x}")
+        for cls, name in ((ERR_TIMEOUT, "TIMEOUT"), (ERR_STALE_REPLY, "STALE_REPLY"), (ERR_LOCAL_ACCESS, "LOCAL_ACCESS")):
             count = await regs.read(reg.err_count(cls), check=False)
             if count != errors.count[cls]:
                 problems.append(f"{name} counted {count}, model {errors.count[cls]}")
+        first = errors.first[ERR_TIMEOUT]
         logged = await regs.read(reg.err_addr_lo(ERR_TIMEOUT), check=False)
         logged |= await regs.read(reg.err_addr_hi(ERR_TIMEOUT), check=False) << 32
-        if logged != target:
-            problems.append(f"TIMEOUT first at {logged:#x}, model {target:#x}")
-        assert not problems, "; ".join(problems)
+        if logged != first.addr:
+            problems.append(f"TIMEOUT first at {logged:#x}, model {first.addr:#x}")
+        source = await regs.read(reg.err_source(ERR_TIMEOUT), check=False)
+        if source != first.source:
+            problems.append(f"TIMEOUT source {source:#x}, model {first.source:#x}")
+        return problems
 
 
 class LateAcksTest(LateRepliesTest):
@@ -182,3 +194,22 @@ class SpmLateReadsAfterTimeout(SpmTest, LateRepliesTest):
 @pyuvm.test()
 class SpmLateAcksAfterTimeout(SpmTest, LateAcksTest):
     """CacheLateAcksAfterTimeout in the spm build."""
+
+
+# EVERY REPLY AFTER THE LAST OP
+
+
+@pyuvm.test()
+class CacheRepliesAfterAllOps(LinkTest, LateRepliesTest):
+    """96 loads of 32 bytes to one address, REMOTE_TIMEOUT at 40, every RDATA held until all 96 have answered:
+    each load still goes out and answers SLVERR at its timeout, however many ops of its line wait for a late
+    reply, and each RDATA is a stale reply."""
+
+    lags = (OPS,)
+
+
+@pyuvm.test()
+class SpmRepliesAfterAllOps(SpmTest, LateRepliesTest):
+    """CacheRepliesAfterAllOps in the spm build."""
+
+    lags = (OPS,)

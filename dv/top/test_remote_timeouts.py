@@ -8,8 +8,8 @@ from .test_spm_top import sources as spm_sources
 
 MODULE = "dv.top.tb_remote_timeouts"
 
-CACHE_TESTS = ["CacheLateReadsAfterTimeout", "CacheLateAcksAfterTimeout"]
-SPM_TESTS = ["SpmLateReadsAfterTimeout", "SpmLateAcksAfterTimeout"]
+CACHE_TESTS = ["CacheLateReadsAfterTimeout", "CacheLateAcksAfterTimeout", "CacheRepliesAfterAllOps"]
+SPM_TESTS = ["SpmLateReadsAfterTimeout", "SpmLateAcksAfterTimeout", "SpmRepliesAfterAllOps"]
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {}
