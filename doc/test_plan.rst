@@ -1139,6 +1139,13 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        ones included), core adds that cross zero
      - directed
      - exists, ``dv/top/tb_spm_top.py`` ``SpmEventLines``
+   * - TOP-SPM-RECOMMIT
+     - spm build: a region entry committed again with another way over a COUNTER line; the same address in
+       the new way becomes COUNTER with a slot of its own, the first way's counter keeps slot and value when
+       the entry names it again, a COUNTER line made COUNTER again keeps its slot, and freed slots are taken
+       again lowest first on either side
+     - directed
+     - exists, ``dv/top/tb_spm_top.py`` ``SpmCounterLineRecommitted``
    * - TOP-SPM-RESET
      - spm build reset with core bursts, a loopback transfer and peer packets in flight; an access on the
        core port, the registers and the link in the first cycle each opens; the array zero again

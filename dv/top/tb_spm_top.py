@@ -42,6 +42,9 @@ HANDOVER_LOG2 = 10
 HANDOVER_PEER = 9
 HANDOVER_DOMAIN = 7
 HANDOVER_STALL = 1500
+RECOMMIT_INDEX = 3
+RECOMMIT_WAYS = (2, 5)
+RECOMMIT_BASE = 0x4000
 
 
 class SpmEnv(LinkTopEnv):
@@ -292,6 +295,62 @@ class SpmEventLines(SpmTest):
         await self.read(notified, 8, size=3)
         await self.read(counter | ALIAS, 8, size=3)
         await env.check_sent()
+
+
+@pyuvm.test()
+class SpmCounterLineRecommitted(SpmTest):
+    """TOP-SPM-RECOMMIT, interface specification, Region table: in the spm build regions name which way holds
+    which part of the window, so an entry committed again with another way names other lines at the same
+    addresses. A COUNTER line of the first way keeps its slot and value while the same address in the second
+    way, a SCRATCHPAD line, becomes COUNTER with a slot of its own. Naming the first way again finds its
+    counter unchanged, and a slot freed on either side is the next one taken."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        first, second = (region_for(window() + RECOMMIT_BASE, 12, way, DOMAIN) for way in RECOMMIT_WAYS)
+        counter = first.base + 0x140
+        other = first.base + 0x1C0
+        await env.make_scratchpad(RECOMMIT_INDEX, first)
+        env.require_locked(first)
+        await self.claim(counter, 0)
+        # a COUNTER line made COUNTER again keeps its slot
+        await self.claim(counter, 0)
+        await self.store_word(counter + 8, 100)
+        await self.store_word(counter, -30)
+        assert await self.word_of(counter) == 70
+
+        # the same address in the second way
+        await env.make_scratchpad(RECOMMIT_INDEX, second)
+        assert await self.word_of(counter | ALIAS) == ST_SCRATCHPAD << 24
+        await self.read(counter, 64)
+        await self.claim(counter, 1)
+        await self.store_word(counter + 8, 7)
+        assert await self.word_of(counter) == 7
+
+        # the first way again: slot and value kept; its line leaves COUNTER, freeing slot 0, and comes back
+        await env.make_scratchpad(RECOMMIT_INDEX, first)
+        assert await self.word_of(counter | ALIAS) == ST_COUNTER << 24
+        assert await self.word_of(counter) == 70
+        await self.store_word(counter | ALIAS, ST_SCRATCHPAD)
+        await self.claim(counter, 0)
+        assert await self.word_of(counter) == 0
+        await self.claim(other, 2)
+
+        # the second way still holds slot 1 until its line leaves COUNTER
+        await env.make_scratchpad(RECOMMIT_INDEX, second)
+        assert await self.word_of(counter | ALIAS) == ST_COUNTER << 24 | 1
+        assert await self.word_of(counter) == 7
+        await self.store_word(counter | ALIAS, ST_SCRATCHPAD)
+        await self.claim(other, 1)
+        await self.read(first.base, 0x200)
+        await env.settle()
+
+    async def claim(self, line, slot):
+        """A line made COUNTER, which takes the lowest free slot."""
+        answer = await self.store_word(line | ALIAS, ST_COUNTER)
+        assert answer.resp == OKAY, f"COUNTER at {line:#x}: {answer.resp}"
+        assert await self.word_of(line | ALIAS) == ST_COUNTER << 24 | slot
 
 
 @pyuvm.test()

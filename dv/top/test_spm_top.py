@@ -14,6 +14,7 @@ TESTS = [
     "SpmEventLines",
     "SpmAliasQueueCodeSeven",
     "SpmSlotsExhaustedAtBeat",
+    "SpmCounterLineRecommitted",
     "SpmResetInTraffic",
     "SpmDramThroughMemoryTile",
     "SpmDramToScratchpad64KiB",

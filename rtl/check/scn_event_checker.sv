@@ -19,12 +19,10 @@ module scn_event_checker
     input logic    [              NumBanks-1:0] xfer_request,
     input logic    [              NumBanks-1:0] xfer_grant,
     input logic    [$clog2(NumXferSlots+1)-1:0] xfer_free,
+    input logic    [                  WayW-1:0] claim_way        [       NumBanks],
     input logic    [       NumCounterSlots-1:0] in_use,
     input logic    [       NumCounterSlots-1:0] draining,
     input logic    [              PendingW-1:0] pending          [NumCounterSlots],
-    input logic    [                PaddrW-1:0] line             [NumCounterSlots],
-    input logic    [       NumCounterSlots-1:0] claimed_q,
-    input logic    [                PaddrW-1:0] claim_line_q,
     input logic    [                PendingW:0] total            [NumCounterSlots],
     input logic    [       NumCounterSlots-1:0] overflow,
     input logic                                 notify_valid,
@@ -63,12 +61,48 @@ module scn_event_checker
   assert property (@(posedge clk_i) disable iff (!checks_on) claim_any |-> !in_use[free_slot])
   else $error("event: slot %0d granted while in use", free_slot);
 
+  // A counter line is the tag entry holding its slot, named by set and way, because the spm build can
+  // hold one address in several ways. A slot freed in the claim's cycle names no line.
+  typedef struct packed {
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+  } entry_t;
+
+  entry_t                       granted_entry;
+  entry_t                       owner_q       [NumCounterSlots];
+  logic   [NumCounterSlots-1:0] freed_now;
+
+  always_comb begin
+    granted_entry = '{set: granted_line[SetLsb+:SetW], way: '0};
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (claim_grant[bank]) begin
+        granted_entry.way |= claim_way[bank];
+      end
+    end
+  end
+
+  always_comb begin
+    freed_now = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (release_valid[bank]) begin
+        freed_now[release_slot[bank]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (claim_any) begin
+      owner_q[free_slot] <= granted_entry;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (checks_on && claim_any) begin
       for (int slot = 0; slot < NumCounterSlots; slot++) begin
         a_one_line :
-        assert (!(in_use[slot] && ((claimed_q[slot] ? claim_line_q : line[slot]) == granted_line)))
-        else $error("event: line %h claims a second slot", granted_line);
+        assert (!(in_use[slot] && !freed_now[slot] && (owner_q[slot] == granted_entry)))
+        else
+          $error("event: line %h of way %0d claims a second slot", granted_line, granted_entry.way);
       end
     end
   end
@@ -253,12 +287,10 @@ bind scn_event scn_event_checker u_event_checker (
     .xfer_request     (xfer_request),
     .xfer_grant       (xfer_grant),
     .xfer_free        (u_claims.xfer_free),
+    .claim_way        (follow_query_way),
     .in_use           (u_slots.in_use),
     .draining         (u_slots.draining),
     .pending          (u_slots.pending),
-    .line             (u_slots.line),
-    .claimed_q        (u_slots.claimed_q),
-    .claim_line_q     (u_slots.claim_line_q),
     .total            (u_slots.total),
     .overflow         (u_slots.overflow),
     .notify_valid     (u_slots.notify_valid_o),
