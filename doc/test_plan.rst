@@ -906,6 +906,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - directed
      - exists, ``dv/system/tb_queue_system.py`` ``QueueStampAtDequeue``; the core port's stamp also in
        ``dv/unit/core_port/tb_core_port.py`` ``queue_stamp``
+   * - TOP-QUEUE-STAMP-PORT
+     - a peer's core-flagged enqueues and dequeues on a 32-entry queue, responses on a second peer, mixed with
+       plain WRITEs without an ack address at about one packet in two cycles, while the second peer sends ACKs
+       to a COUNTER line in the descriptor's bank at a like rate, so queue writes wait behind replies at
+       NI-in's bank port: every item reaches exactly one response address with the table's stamp for the
+       second peer, every core op is acknowledged and the counter sums every ACK
+     - random
+     - exists, ``dv/top/tb_queue_top.py`` ``QueueStampsUnderReplies``
    * - TOP-QUEUE-WORDS
      - descriptor writes: exactly one whole enqueue or dequeue word, else SLVERR from the core and a failure
        ACK to a peer; other words plain data; a dequeue packet with an ack address, and a response address

@@ -33,6 +33,10 @@ EVENT_BASE = SLOT_BASE + WAY_BYTES // 2
 INCARNATION = 0x11
 PEER_STAMPS = {9: 0x29, 10: 0x2A, 11: 0x2B}  # this tile's table entries for the peers
 PEER_OWN = {9: 0x39, 10: 0x3A, 11: 0x3B}  # what a peer stamps for replies to itself
+STAMP_QUEUE_OPS = 400
+STAMP_WRITES = 400
+STAMP_ACKS = 800
+STAMP_SKEW = 24  # enqueues sent ahead of answered dequeues, and the reverse
 
 
 def word(value):
@@ -624,3 +628,116 @@ class QueueOrderMixed(QueueTest):
                 return received[count]
             await RisingEdge(self.env.dut.clk_i)
         raise WatchdogExpired(f"peer {peer}: no packet {count + 1} in {limit} cycles")
+
+
+@pyuvm.test()
+class QueueStampsUnderReplies(QueueTest):
+    """TOP-QUEUE-STAMP-PORT, interface specification, Queue: a dequeue packet's stamp is read when it takes its
+    follow-on entry, before its write issues. Peer 9 sends core-flagged enqueues and dequeues to a queue of
+    32 entries, with responses on peer 10, mixed with plain WRITEs without an ack address, about one packet in
+    two cycles, while peer 10 sends ACKs to a COUNTER line at a like rate, so queue writes wait behind replies
+    at NI-in's bank port. The network reorders each class, so the matches are checked for completeness and
+    stamps, not for order: every item reaches exactly one response address, each delivery carries this
+    tile's table entry for peer 10, every core op gets its ACK, and the counter adds up every ACK."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        await self.open_queue_regions()
+        rng = random.Random(env.seed * 53 + 9)
+        queue = QUEUE_BASE
+        counter = EVENT_BASE + 0x200  # in the descriptor's bank
+        await self.make_queue(queue, 2)
+        env.model.free_order.add(queue)
+        answer = await self.store_word(counter | ALIAS, ST_COUNTER)
+        assert answer.resp == OKAY
+        await self.store_word(counter + 8, 1)
+        stores = [SLOT_BASE + 0x400 + 0x20 * index for index in range(64)]
+
+        items = [0x5300_0000 + index for index in range(STAMP_QUEUE_OPS // 2)]
+        responses = [tile_window(10) + 0x1_0000 + 8 * index for index in range(STAMP_QUEUE_OPS // 2)]
+        requests = ["queue"] * STAMP_QUEUE_OPS + ["write"] * STAMP_WRITES
+        rng.shuffle(requests)
+        answered = [0, 0]
+
+        def count_ack(packet):
+            header = packet.header
+            if header.opcode == OP_ACK and header.core:
+                answered[header.core_tag & 1] += 1
+
+        env.peers[9].listeners.append(count_ack)
+
+        async def requester():
+            sent = [0, 0]
+            values = (items, responses)
+            for request in requests:
+                if request == "write":
+                    # each row always gets the same bytes, so the network's order does not matter
+                    target = rng.choice(stores)
+                    header = Header(dest_tile=TILE_ID, source_tile=9, opcode=OP_WRITE, length=31, domain=DOMAIN,
+                                    target=target, incarnation=PEER_OWN[9])
+                    env.send(header, bytes((target + lane) & 0xFF for lane in range(32)))
+                else:
+                    # no order of the packets in flight fills the body with items or with parked reads
+                    while True:
+                        kinds = [kind for kind in (0, 1) if sent[kind] < len(values[kind])
+                                 and sent[kind] - answered[1 - kind] < STAMP_SKEW]
+                        if kinds:
+                            break
+                        await RisingEdge(env.dut.clk_i)
+                    kind = rng.choice(kinds)
+                    env.send(*self.network_op(9, queue, kind, values[kind][sent[kind]], core=1))
+                    sent[kind] += 1
+                await ClockCycles(env.dut.clk_i, 2)
+
+        async def acknowledger():
+            for _ in range(STAMP_ACKS):
+                length = rng.randrange(1, 257)
+                env.send(Header(dest_tile=TILE_ID, source_tile=10, opcode=OP_ACK, length=length - 1, domain=DOMAIN,
+                                target=counter, incarnation=INCARNATION))
+                await ClockCycles(env.dut.clk_i, 2)
+
+        start = env.monitor.cycle
+        agents = [cocotb.start_soon(requester()), cocotb.start_soon(acknowledger())]
+        for agent in agents:
+            await agent
+        deliveries = []
+        for _ in range(20000):
+            deliveries = [packet for packet in env.peers[10].received if packet.header.opcode == OP_RDATA]
+            if sum(answered) == STAMP_QUEUE_OPS and len(deliveries) == len(items) and env.network.idle():
+                break
+            await RisingEdge(env.dut.clk_i)
+        cocotb.log.info("queue stamps: %d request and %d reply packets in %d cycles", len(requests), STAMP_ACKS,
+                        env.monitor.cycle - start)
+
+        problems = []
+        delivered = {}
+        for packet in deliveries:
+            header = packet.header
+            data, _ = packet.payload()
+            delivered.setdefault(header.target, []).append(int.from_bytes(data, "little"))
+            expected = (OP_RDATA, TILE_ID, 10, 8, DOMAIN, 0, 0, 0, PEER_STAMPS[10])
+            seen = (header.opcode, header.source_tile, header.dest_tile, header.nbytes, header.domain,
+                    header.ack_addr, header.failure, header.error, header.incarnation)
+            if seen != expected:
+                problems.append(f"delivery {header}: expected (opcode, source, dest, bytes, domain, ack, failure, "
+                                f"error, incarnation) {expected}")
+        if sorted(delivered) != sorted(responses):
+            problems.append(f"deliveries reached {len(delivered)} of {len(responses)} response addresses")
+        values = sorted(value for landed in delivered.values() for value in landed)
+        if values != sorted(items):
+            problems.append(f"{len(values)} items delivered, {len(items)} enqueued, or an item twice")
+        env.peers[10].received = [packet for packet in env.peers[10].received if packet not in deliveries]
+        env.peers[9].listeners.remove(count_ack)
+        assert not problems, "\n".join(problems[:8])
+        await env.check_sent()
+
+        # every ACK added, and head and count do not depend on the order
+        await env.poll_until_model(counter, 8, size=3)
+        for row in stores[::2]:
+            await self.read(row, 64)
+        env.model.free_order.discard(queue)
+        env.model.line(queue, 5).meta = queue_meta(len(items) % 32, 0, 2)
+        await self.read(queue | ALIAS, 8, size=3)
+        assert await env.regs.read(reg.ERR_STATUS) == 0
+        await env.settle()

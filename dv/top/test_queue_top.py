@@ -15,6 +15,7 @@ TESTS = [
     "QueueFull",
     "ReplyToQueueWord",
     "QueueOrderMixed",
+    "QueueStampsUnderReplies",
 ]
 
 KNOWN_ISSUES = {}

@@ -146,20 +146,23 @@ module scn_ni_in_checker
   assert property (err_valid |-> err_report.source[ErrScrubBit-1-:2] == ReqNiIn);
 
   // QUEUE STAMPS
-  // Every queue write issues with a table read behind it, made when it took its follow-on entry
-  logic queue_issue;
-  logic stamp_read_q;
+  // Every queue write issues with a table read behind it, made when it took its follow-on entry. The
+  // read comes before the write enters the two-entry bank port, so three reads can wait for their
+  // writes: one write held at its entry and two in the port.
+  localparam int unsigned StampReadsMax = 3;
+  localparam int unsigned StampReadsW = $clog2(StampReadsMax + 1);
+
+  logic                   queue_issue;
+  logic [StampReadsW-1:0] stamp_reads_q;  // table reads whose writes have not issued
 
   assign queue_issue = bank_valid && bank_ready && !bank_req.rtag[NiInReplyTagBit]
       && bank_req.rtag[NiInQueueTagBit];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      stamp_read_q <= 1'b0;
-    end else if (inc_read) begin
-      stamp_read_q <= 1'b1;
-    end else if (queue_issue) begin
-      stamp_read_q <= 1'b0;
+      stamp_reads_q <= '0;
+    end else begin
+      stamp_reads_q <= stamp_reads_q + StampReadsW'(inc_read) - StampReadsW'(queue_issue);
     end
   end
 
@@ -167,7 +170,10 @@ module scn_ni_in_checker
   assert property (inc_read |-> follow_reserve && follow_reserve_ready);
 
   a_stamp_before_issue :
-  assert property (queue_issue |-> stamp_read_q);
+  assert property (queue_issue |-> stamp_reads_q != '0);
+
+  a_stamp_reads_bound :
+  assert property (inc_read && !queue_issue |-> stamp_reads_q != StampReadsW'(StampReadsMax));
 
   // COVER POINTS
   // Packets received and replies sent, by opcode and core flag, at the head flit
