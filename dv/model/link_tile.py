@@ -33,6 +33,7 @@ from .tile import COUNTER_SLOT_MASK, COUNTER_STICKY, BeatResult, ErrorReport, Ti
 
 MASK64 = (1 << 64) - 1
 ADDR_MASK = (1 << 40) - 1
+GUARD_GENERATIONS = 32  # generations of one line guard of the core port's remote ops
 ENQUEUE_WORD = 0
 DEQUEUE_WORD = 1
 FAILURE_WORD = 2
@@ -251,6 +252,8 @@ class LinkTileModel(QueueTileModel):
     def reset(self):
         super().reset()
         self.timed_out = []  # tile of each timed-out core remote op whose reply has not come
+        self.late_sent = 0
+        self.late_refused = 0
         self.sent = []
         self.landed = []  # (address, bytes) written by replies and loopback packets
         # While the testbench holds the tile's output, fires stay pending (up to the saturation) until released
@@ -293,9 +296,17 @@ class LinkTileModel(QueueTileModel):
         return self._lookup(addr, write, domain, privileged, False) is not None
 
     def _time_out(self, addr, domain, log=True):
+        """A late op times out, or is refused at once while every generation of its line guard waits for a
+        late reply. Tests that use late tiles issue one remote op at a time, so every op takes the lowest
+        guard and every held generation is that guard's."""
         if log:
-            self._report(ERR_TIMEOUT, addr, REQ_NI_OUT, self.tile_id, domain)
-            self.timed_out.append(tile_of(addr))
+            if len(self.timed_out) >= GUARD_GENERATIONS:
+                self._fault(addr, domain)
+                self.late_refused += 1
+            else:
+                self._report(ERR_TIMEOUT, addr, REQ_NI_OUT, self.tile_id, domain)
+                self.timed_out.append(tile_of(addr))
+                self.late_sent += 1
         return BeatResult(SLVERR, None)
 
     def read_beat(self, addr, nbytes, domain=0, privileged=False, log=True, size=None):

@@ -115,8 +115,11 @@ class LateRepliesTest(CoreTest):
         await env.settle()
         assert not peer.errors, peer.errors[:3]
         problems = []
-        if peer.requests != OPS:
-            problems.append(f"{peer.requests} requests reached the late tile for {OPS} ops")
+        model = env.model
+        if model.late_sent + model.late_refused != OPS:
+            problems.append(f"the model took {model.late_sent + model.late_refused} of {OPS} ops")
+        if peer.requests != model.late_sent:
+            problems.append(f"{peer.requests} requests reached the late tile, model {model.late_sent}")
         if len(replies) != peer.requests:
             problems.append(f"{len(replies)} replies reached the tile for {peer.requests} requests")
         problems += self.early_answers()
@@ -130,9 +133,11 @@ class LateRepliesTest(CoreTest):
             self.env.model.receive(header)
 
     def early_answers(self):
-        """Loads that answered before their timeout."""
+        """Ops that answered before their timeout, other than those the model refuses at once. In these tests
+        an op is refused only once the replies held reach a guard's generations, and from then on every op is."""
+        sent = self.env.model.late_sent
         early = [(index, first - start) for index, (start, first, _) in enumerate(self.env.scoreboard.latencies)
-                 if first - start < REMOTE_TIMEOUT]
+                 if first - start < REMOTE_TIMEOUT and index < sent]
         if not early:
             return []
         return [f"{len(early)} loads answered before REMOTE_TIMEOUT, the first (load, cycles from AR): {early[:4]}"]
@@ -202,8 +207,8 @@ class SpmLateAcksAfterTimeout(SpmTest, LateAcksTest):
 @pyuvm.test()
 class CacheRepliesAfterAllOps(LinkTest, LateRepliesTest):
     """96 loads of 32 bytes to one address, REMOTE_TIMEOUT at 40, every RDATA held until all 96 have answered:
-    each load still goes out and answers SLVERR at its timeout, however many ops of its line wait for a late
-    reply, and each RDATA is a stale reply."""
+    the first 32 loads go out and answer SLVERR at their timeout, the other 64 find every generation of their
+    guard held and answer SLVERR at once as local access errors, and each RDATA is a stale reply."""
 
     lags = (OPS,)
 

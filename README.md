@@ -358,6 +358,13 @@ drives the slice's op request. The other 27 runs are of this version.
   next remote beat and the core beats behind it wait too. The bound of four follows from the core port's
   four line guards.
 - With queues of two, a core stream to one bank reaches at most two ops in five cycles. No target covers it.
+- A core remote op that times out and whose reply never comes (its request lost to a reset of the
+  destination, or its reply dropped at the network input) keeps its generation out of use until the tile is
+  reset. Once all 32 generations of a line guard are held, every remote op that takes that guard answers
+  SLVERR at once. The core port takes the lowest free guard, so a core that issues one remote op at a time
+  then has every remote op refused until a reset. The refusal is reached by the NI-out unit bench
+  (`test_core_replies_far_late`) and by `CacheRepliesAfterAllOps` and `SpmRepliesAfterAllOps`, where the
+  replies do come; no test loses 32 replies.
 - DRAM-source transfers to other tiles are read one after another, two at a time, so a long one delays the
   DRAM-source transfers behind it, though not the others. Own-tile DRAM transfers whose source and
   destination differ in address bits [4:0] need two bank writes a row and run at about half rate, and a
@@ -385,7 +392,7 @@ drives the slice's op request. The other 27 runs are of this version.
   shows it: the store answers SLVERR 2,007 cycles after issue, with `REMOTE_TIMEOUT` at 2,000.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 70 planted faults in `dv/mutants.tsv`, 35 are in control logic and 35 in data paths. M64 to M76
+- Of the 69 planted faults in `dv/mutants.tsv`, 35 are in control logic and 34 in data paths. M64 to M76
   were drawn with the script over the memory tile's units, after their benches passed, and all 13 are killed. M54 to M63
   were drawn with the script over the miss unit, NI-out's DRAM reader, direct path and counter add, the
   queue follow-on logic and the core port; none fell in the core port's lookup stage or NI-out's DRAM
