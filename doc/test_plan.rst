@@ -197,7 +197,7 @@ Bank pipeline (tag pipe and data bank)
      - directed
      - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``alias_transitions``, ``queue_size_code_refused``;
        ``dv/unit/core_port/tb_core_port.py`` ``alias_queue_size_code``; ``dv/top/tb_cache_top.py``
-       ``ControlAlias``
+       ``ControlAlias``, ``AliasQueueCodeSeven``; ``dv/top/tb_spm_top.py`` ``SpmAliasQueueCodeSeven``
    * - BP-8
      - command line: arguments in every order, four in one 32-byte store, partial argument stores, a store
        again after the fire, fire with no transfer slot (nack and retry)
@@ -244,8 +244,8 @@ Bank pipeline (tag pipe and data bank)
        a nacked op that retries report nothing; slot exhaustion reported at the beat's alias address
      - directed
      - exists, ``dv/unit/tag_pipe/tb_tag_pipe.py`` ``refusals_logged``, ``slots_exhausted_at_beat``;
-       ``dv/top/tb_queue_top.py``
-       ``QueueWordRules``, ``QueueLeave``
+       ``dv/top/tb_queue_top.py`` ``QueueWordRules``, ``QueueLeave``; ``dv/top/tb_cache_top.py``
+       ``SlotsExhaustedAtBeat``; ``dv/top/tb_spm_top.py`` ``SpmSlotsExhaustedAtBeat``
    * - BP-15
      - dequeue stamps: a local core dequeue answering to another tile and core remote dequeues answering to
        their source, to another tile and to the queue's tile park with the stamp the Queue section names;
@@ -314,7 +314,8 @@ Core port
      - exists for the refused bursts, ``dv/unit/core_port/tb_core_port.py`` ``burst_errors``,
        ``refused_bursts_uncached_dram``, ``dv/unit/core_port/tb_core_port_spm.py``
        ``refused_bursts_uncached_dram_spm``;
-       ``dv/top/tb_cache_top.py`` ``FixedAndIllegalBursts``; for exclusive accesses at the top,
+       ``dv/top/tb_cache_top.py`` ``FixedAndIllegalBursts``; ``dv/top/tb_cache_memory.py``
+       ``IllegalBurstsToDram``; for exclusive accesses at the top,
        ``dv/top/tb_cache_top.py`` ``ScratchpadSizesAndBursts`` (one exclusive write and read of a row)
    * - CP-3
      - per-ID response order across banks; bursts issued in address handshake order across both channels,
@@ -407,7 +408,9 @@ Network interface
        waits for a late reply
      - directed
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``; ``dv/unit/ni_out/tb_ni_out.py``
-       ``test_core_ops``, ``test_core_replies_far_late``
+       ``test_core_ops``, ``test_core_replies_far_late``; ``dv/top/tb_remote_timeouts.py``
+       ``CacheLateReadsAfterTimeout``, ``CacheLateAcksAfterTimeout``, ``CacheRepliesAfterAllOps`` and their
+       spm forms
    * - NI-4
      - reply landing rules: replies to COMMAND or QUEUE lines, to no region and to a denied region are
        dropped and credit nothing
