@@ -43,6 +43,8 @@ class SpmTileModel(LinkTileModel):
             return OKAY
         lanes = [lane for lane in range(ROW_BYTES) if strobes >> lane & 1]
         if lanes[-1] - lanes[0] + 1 != len(lanes):
+            # a remote store whose strobes are not one run is refused and logged
+            self._fault(addr, domain)
             return SLVERR
         row = addr - addr % ROW_BYTES
         for lane in lanes:
