@@ -201,20 +201,22 @@ that its changed line touches.
 
 ## Long runs
 
-`make test-slow` was run whole with `JOBS=4` on this version, on an eight-core machine shared with a CI
-rehearsal, the full-size synthesis, the gate-level runs and layout runs (a load of about 15 to 23), so the
-times are upper bounds. All 17 runs passed, in 2,288 s with their builds.
+`make test-slow` was run whole with `JOBS=3` on this version's RTL, on an eight-core machine shared with a CI
+rehearsal, the full-size synthesis, the gate-level runs and layout runs (a load of about 5 to 27), so the
+times are upper bounds. All 21 runs passed, in 3,144 s with their builds. The two throughput runs were
+run again alone with their output shown, for the figures below.
 
-| Run | Seeds | Result | Run time per seed, build excluded (s) |
+| Run | Seeds | Result | Run time per seed (s) |
 |---|---|---|---|
-| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 913, 491, 1,002, 470 |
-| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 955, 453 |
-| four-tile `QueueWrapLargeAcrossTiles` | | passed | 578 |
-| cache top `CachedRandomLong` | 21, 22 | passed | 1,110, 598 |
-| cache top `RandomLong` | 11, 12, 13, 14 | passed | 246, 255, 242, 276 |
-| spm top `SpmRandomLong` | 11, 12 | passed | 372, 317 |
-| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 111 |
-| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 35 |
+| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 1,623, 338, 1,612, 397 |
+| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 1,786, 373 |
+| four-tile `QueueWrapLargeAcrossTiles` | | passed | 112 |
+| cache top `CachedRandomLong` | 21, 22 | passed | 745, 565 |
+| cache top `RandomLong` | 11, 12, 13, 14 | passed | 190, 215, 180, 179 |
+| spm top `SpmRandomLong` | 11, 12 | passed | 188, 174 |
+| memory tile `RandomLong` | 11, 12, 13, 14 | passed | 137, 115, 126, 128 |
+| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 59 |
+| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 26 |
 
 ## Release status
 
@@ -247,11 +249,11 @@ them is a hang.
 | memory tile, non-coherent READ and WRITE at once | reported against the link's 25.6 B/cycle each way | READ 22.02 B/cycle, WRITE 23.55 B/cycle | `BypassBothWays`, `make test` |
 | memory tile, coherent READ and WRITE streams | reported, limited by the 32 entries | READ 10.70 B/cycle, WRITE 12.02 B/cycle | `CoherentStreams`, `make test` |
 | memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
-| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,035,784, spm build 768,985; the crossbar 123,321 in the cache build and 89,703 in the spm build | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement | 0 ps or more | cache build +217 ps (NI-in's reply path through the region lookup), spm build +285 ps (the same path), no failing endpoint in either | `make synth` |
+| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,036,540, spm build 767,573; the crossbar 123,326 in the cache build and 89,703 in the spm build | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +162 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +343 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports at 30% of the cycle in and out | `make synth` |
 | layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 31 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet passed on this version (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
-| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (968,814 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (702,958 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 51 minutes for both with their synthesis, 9.5 GiB at most | `make gates` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,789 of 6,811), 99.4% of branches (2,387 of 2,402), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
+| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (970,493 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (703,598 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 85 minutes for both with their synthesis, on a loaded machine | `make gates` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,839 of 6,861), 99.4% of branches (2,406 of 2,420), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -400,16 +402,17 @@ drives the slice's op request. The other 27 runs are of this version.
   partitions (`dv/formal/m44_equivalence.eqy`), and is waived in `dv/mutants_waived.txt`. M54 is killed by
   the miss bench's cycle watchdog, which `make mutants-ci` sets to 30,000 cycles (the longest drain of the
   unmutated miss tests is 9,499 cycles; their own runs keep 150,000).
-- A rehearsal of `.ci/run` on a clean clone of this version's RTL with an empty HOME, on eight cores beside
-  two layout runs (load about 8 to 17), passed in 1,245 s: the model builds 529 s, the tests 660 s (440
-  passed), the planted faults 715 s beside the tests (69 of 70 killed, M44 waived, 2,024 s of CPU),
-  `make coverage` 7 s, and lint (137 s), elaboration (165 s) and the proofs (30 s) beside the model builds.
+- A rehearsal of `.ci/run` on a clean clone of this version's RTL and tests with an empty HOME, on eight
+  cores beside `make synth`, `make gates`, `make test-slow` and layout runs (load about 10 to 27), passed in
+  1,718 s: the model builds 694 s, the tests 950 s (470 passed), the planted faults 1,022 s beside the tests
+  (68 of 69 killed, M44 waived, 1,843 s of CPU), `make coverage` 17 s, and lint (152 s), elaboration
+  (223 s) and the proofs (34 s) beside the model builds.
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
-  99.7% of the lines (6,789 of 6,811) and 99.4% of the branches (2,387 of 2,402) of the shipped RTL of both
+  99.7% of the lines (6,839 of 6,861) and 99.4% of the branches (2,406 of 2,420) of the shipped RTL of both
   builds and the memory tile from the unit, single-tile and memory tile tests, the memory tile's own 99.8%
-  (2,219 of 2,223) and 99.6% (711 of 714); the lines not hit are listed by `make coverage`.
+  (2,252 of 2,256) and 99.6% (723 of 726); the lines not hit are listed by `make coverage`.
 - Two of the test plan's 16 cover points are missed and stand in `dv/coverage_shortfalls.txt`. No test drives
   a crossbar head to the full starvation bound (CV-3): the directed worst-case test reaches 12 of the 47
   counted cycles. A nack with core ops in both T1 and X (CV-4) can no longer arise, because a bank's core
