@@ -1113,8 +1113,9 @@ which are made black boxes after elaboration (``syn/blackbox.tcl``), and must ma
 boxes and the two constant drivers (one TIEHI, one TIELO) of tied inputs. The flow's own
 ``SYNTH_BLACKBOXES`` is not used, because slang refuses it on instances with interface ports. In this
 version both runs map to no other cell. ``make pnr`` fails when a module of either build's file list is in no run, when a
-run has not passed, when a run's report is missing, does not parse or is older than the run's synthesis, or
-when a wiring run has a cell of its own. A module counts as
+run has not passed, when a run's report is missing, does not parse or is older than the run's synthesis,
+when a run was synthesized with other constraints than ``syn/constraint.sdc``, or when a wiring run has a
+cell of its own. A module counts as
 in a run when the flow's elaborated design of that run (``1_1_yosys_canonicalize.rtlil``) holds it, black
 boxes left out.
 
@@ -1251,14 +1252,34 @@ slots.
      - 0 of its own
      - ``scn_spm_top``, ``scn_tile``, ``scn_bank_xbar``, ``scn_event``, ``scn_ni_in``, ``scn_ni_out``
 
-Every data port has a maximum delay of 30% of the cycle and a minimum of 20 ps, in and out. They count from
-the clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid out alone has
-a clock tree of its own, and its neighbours in the tile launch and capture at about the same insertion
-delay. Counted from ``clk_i``, every input that reaches a flop would need the whole tree delay in hold
-buffers, which overran the resizer's buffer limit on the crossbar queue. Two timing exceptions apply, each
-with its reason beside it. The constraints make ``tile_id_i`` a false path, because it is a strap held
-constant while the tile runs. The timing step of ``make synth`` before placement also makes ``rst_ni`` a
-false path, because its fan-out is not buffered until placement.
+Every data port has a maximum delay of half the cycle outside its run and a minimum of 20 ps, in and out,
+so the budgets on the two sides of an interface between runs sum to one cycle. The delays count from the
+clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid out alone has a
+clock tree of its own, and its neighbours in the tile launch and capture at about the same insertion delay.
+Counted from ``clk_i``, every input that reaches a flop would need the whole tree delay in hold buffers,
+which overran the resizer's buffer limit on the crossbar queue.
+
+Many paths pass through several runs in one cycle, and their ports take explicit shares from a table in
+the constraints, by run top, direction and port. These are the region lookups (a requester's lookup
+request and address, its lookup arbiter, the region table's compare and the result back at the
+requester), the lookup and bank-op grants of NI-in and NI-out, NI-out's flits from the packetizers through
+its shared ports to the network interface and the ready signals back, the crossbar's push, candidate,
+grant and pop paths between the steering, the queues, the bank arbiters, the tag pipes and the return
+arbiters, the tag pipe's claims to the event unit and the miss unit, and the miss unit's maintenance
+answers to the registers. The shares were set from each run's own port-to-port, flop-to-port and
+port-to-flop delays at the slow corner before placement, each with the 50 ps clock uncertainty added.
+Along every such path the launch, the share of each run and the capture sum to at most one cycle, each in
+proportion to its delay, and the output share of a driver and the input share of each of its loads sum to
+at least one cycle. A port whose own run cannot meet half the cycle, while the run on the other side has
+time to spare, takes a share from the table in the same way. A tile port on such a path leaves at least
+30% of the cycle to the tile's surroundings, so ``rst_ni`` must reach the units by 30% of the cycle, and
+the tops in ``make synth`` take the same budgets at the tile's ports. No run holds the wires between units
+or the distribution of ``rst_ni`` from the tile's port to the units, so the sums hold for the units' own
+logic alone.
+
+Two timing exceptions apply, each with its reason beside it. The constraints make ``tile_id_i`` a false
+path, because it is a strap held constant while the tile runs. The timing step of ``make synth`` before
+placement also makes ``rst_ni`` a false path, because its fan-out is not buffered until placement.
 
 Most units are placed at 35% utilization. The crossbar's arbiters, the network output's notifier, the network
 input's follow-on engine and the miss unit's AXI master and maintenance walker have more ports than such a die
@@ -1268,8 +1289,8 @@ port counts against the bank arbiter's die, and so was the network input's at 5%
 shared ports filled 60% of their pin slots at 2%, with 12 GB in the router, and are placed at 3%. The miss unit's memory side and answers, with 11,128 and 8,701 ports, would need dies
 of 303 and 249 um a side with pins on M4 and M5 alone, and the detailed router's memory grows with the die's
 area. They take pins on M6 and M7 as well. The answers keep the usual spacing of two tracks and are placed
-at 8% on a die of 153 um. The memory side's pins go on every track, and it is placed at 20% on a die of
-97 um. The crossbar's return arbiter,
+at 8% on a die of 153 um. The memory side's pins go on every track, and it is placed at 15%, because on
+the 97 um die of 20% its detailed router did not clear two shorts. The crossbar's return arbiter,
 with 2,468 ports for about 2,500 cells, is placed at 2% with its ports unbuffered, the settings with which it
 routed clean in ``make pnr``. At 5% with port buffers its router's first pass left 2,635 violations and was
 not run further, so whether it needs them is not known. Hold is repaired to a margin of 10 ps, because the

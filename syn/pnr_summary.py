@@ -117,9 +117,12 @@ def own_cells(paths, modules):
     }
 
 
-def layout(paths):
+def layout(paths, root):
     # Reports left from an earlier run of the same folder must not pass a newer synthesis.
     synthesized = modified(paths["results"] / "1_1_yosys_canonicalize.rtlil")
+    # The port budgets live in the constraints, so a run laid out under other constraints does not count.
+    if read(paths["results"] / "1_2_yosys.sdc") != read(root / "syn" / "constraint.sdc"):
+        raise Missing("run was synthesized with other constraints than syn/constraint.sdc")
     for path in (paths["results"] / "6_final.odb", paths["reports"] / "6_pnr_summary.rpt",
                  paths["logs"] / "5_2_route.log"):
         if modified(path) < synthesized:
@@ -179,7 +182,7 @@ def main():
             failed.append(unit)
             continue
         try:
-            values = layout(paths)
+            values = layout(paths, args.root)
         except Missing as error:
             print(f"{unit} | {cells} | stopped after {last_step(paths['results'])}: {error}")
             failed.append(unit)
