@@ -9,7 +9,7 @@ export TMPDIR := /tmp
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SCN_ROOT)/syn/config.mk SCN_ROOT=$(SCN_ROOT) \
 	NUM_CORES=$(NUM_CORES) WORK_HOME=$(WORK)/$(1) FLOW_VARIANT=$(1)
 
-.PHONY: synth pnr
+.PHONY: synth pnr budgets
 
 # Both builds at full size, timed at the slow corner before placement. Units stay separate blocks so
 # that ABC maps one at a time; the flattened tile, about 475,000 gates in one network, had not finished
@@ -75,11 +75,13 @@ WIRING_BLACKBOXES = scn_csr scn_reconfig scn_art scn_core_port scn_xbar_queue sc
 	scn_ni_out_dma_write scn_ni_out_dma_direct scn_ni_out_dma_burst scn_ni_out_arbiter scn_miss_slice scn_miss_ops scn_miss_memory scn_miss_answers scn_miss_maint \
 	scn_miss_axi scn_mem_isolator
 
+# The flow of one run, in a shell loop over unit
+UNIT_FLOW = top=scn_$${unit%-*}; test -f wrappers/$${top}_pnr.sv && top=$${top}_pnr; \
+	$(call FLOW,$$unit) DESIGN_NAME=$$top SCN_BUILD=$${unit\#\#*-} SCN_SETS=128
+
 pnr:
 	@failed=; for unit in $(PNR_UNITS); do \
-	  top=scn_$${unit%-*}; test -f wrappers/$${top}_pnr.sv && top=$${top}_pnr; \
-	  $(call FLOW,$$unit) DESIGN_NAME=$$top SCN_BUILD=$${unit##*-} SCN_SETS=128 $(PNR_STEP) \
-	    || failed="$$failed $$unit"; \
+	  $(UNIT_FLOW) $(PNR_STEP) || failed="$$failed $$unit"; \
 	done; \
 	for unit in $(PNR_WIRING); do \
 	  top=scn_$${unit%-*}; \
@@ -90,3 +92,19 @@ pnr:
 	python3 $(SCN_ROOT)/syn/pnr_summary.py --work $(WORK) --root $(SCN_ROOT) --wiring $(PNR_WIRING) \
 	  --units $(PNR_UNITS) || failed="$$failed summary"; \
 	test -z "$$failed" || { echo "make pnr failed:$$failed"; exit 1; }
+
+# PORT BUDGETS
+# Synthesizes every run, lists its port paths (port_paths.tcl), solves the shares and rewrites the table
+# in constraint.sdc (budgets.py), then screens each run under the new table before placement.
+BUDGET_RUN = $(UNIT_FLOW) run RUN_SCRIPT=$(SCN_ROOT)/syn/port_paths.tcl
+
+budgets:
+	for unit in $(PNR_UNITS); do \
+	  ($(UNIT_FLOW) synth) && ($(BUDGET_RUN) RUN_LOG_NAME_STEM=port_paths) || exit 1; \
+	done
+	python3 $(SCN_ROOT)/syn/budgets.py --work $(WORK) --root $(SCN_ROOT) --units $(PNR_UNITS) \
+	  --blackboxes $(WIRING_BLACKBOXES)
+	for unit in $(PNR_UNITS); do \
+	  ($(BUDGET_RUN) RUN_LOG_NAME_STEM=screen SCN_SCREEN=1) || exit 1; \
+	done
+	python3 $(SCN_ROOT)/syn/budgets.py --work $(WORK) --root $(SCN_ROOT) --units $(PNR_UNITS) --screen
