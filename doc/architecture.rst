@@ -1252,12 +1252,15 @@ slots.
      - 0 of its own
      - ``scn_spm_top``, ``scn_tile``, ``scn_bank_xbar``, ``scn_event``, ``scn_ni_in``, ``scn_ni_out``
 
-Every data port has a maximum delay of half the cycle outside its run and a minimum of 20 ps, in and out,
-so the budgets on the two sides of an interface between runs sum to one cycle. The delays count from the
-clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid out alone has a
-clock tree of its own, and its neighbours in the tile launch and capture at about the same insertion delay.
-Counted from ``clk_i``, every input that reaches a flop would need the whole tree delay in hold buffers,
-which overran the resizer's buffer limit on the crossbar queue.
+Every run takes the 50 ps clock uncertainty off each path it times, so the two runs on an interface charge
+it twice. The budgets therefore follow one rule: the output share of a driver and the input share of each
+of its loads sum to at least one cycle less one uncertainty. A flop-to-flop path across any chain of runs
+then has exactly one cycle less one uncertainty, as it would have in one run. By default a data port has a
+maximum delay of half of that outside its run, 1,364 ps, and a minimum of 20 ps, in and out. The delays
+count from the clock at one of the unit's own flops (``-reference_pin``), not from ``clk_i``. A unit laid
+out alone has a clock tree of its own, and its neighbours in the tile launch and capture at about the same
+insertion delay. Counted from ``clk_i``, every input that reaches a flop would need the whole tree delay in
+hold buffers, which overran the resizer's buffer limit on the crossbar queue.
 
 Many paths pass through several runs in one cycle, and their ports take explicit shares from a table in
 the constraints, by run top, direction and port. These are the region lookups (a requester's lookup
@@ -1266,16 +1269,17 @@ requester), the lookup and bank-op grants of NI-in and NI-out, NI-out's flits fr
 its shared ports to the network interface and the ready signals back, the crossbar's push, candidate,
 grant and pop paths between the steering, the queues, the bank arbiters, the tag pipes and the return
 arbiters, the tag pipe's claims to the event unit and the miss unit, and the miss unit's maintenance
-answers to the registers. The shares were set from each run's own port-to-port, flop-to-port and
-port-to-flop delays at the slow corner before placement, each with the 50 ps clock uncertainty added.
-Along every such path the launch, the share of each run and the capture sum to at most one cycle, each in
-proportion to its delay, and the output share of a driver and the input share of each of its loads sum to
-at least one cycle. A port whose own run cannot meet half the cycle, while the run on the other side has
-time to spare, takes a share from the table in the same way. A tile port on such a path leaves at least
-30% of the cycle to the tile's surroundings, so ``rst_ni`` must reach the units by 30% of the cycle, and
-the tops in ``make synth`` take the same budgets at the tile's ports. No run holds the wires between units
-or the distribution of ``rst_ni`` from the tile's port to the units, so the sums hold for the units' own
-logic alone.
+answers to the registers. ``make budgets`` (outside CI) writes the table: it synthesizes every run, lists
+each run's port-to-port, flop-to-port and port-to-flop delays at the slow corner before placement
+(``syn/port_paths.tcl``), reads the tile's wiring between runs from Yosys with the laid-out units as black
+boxes, and solves the shares (``syn/budgets.py``), then times every run under the new table before
+placement. The solver raises one margin over every run's own delays, each with the uncertainty added,
+until some ports have no room left, fixes those, and repeats, so the slack before placement is spread as
+evenly as the paths allow; a port on no such path keeps the default. A tile port on such a path leaves at
+least 30% of the cycle to the tile's surroundings, so ``rst_ni`` must reach the units by 30% of the cycle,
+and the tops in ``make synth`` take the same budgets at the tile's ports. No run holds the wires between
+units or the distribution of ``rst_ni`` from the tile's port to the units, so the sums hold for the units'
+own logic alone.
 
 Two timing exceptions apply, each with its reason beside it. The constraints make ``tile_id_i`` a false
 path, because it is a strap held constant while the tile runs. The timing step of ``make synth`` before
