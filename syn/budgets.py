@@ -15,6 +15,7 @@ END = '# END PORT BUDGETS'
 TILE = 'tile'
 SURROUNDINGS = 0.3  # least share of the cycle outside the tile at a tile port
 CAP = 2.0  # margin over a run's delays past which a port keeps the default
+BUFFER = 25  # the flow's buffer on each port, which the netlist before placement lacks
 
 
 def run_top(root, unit):
@@ -57,10 +58,6 @@ def wiring(root, build, blackboxes):
         return json.load(open(f'{folder}/wiring.json'))['modules']
 
 
-def instances(module):
-    return [(name, cell) for name, cell in module['cells'].items() if not cell['type'].startswith('$')]
-
-
 def signature(cell, constants):
     """Module and port widths; with constants, also which ports are tied, as the crossbar queues differ"""
     ports = cell['connections'].items()
@@ -70,6 +67,7 @@ def signature(cell, constants):
 def nets(args, modules, build):
     """Connections between runs of one build, as {(top, bus) of the driver: {(top, bus) of each load}}."""
     tops = {unit: run_top(args.root, unit) for unit in args.units}
+    instances = lambda module: [(n, c) for n, c in module['cells'].items() if not c['type'].startswith('$')]
     inner = {unit: instances(modules[top]) if top.endswith('_pnr') else None for unit, top in tops.items()}
 
     def place(name, cell):
@@ -83,6 +81,13 @@ def nets(args, modules, build):
 
     tile = modules[f'scn_{build}_top']
     drivers, loads = {}, collections.defaultdict(list)
+
+    def add(bit, node, output):
+        if output:
+            drivers[bit] = node
+        else:
+            loads[bit].append(node)
+
     for name, cell in instances(tile):
         unit, inner_name = place(name, cell)
         top = tops[unit]
@@ -99,16 +104,10 @@ def nets(args, modules, build):
             output = modules[cell['type']]['ports'][port]['direction'] == 'output'
             for i, bit in enumerate(bits):
                 for bus in buses.get((port, i), []) if inner_name else [port]:
-                    if output:
-                        drivers[bit] = (instance, bus)
-                    else:
-                        loads[bit].append((instance, bus))
+                    add(bit, (instance, bus), output)
     for port, info in tile['ports'].items():
         for bit in info['bits']:
-            if info['direction'] == 'input':
-                drivers[bit] = ((TILE, TILE), port)
-            else:
-                loads[bit].append(((TILE, TILE), port))
+            add(bit, ((TILE, TILE), port), info['direction'] == 'input')
     edges = collections.defaultdict(set)
     for bit, sinks in loads.items():
         driver = drivers.get(bit)
@@ -119,20 +118,20 @@ def nets(args, modules, build):
 
 
 def default_time(period, uncertainty, is_input):
-    share = (period - uncertainty) / 2
-    return share if is_input else period - share
+    return (period - uncertainty) / 2 if is_input else (period + uncertainty) / 2
 
 
 def solve(period, uncertainty, paths, edges, inputs):
     """Arrival time at every port on a path through runs, in ps after the clock at the runs' flops. A margin
-    scales every run's delays with the uncertainty added, and is raised until some ports are fixed, then again."""
+    scales every run's delays with the uncertainty and port buffers added, and is raised until some ports are
+    fixed, then again."""
     succ = collections.defaultdict(list)  # node -> (node, delay to scale by the margin, constant)
     for driver, sinks in edges.items():
         for sink in sinks:
             succ[driver].append((sink, 0.0, 0.0 if TILE in (driver[0], sink[0]) else -uncertainty))
     for top, arcs in paths['through'].items():
         for (start, end), delay in arcs.items():
-            succ[top, start].append(((top, end), delay + uncertainty, 0.0))
+            succ[top, start].append(((top, end), delay + uncertainty + 2 * BUFFER, 0.0))
     pred = collections.defaultdict(list)
     for node, out in list(succ.items()):
         for sink, need, constant in out:
@@ -159,13 +158,14 @@ def solve(period, uncertainty, paths, edges, inputs):
         for top, bus in order:
             if (top, bus) not in fixed:
                 floor = SURROUNDINGS * period if top == TILE and (top, bus) in inputs else 0.0
-                floor = max(floor, margin * (paths['launch'].get(top, {}).get(bus, -uncertainty) + uncertainty))
+                launch = paths['launch'].get(top, {}).get(bus)
+                floor = max(floor, 0.0 if launch is None else margin * (launch + uncertainty + BUFFER))
                 low[top, bus] = max([floor] + [low[p] + margin * need + c for p, need, c in pred[top, bus]])
         for top, bus in reversed(order):
             if (top, bus) not in fixed:
                 ceiling = (1 - SURROUNDINGS) * period if top == TILE and (top, bus) not in inputs else period
-                capture = paths['capture'].get(top, {}).get(bus, -uncertainty) + uncertainty
-                ceiling = min(ceiling, period - margin * capture)
+                capture = paths['capture'].get(top, {}).get(bus)
+                ceiling = min(ceiling, period if capture is None else period - margin * (capture + uncertainty + BUFFER))
                 high[top, bus] = min([ceiling] + [high[s] - margin * need - c for s, need, c in succ[top, bus]])
         return (low, high) if all(low[n] <= high[n] + 1e-6 for n in nodes) else None
 
@@ -245,8 +245,8 @@ def screen(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument('--work', required=True)
-    parser.add_argument('--root', required=True)
+    for name in ('--work', '--root'):
+        parser.add_argument(name, required=True)
     parser.add_argument('--units', nargs='+', required=True)
     parser.add_argument('--blackboxes', nargs='+')
     parser.add_argument('--screen', action='store_true')
