@@ -1273,9 +1273,11 @@ answers to the registers. ``make budgets`` (outside CI) writes the table: it syn
 each run's port-to-port, flop-to-port and port-to-flop delays at the slow corner before placement
 (``syn/port_paths.tcl``), reads the tile's wiring between runs from Yosys with the laid-out units as black
 boxes, and solves the shares (``syn/budgets.py``), then times every run under the new table before
-placement. The solver raises one margin over every run's own delays, each with the uncertainty added,
-until some ports have no room left, fixes those, and repeats, so the slack before placement is spread as
-evenly as the paths allow; a port on no such path keeps the default. A tile port on such a path leaves at
+placement. Each run's delays count with the uncertainty and with 25 ps for each port the path crosses,
+because the flow buffers every port after synthesis (19 to 28 ps each on the crossbar's steering). The
+solver raises one margin over those delays until some ports have no room left, fixes those, and repeats,
+so the slack before placement is spread as evenly as the paths allow; a port on no such path keeps the
+default. A tile port on such a path leaves at
 least 30% of the cycle to the tile's surroundings, so ``rst_ni`` must reach the units by 30% of the cycle,
 and the tops in ``make synth`` take the same budgets at the tile's ports. No run holds the wires between
 units or the distribution of ``rst_ni`` from the tile's port to the units, so the sums hold for the units'
