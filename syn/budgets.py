@@ -126,11 +126,11 @@ def solve(period, uncertainty, paths, edges, inputs):
     scales every run's delays with the uncertainty and port buffers added, and is raised until some ports are
     fixed, then again."""
     succ = collections.defaultdict(list)  # node -> (node, delay to scale by the margin, constant)
-    for driver, sinks in edges.items():
-        for sink in sinks:
+    for driver, sinks in sorted(edges.items()):
+        for sink in sorted(sinks):
             succ[driver].append((sink, 0.0, 0.0 if TILE in (driver[0], sink[0]) else -uncertainty))
-    for top, arcs in paths['through'].items():
-        for (start, end), delay in arcs.items():
+    for top, arcs in sorted(paths['through'].items()):
+        for (start, end), delay in sorted(arcs.items()):
             succ[top, start].append(((top, end), delay + uncertainty + 2 * BUFFER, 0.0))
     pred = collections.defaultdict(list)
     for node, out in list(succ.items()):
@@ -143,7 +143,7 @@ def solve(period, uncertainty, paths, edges, inputs):
             nodes.add(node)
             stack += [s for s, _, _ in succ[node]] + [p for p, _, _ in pred[node]]
     order, waiting = [], collections.Counter(s for n in nodes for s, _, _ in succ[n])
-    ready = [n for n in nodes if waiting[n] == 0]
+    ready = sorted(n for n in nodes if waiting[n] == 0)
     while ready:
         order.append(ready.pop())
         for sink, _, _ in succ[order[-1]]:
@@ -201,19 +201,6 @@ def written(period, uncertainty, times, inputs, node):
     return share, share * period if is_input else (1 - share) * period
 
 
-def check(period, uncertainty, times, inputs, edges):
-    """Every driver's output share and its loads' input shares, as written, leave one cycle less one uncertainty"""
-    bad = 0
-    for driver, sinks in edges.items():
-        for sink in sinks:
-            slack = 0 if TILE in (driver[0], sink[0]) else uncertainty
-            if (written(period, uncertainty, times, inputs, sink)[1]
-                    < written(period, uncertainty, times, inputs, driver)[1] - slack - 1e-6):
-                bad += 1
-                print(f'budgets.py: {" ".join(driver)} -> {" ".join(sink)} takes more than its cycle')
-    return bad
-
-
 def table(period, uncertainty, times, inputs, modules):
     rows = collections.defaultdict(lambda: collections.defaultdict(list))
     for top, bus in times:
@@ -237,10 +224,8 @@ def screen(args):
     print('|---|---|---|---|---|')
     for unit in args.units:
         found = dict(line.strip().split(' ', 1) for line in open(report(args, unit, 'screen.txt')))
-        ports = [found[k] for k in ('in_out', 'in_reg', 'reg_out') if k in found]
-        port = min(ports, key=lambda p: float(p.split()[0])) if ports else ''
-        worst, path = found['worst'].split(' ', 1)
-        print(f'| {unit} | {worst} | {path} | {found["failing"]} | {port} |')
+        port = min([found[k] for k in ('in_out', 'in_reg', 'reg_out') if k in found], key=lambda p: float(p.split()[0]))
+        print(f'| {unit} | {" | ".join(found["worst"].split(" ", 1))} | {found["failing"]} | {port} |')
 
 
 def main():
@@ -271,8 +256,11 @@ def main():
     for margin, tight in levels:
         if margin < 1:
             print(f'budgets.py: margin {margin:.3f} over the run delays at {" ".join(map(":".join, tight))}')
-    if check(period, uncertainty, times, inputs, edges):
-        raise SystemExit('budgets.py: shares do not compose')
+    # Every output share and its loads' input shares, as written, leave one cycle less one uncertainty
+    time = lambda node: written(period, uncertainty, times, inputs, node)[1]
+    for driver, sink in [(d, s) for d, sinks in edges.items() for s in sinks]:
+        if time(sink) < time(driver) - (0 if TILE in (driver[0], sink[0]) else uncertainty) - 1e-6:
+            raise SystemExit(f'budgets.py: {" ".join(driver)} -> {" ".join(sink)} takes more than its cycle')
     start, end = sdc.index(BEGIN) + len(BEGIN) + 1, sdc.index(END)
     lines = table(period, uncertainty, times, inputs, modules)
     open(sdc_path, 'w').write(sdc[:start] + '\n'.join(lines) + '\n' + sdc[end:])
