@@ -1160,7 +1160,7 @@ slots.
      - ``scn_xbar_return``
    * - ``bank-cache``, ``bank-spm``
      - one bank (bank 0) with its 13 macros
-     - 39,351; 36,387
+     - 39,440; 36,756
      - ``scn_tag_pipe``, ``scn_data_bank``, ``scn_tag_decode``, ``scn_queue_rule``, ``scn_miss_replace``,
        ``scn_row_encode``, ``scn_row_decode``, ``scn_bank_fifo``, ``scn_scrubber``, ``scn_secded_encode``,
        ``scn_secded_decode``, ``scn_ram_1p``
@@ -1190,7 +1190,7 @@ slots.
      - ``scn_reconfig``, ``scn_reconfig_walk``
    * - ``core_port-cache``, ``core_port-spm``
      - 8 reorder slots instead of 16
-     - 27,933; 28,446
+     - 28,132; 28,656
      - ``scn_core_port``, ``scn_core_burst``, ``scn_core_decode``, ``scn_core_rob``, ``scn_core_write``,
        ``scn_epoch_count``
    * - ``noc_if-cache``
@@ -1210,7 +1210,7 @@ slots.
        ``ni_out_dma_write-cache``, ``ni_out_dma_direct-cache``, ``ni_out_dma_burst-cache``,
        ``ni_out_arbiter-cache``, ``ni_out_arbiter-spm``
      - as shipped
-     - 22,887; 22,696; 12,572; 8,554; 2,766; 4,704; 9,509; 35,628; 22,006; 4,882; 4,874
+     - 22,887; 22,696; 12,572; 8,554; 2,766; 5,769; 9,509; 35,628; 22,006; 4,882; 4,874
      - ``scn_ni_out_table``, ``scn_ni_out_permit``; ``scn_ni_out_source``; ``scn_ni_out_packetizer``;
        ``scn_ni_out_notifier``; ``scn_ni_out_core``; ``scn_ni_out_dma_write``, ``scn_ni_out_counter_add``,
        ``scn_ni_out_tag_fifo``; ``scn_ni_out_dma_direct``; ``scn_ni_out_dma_burst``; ``scn_ni_out_arbiter``
