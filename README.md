@@ -188,7 +188,8 @@ packages and runs the checks that CI runs.
 | `make test-slow` | long random runs and the full-length bank throughput measurement, outside CI; lists expected failures with their reasons and the time of every run |
 | `make model` | the four rumur protocol models (message classes, bank pipeline, coherence messages, home pipeline), outside CI |
 | `make synth` | both builds at full size through the OpenROAD flow on ASAP7, units kept as blocks, timed at the slow corner before placement; prints cells and worst slack per unit for each build, outside CI |
-| `make pnr` | layout at 128 KiB through the same flow, run by run in `build/syn/RUN-BUILD`, of every module of both builds: units past 40,000 cells as submodules (architecture note, Synthesis and layout), and parents, tile body and tops as wiring runs synthesized down to the laid-out units; prints one line per run and fails on a missing or unparsed report, a report older than its run's synthesis, a run not passed, a module of either file list in no run, or a wiring run with a cell of its own, outside CI |
+| `make pnr` | layout at 128 KiB through the same flow, run by run in `build/syn/RUN-BUILD`, of every module of both builds: units past 40,000 cells as submodules (architecture note, Synthesis and layout), and parents, tile body and tops as wiring runs synthesized down to the laid-out units; each run under the port budgets of `syn/constraint.sdc`; prints one line per run and fails on a missing or unparsed report, a report older than its run's synthesis, a run synthesized under other constraints than `syn/constraint.sdc`, a run not passed, a module of either file list in no run, or a wiring run with a cell of its own, outside CI |
+| `make budgets` | synthesizes every layout run, lists its port paths (`syn/port_paths.tcl`), sets the shares of the paths that pass through several runs and rewrites their table in `syn/constraint.sdc` (`syn/budgets.py`), then times every run under it before placement, outside CI |
 | `make gates` | both builds at 128 KiB through the flow's synthesis, then a reset check from unknown state and one top-level test on each netlist in Icarus, outside CI |
 
 The test command used by CI is `bash .ci/run`. It runs lint, elaboration and the proofs beside `make test`.
@@ -220,11 +221,12 @@ run again alone with their output shown, for the figures below.
 
 ## Release status
 
-This version is not yet a release, because `make pnr` has not passed: layout of every module of both builds
-is still being run (known issues). Every feature of the requirements is in the RTL, and the other sign-off
-checks were run on this RTL: `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and the planted
-faults), the whole of `make test-slow`, `make synth` of both builds at full size and `make gates` of both
-builds from unknown state. `make model` was run on this machine, and its models do not depend on the RTL.
+This version is not yet a release, because `make pnr` has not passed: 13 of the 42 layout runs have been
+made under the port budgets of this version and one of them misses setup (known issues). Every feature of
+the requirements is in the RTL, and the other sign-off checks were run on this RTL: `.ci/run` (lint,
+elaboration, `make test`, the proofs, coverage and the planted faults), the whole of `make test-slow`,
+`make synth` of both builds at full size and `make gates` of both builds from unknown state. `make model`
+was not run again on this version, and its models do not depend on the RTL.
 We mapped each feature of the requirements and the specification to the top-level and four-tile tests by
 the test plan, the test names and their docstrings, reading about a dozen of those tests in full, and wrote
 a test for each gap found. What is tested only in a unit bench is listed in the known issues. The data
@@ -251,85 +253,68 @@ them is a hang.
 | memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,036,540, spm build 767,573; the crossbar 123,326 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +162 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +343 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports at 30% of the cycle in and out | `make synth` |
-| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | 31 of 42 layout runs passed with 0 DRC violations and 0 unrouted nets and no negative slack, the others not yet passed on this version (known issues); both wiring runs pass with no cell of their own (table below) | `make pnr` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 13 of 42 runs laid out: 12 passed, `xbar_return-cache` misses setup by 171.5 ps at the slow corner (0 DRC violations, 0 unrouted nets), 29 not yet laid out (known issues); all 42 meet their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`); both wiring runs pass with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (970,493 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (703,598 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 85 minutes for both with their synthesis, on a loaded machine | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,839 of 6,861), 99.4% of branches (2,406 of 2,420), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
 
-Layout runs at 128 KiB (`make pnr`), each passed with every net routed and no DRC violation. Setup and hold
-slack are at the slow (WC) and fast (BC) corner. Hold is repaired toward a margin of 10 ps, and after
-routing most runs end below that margin at the fast corner, none below zero. The runs are listed in the architecture note, Synthesis and layout, with the modules each one holds.
+Layout runs at 128 KiB (`make pnr`) under the port budgets of this version (architecture note, Synthesis
+and layout), with setup and hold slack at the slow (WC) and fast (BC) corner. Hold is repaired toward a
+margin of 10 ps. The runs are listed in the architecture note with the modules each one holds.
 
-| Run | Cells after synthesis | Cells placed | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted |
-|---|---|---|---|---|---|---|
-| counter_slots-cache | 27,569 | 29,865 | +57.0 / +823.5 | +63.5 / +6.9 | 0 | 0 |
-| csr-cache | 22,799 | 24,128 | +83.3 / +588.6 | +45.6 / +6.2 | 0 | 0 |
-| csr-spm | 22,576 | 24,626 | +140.2 / +628.3 | +57.1 / +5.9 | 0 | 0 |
-| event_claims-cache | 2,319 | 5,100 | +355.5 / +706.5 | +57.0 / +6.0 | 0 | 0 |
-| mem_isolator-cache | 3,329 | 5,737 | +745.8 / +918.1 | +29.9 / +1.6 | 0 | 0 |
-| miss_axi-cache | 2,200 | 3,604 | +635.7 / +867.5 | +23.2 / +4.2 | 0 | 0 |
-| miss_maint-cache | 484 | 690 | +829.7 / +956.4 | +54.4 / +10.0 | 0 | 0 |
-| miss_ops-cache | 5,744 | 9,290 | +55.5 / +555.6 | +23.7 / +8.9 | 0 | 0 |
-| miss_slice-cache | 13,048 | 19,038 | +612.0 / +860.5 | +22.9 / +0.6 | 0 | 0 |
-| ni_in_arbiter-cache | 5,301 | 9,737 | +425.9 / +741.9 | +35.8 / +0.9 | 0 | 0 |
-| ni_in_err-cache | 1,404 | 2,652 | +1,179.6 / +1,571.0 | +53.5 / +10.0 | 0 | 0 |
-| ni_in_follow-cache | 1,992 | 2,917 | +1,363.5 / +1,639.1 | +40.1 / +5.3 | 0 | 0 |
-| ni_in_reply-cache | 9,779 | 12,149 | +272.0 / +674.6 | +54.7 / +6.0 | 0 | 0 |
-| ni_out_arbiter-cache | 4,882 | 8,566 | +253.3 / +643.2 | +41.3 / +8.5 | 0 | 0 |
-| ni_out_arbiter-spm | 4,874 | 8,588 | +224.2 / +638.0 | +37.2 / +4.0 | 0 | 0 |
-| ni_out_core-cache | 4,704 | 6,796 | +322.8 / +694.2 | +40.5 / +1.9 | 0 | 0 |
-| ni_out_dma_write-cache | 9,509 | 11,136 | +519.0 / +804.5 | +29.8 / +2.1 | 0 | 0 |
-| ni_out_notifier-cache | 2,766 | 3,725 | +886.1 / +1,000.0 | +18.7 / +0.2 | 0 | 0 |
-| ni_out_packetizer-cache | 8,554 | 9,068 | +33.7 / +558.5 | +41.3 / +5.5 | 0 | 0 |
-| ni_out_source-cache | 12,572 | 18,439 | +809.9 / +1,338.0 | +53.3 / +7.6 | 0 | 0 |
-| ni_out_table-spm | 22,696 | 24,129 | +375.1 / +863.0 | +62.2 / +8.7 | 0 | 0 |
-| noc_if-cache | 27,762 | 33,679 | +574.3 / +836.6 | +37.6 / +4.6 | 0 | 0 |
-| queue_follow-cache | 10,973 | 16,057 | +592.8 / +847.7 | +44.9 / +7.5 | 0 | 0 |
-| reconfig-cache | 4,960 | 5,529 | +387.8 / +749.5 | +33.8 / +7.2 | 0 | 0 |
-| xbar_arbiter-cache | 1,221 | 2,935 | +281.4 / +655.7 | +50.9 / +8.2 | 0 | 0 |
-| xbar_arbiter-spm | 706 | 2,099 | +351.4 / +692.2 | +61.5 / +10.6 | 0 | 0 |
-| xbar_queue-cache | 3,265 | 5,375 | +1,185.3 / +1,527.5 | +50.5 / +9.2 | 0 | 0 |
-| xbar_queue_plain-cache | 3,250 | 5,238 | +1,215.2 / +1,540.7 | +47.5 / +7.8 | 0 | 0 |
-| xbar_return-cache | 2,529 | 2,340 | +142.4 / +561.5 | +28.4 / +7.7 | 0 | 0 |
-| xbar_steer-cache | 116 | 245 | +841.7 / +962.3 | +49.3 / +19.6 | 0 | 0 |
-| xbar_steer-spm | 90 | 190 | +845.0 / +961.3 | +48.7 / +19.5 | 0 | 0 |
-
-`miss_axi-cache`, `ni_out_packetizer-cache` and `ni_out_source-cache` were laid out on an earlier version,
-whose sources of these units are the same as this one's. Their hold repair ran with a lower buffer limit,
-which none of them reached. `miss_slice-cache` ran on a layout top that did not yet bring out the slice's
-write-back way. The logic behind that port was in the run all the same, because the same register also
-drives the slice's op request. The other 27 runs are of this version.
+| Run | Cells after synthesis | Cells placed | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|
+| event_claims-cache | 2,319 | 5,118 | +15.2 / +95.0 | +53.7 / +11.0 | 0 | 0 | passed |
+| miss_axi-cache | 2,200 | 3,668 | +0.7 / +69.1 | +23.0 / +6.6 | 0 | 0 | passed |
+| miss_maint-cache | 484 | 691 | +15.6 / +77.3 | +52.8 / +9.6 | 0 | 0 | passed |
+| ni_in_err-cache | 1,404 | 2,555 | +18.1 / +158.5 | +52.5 / +9.1 | 0 | 0 | passed |
+| ni_in_follow-cache | 1,992 | 2,939 | +139.7 / +212.2 | +38.8 / +4.5 | 0 | 0 | passed |
+| ni_out_core-cache | 5,769 | 7,782 | +89.2 / +145.2 | +43.1 / +5.3 | 0 | 0 | passed |
+| xbar_arbiter-cache | 1,221 | 2,936 | +43.0 / +115.4 | +52.3 / +9.6 | 0 | 0 | passed |
+| xbar_arbiter-spm | 706 | 2,091 | +39.5 / +113.0 | +45.6 / +7.1 | 0 | 0 | passed |
+| xbar_queue-cache | 3,265 | 5,268 | +37.8 / +233.8 | +43.9 / +6.3 | 0 | 0 | passed |
+| xbar_queue_plain-cache | 3,250 | 5,246 | +26.8 / +238.0 | +45.3 / +6.8 | 0 | 0 | passed |
+| xbar_return-cache | 2,529 | 2,611 | -171.5 / +158.8 | +28.2 / +9.7 | 0 | 0 | setup missed |
+| xbar_steer-cache | 116 | 245 | +40.2 / +101.5 | +49.6 / +19.7 | 0 | 0 | passed |
+| xbar_steer-spm | 90 | 190 | +55.3 / +107.3 | +48.6 / +19.4 | 0 | 0 | passed |
 
 ## Known issues
 
-- Layout misses its target so far: `make pnr` has 42 layout runs and two wiring runs, and 31 of the 42 have
-  passed (table under Measured results). The layout tops of the region table, the register block, the
-  reconfiguration walk, the core port, the bank, the miss slice and NI-out's transfer table, DRAM writer,
-  direct path and shared ports had left some ports of their units unconnected (the write fence, the lookup
-  epochs and unanswered accesses, the counter-drain flag and the write-back way), so synthesis removed the
-  logic behind them. The tops now bring out every port, and every run counted since was made on them. These
-  11 runs have not passed on this version: `art-cache`, `bank-cache`, `bank-spm`, `core_port-cache`,
-  `core_port-spm`, `miss_answers-cache`, `miss_memory-cache`, `ni_in_request-cache`,
-  `ni_out_dma_burst-cache`, `ni_out_dma_direct-cache` and `ni_out_table-cache`. Only `miss_memory-cache` has
-  failed an attempt. At 20% utilization with a pin on every track its detailed router kept two
-  shorts, one on M4 and one on M6, from its 26th pass to its 58th, where it was stopped. Its second attempt
-  runs at 15%. `ni_out_table-cache` was stopped in detailed routing to leave memory to two other runs, and
-  `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there in earlier runs for the same reason.
-  The others were not started, or not finished by the time this version was committed. The detailed
-  router's memory grows with the die's area, to about 10 GB for a die of 105 um and 9.3 GB for the core port, so only two such
-  runs fit side by side. Both wiring runs pass with no cell of their own. Some modules are laid
-  out once for every instance that differs only by a constant: one miss slice, tag pipe and data bank (bank 0)
-  and one return arbiter (the core requester's). The core port runs at eight reorder slots. The moved parents'
-  logic was checked by the unit and top tests and, for NI-in, NI-out and the DRAM read path, by eqy against
-  the old parents; the crossbar's, event unit's and miss unit's moves were not proved equal (an eqy run of the
-  event unit was stopped undecided). Every run's hold repair takes buffers on each input bit that reaches a
-  flop, because the 50 ps clock uncertainty applies to hold against the 20 ps minimum input delay, so it runs
-  with the resizer's highest limit, as many buffers as instances.
+- Layout misses its target. Every run takes the port budgets of this version, under which the delays of two
+  neighbouring runs on any path between them fit in one cycle, so every run must be laid out again. 13 of
+  the 42 runs have been, and 12 passed. `xbar_return-cache` misses setup by 171.5 ps at the slow corner
+  (total negative slack 36.8 ns) on its response path from `rsp_i` to `rsp_o`, which takes 466 ps before
+  placement and 702 ps after, against its share of 531 ps of the chain from the bank's response through the
+  return arbiter to the core port. The wires of its 2% die, whose ports are unbuffered, make the difference.
+  The other 29 runs have not been laid out under these budgets. The per-unit runs are therefore not a
+  sign-off at 360 MHz. The runs are not timed together: the budgets cover each unit's own logic and 25 ps
+  for the flow's buffer on each port, but neither the wires between units nor the distribution of `rst_ni`
+  from the tile's port, which must reach every unit by 30% of the cycle, and the tile is not timed whole
+  from the units' layouts.
+- NI-out's flit path, from the source buffer's head lane through the packetizer, the shared ports, the
+  network interface's ready, the shared ports again and the packetizer's row pop to the DRAM read bursts,
+  needs 0.4% more than its runs' delays allow, about 12 ps over the cycle once the uncertainty and the port
+  buffers are counted, before wires. Every run on it meets its share before placement only because the
+  netlist has no port buffers yet. The path needs retiming in NI-out's RTL.
+- The budgets were set from this version's netlists before placement (`make budgets`). A change that
+  lengthens a path through a unit needs them set again.
+- Some modules are laid out once for every instance that differs only by a constant: one miss slice, tag
+  pipe and data bank (bank 0) and one return arbiter (the core requester's). The core port runs at eight
+  reorder slots. The moved parents' logic was checked by the unit and top tests and, for NI-in, NI-out and
+  the DRAM read path, by eqy against the old parents; the crossbar's, event unit's and miss unit's moves
+  were not proved equal (an eqy run of the event unit was stopped undecided). Every run's hold repair takes
+  buffers on each input bit that reaches a flop, because the 50 ps clock uncertainty applies to hold
+  against the 20 ps minimum input delay, so it runs with the resizer's highest limit, as many buffers as
+  instances. The detailed router's memory grows with the die's area, to about 10 GB for a die of 105 um,
+  so only two such runs fit side by side. At 20% utilization with a pin on every track, the detailed router
+  of `miss_memory-cache` kept two shorts, one on M4 and one on M6, from its 26th pass to its 58th, where it
+  was stopped, so it is placed at 15%, which has not yet been routed.
 - The constraints set the clock period to 2,778 ps, which is 0.2 ps longer than the 2,777.8 ps of 360 MHz.
-  Every passed layout run and both builds in `make synth` have more than 30 ps of setup slack, so by
-  arithmetic each would also meet the exact period, but no run was made at it.
+  Both builds in `make synth` have more than 30 ps of setup slack, so by arithmetic they would also meet
+  the exact period, but the passed layout runs keep as little as 0.7 ps (`miss_axi-cache`), and no run was
+  made at the exact period.
 - `make pnr` does not check slew or capacitance. The final report of `miss_ops-cache` has four maximum-slew
   violations, the worst 18.2 ps over the 320 ps limit, and the run is counted as passed.
 - `make gates` is a single run with every flop and RAM word at X, so it catches a control register that
