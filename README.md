@@ -315,8 +315,8 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   Both builds in `make synth` have more than 30 ps of setup slack, so by arithmetic they would also meet
   the exact period, but the passed layout runs keep as little as 0.7 ps (`miss_axi-cache`), and no run was
   made at the exact period.
-- `make pnr` does not check slew or capacitance. The final report of `miss_ops-cache` has four maximum-slew
-  violations, the worst 18.2 ps over the 320 ps limit, and the run is counted as passed.
+- `make pnr` does not check slew or capacitance, so a run with a maximum-slew violation in its final report
+  is counted as passed. The slew reports of the runs made under the port budgets were not read.
 - `make gates` is a single run with every flop and RAM word at X, so it catches a control register that
   misses its reset (a planted missing reset of NI-in's reply valid left the AXI read valid unknown to the
   end of the check). It depends on synthesis keeping the RTL's masking: an earlier netlist of the spm build
