@@ -148,7 +148,8 @@ The header checks of the interface specification (Receiving errors) and of the c
 (Receiving) apply, with DRAM space taking the place of the own window. A packet is also malformed at the
 memory tile when its opcode is one that only tiles receive, ACK and RDATA included. A flit of class 3 and
 any packet of the probe class are malformed too. A malformed packet is drained to its tail, dropped,
-logged and answered by nothing.
+logged and answered by nothing. A WRITE whose tail comes early or late is the exception: its data flits are
+written while their count and tail bits agree with its length.
 
 A request whose target is not homed here gets a failure reply and is logged as ``NOT_HOMED``. The target is
 homed here when addr[39] is 0 and addr[11+k:12] equals ``HOME_GEOMETRY.INDEX`` (every DRAM address when
@@ -379,7 +380,8 @@ Counters
 
 The counters are 32 bits and saturate at 0xffffffff, and any write clears one. A request is counted when
 the home takes it off its input, whatever its outcome. Packets dropped as malformed or for a poisoned head,
-and coherence messages dropped for a poisoned data flit, are not counted. A probe is counted when its head flit leaves, and an eviction when the home chooses the
+and coherence messages dropped for a poisoned data flit, are not counted. A WRITE whose tail comes early
+or late is counted. A probe is counted when its head flit leaves, and an eviction when the home chooses the
 victim entry. An event in the cycle of a clearing write may be counted before or after the clear.
 Timeouts are counted in the error log, in ``ERR_COUNT`` of ``PROBE_TIMEOUT`` and ``UNBLOCK_TIMEOUT``.
 
