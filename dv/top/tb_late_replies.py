@@ -83,6 +83,7 @@ class LateReplies(CoreTest):
     watchdog_cycles = 300000
     first_request = 0  # requests from here on carry the incarnation of the last reset
     racing = None  # core tag of an op whose reply meets its timeout, which the model does not see
+    request_domains = (DOMAIN,)  # domains of the core accesses, which their requests carry
 
     async def start_run(self):
         env = self.env
@@ -239,7 +240,7 @@ class LateReplies(CoreTest):
         if self.peer.errors:
             problems.append(f"peer: {self.peer.errors[:3]}")
         stamps = {(header.incarnation, header.domain) for header in self.peer.requests[self.first_request:]}
-        if stamps - {(self.incarnation, DOMAIN)}:
+        if stamps - {(self.incarnation, domain) for domain in self.request_domains}:
             problems.append(f"requests since the last reset carried (incarnation, domain) {sorted(stamps)}")
         for line in range(LINES):
             addr = self.line_addr(line)
