@@ -1,0 +1,57 @@
+import pytest
+
+from .runs import cases, run_top
+from .test_cache_top import RELEASE as CACHE_RELEASE
+from .test_cache_top import sources as cache_sources
+from .test_spm_ecc import RELEASE as SPM_RELEASE
+from .test_spm_top import sources as spm_sources
+
+MODULE = "dv.top.tb_slot_drops"
+
+# The maintenance test runs with the cached model, which expects the miss unit without queues
+CACHE_TESTS = {
+    "DropByUnlock": CACHE_RELEASE,
+    "WalkReportAtLine": CACHE_RELEASE,
+    "DropByLockOver": CACHE_RELEASE,
+    "DropByShrink": CACHE_RELEASE,
+    "ManyBadCountersOneWalk": CACHE_RELEASE,
+    "ResetAfterDrop": CACHE_RELEASE,
+    "MaintenanceLeavesBadCounter": "reconfig,network,miss",
+    "DropWithPendingFires": CACHE_RELEASE,
+    "DropWithPendingAdd": CACHE_RELEASE,
+}
+SPM_TESTS = ["SpmBadCounterUntilReset"]
+
+# Known issues of the RTL under test, one reason each
+SLOT_KEPT = "a COUNTER line whose tag entry is uncorrectable keeps its counter slot when a walk drops it, so one " \
+    "claim of the 64 is refused until reset"
+KNOWN_ISSUES = {
+    "DropByUnlock": SLOT_KEPT,
+    "DropByLockOver": SLOT_KEPT,
+    "DropByShrink": SLOT_KEPT,
+    "ManyBadCountersOneWalk": SLOT_KEPT,
+    "ResetAfterDrop": SLOT_KEPT,
+    "MaintenanceLeavesBadCounter": SLOT_KEPT,
+    "DropWithPendingAdd": SLOT_KEPT,
+    "DropWithPendingFires": "the unlock rewrites a bad COUNTER line's entry without waiting for its busy slot, whose "
+    "fires then partly go unsent, and the slot stays in use",
+    "WalkReportAtLine": "the walk logs an uncorrectable entry at the own window with the line's set, without the "
+    "region's higher address bits, so not at the line's address",
+}
+
+
+@pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))
+def test_slot_drops_cache(name):
+    run_top("scn_cache_top", cache_sources(), MODULE, "cache_top", 128, CACHE_TESTS[name], [name], 1)
+
+
+# Odd seeds unlock the way and even ones lock a second entry over it
+@pytest.mark.parametrize("seed", [2, 3])
+@pytest.mark.parametrize("name", cases(["ManyBadCountersOneWalk"], KNOWN_ISSUES))
+def test_slot_drops_cache_seeds(name, seed):
+    run_top("scn_cache_top", cache_sources(), MODULE, "cache_top", 128, CACHE_TESTS[name], [name], seed)
+
+
+@pytest.mark.parametrize("name", cases(SPM_TESTS, KNOWN_ISSUES))
+def test_slot_drops_spm(name):
+    run_top("scn_spm_top", spm_sources(), MODULE, "spm_top", 512, SPM_RELEASE, [name], 1)
