@@ -39,6 +39,8 @@ module scn_ni_out_checker
     input logic [     Guards-1:0] core_busy,
     input logic [       GenW-1:0] core_gen        [Guards],
     input logic [Generations-1:0] core_timed_out  [Guards],
+    input logic [     Guards-1:0] core_expired,
+    input logic [           31:0] remote_timeout,
 
     // DRAM BURSTS
     input logic                ar_valid,
@@ -256,6 +258,35 @@ module scn_ni_out_checker
       core_busy[index] |-> !core_timed_out[index][core_gen[index]]);
   end
 
+  // CORE TIMEOUTS
+  // A waiting op expires once it has waited the REMOTE_TIMEOUT of the cycle before, whatever the value
+  // when it was taken, and never earlier.
+  logic [      31:0] waited_q      [Guards];
+  logic [      31:0] timeout_q;
+  logic [Guards-1:0] was_expired_q;
+
+  always_ff @(posedge clk_i) begin
+    timeout_q     <= remote_timeout;
+    was_expired_q <= core_expired;
+    for (int index = 0; index < Guards; index++) begin
+      if (!rst_ni || !core_busy[index]) begin
+        waited_q[index] <= '0;
+      end else if (waited_q[index] != '1) begin
+        waited_q[index] <= waited_q[index] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < Guards; index++) begin : g_timeout
+    expired_when_due :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      core_busy[index] && (timeout_q != '0) && (waited_q[index] >= timeout_q) |-> core_expired[index]);
+
+    expired_only_when_due :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+      core_expired[index] && !was_expired_q[index] |-> (timeout_q != '0) && (waited_q[index] >= timeout_q));
+  end
+
   // ERRORS
   own_error_classes :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -424,6 +455,8 @@ bind scn_ni_out scn_ni_out_checker u_ni_out_checker (
     .core_busy       (u_core.busy_q),
     .core_gen        (u_core.gen_q),
     .core_timed_out  (u_core.timed_out_q),
+    .core_expired    (u_core.expired_q),
+    .remote_timeout  (config_i.remote_timeout),
     .ar_valid        (dma.ar_valid),
     .ar_ready        (dma.ar_ready),
     .ar_addr         (dma.ar_addr),

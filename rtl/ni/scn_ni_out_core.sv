@@ -186,8 +186,7 @@ module scn_ni_out_core
       end
     end else begin
       for (int index = 0; index < Guards; index++) begin
-        if (busy_q[index] && !expired_q[index] && (timeout_i != '0)
-            && (timer_q[index] == timeout_i - 1'b1)) begin
+        if (busy_q[index] && !expired_q[index] && (timeout_i != '0) && (timer_q[index] >= timeout_i)) begin
           expired_q[index] <= 1'b1;
         end
         timed_out_q[index] <= (timed_out_q[index] & ~timed_out_clear[index]) | timed_out_set[index];
@@ -206,14 +205,18 @@ module scn_ni_out_core
     end
   end
 
+  // Timers count the cycles waited and stop at their maximum. A REMOTE_TIMEOUT lowered below the count
+  // expires the op in the next cycle.
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < Guards; index++) begin
-      timer_q[index] <= timer_q[index] + 1'b1;
+      if (timer_q[index] != '1) begin
+        timer_q[index] <= timer_q[index] + 1'b1;
+      end
     end
     if (send) begin
       tag_q[guard]    <= req_i.tag;
       gen_q[guard]    <= free_gen[guard];
-      timer_q[guard]  <= '0;
+      timer_q[guard]  <= 32'd1;
       addr_q[guard]   <= req_i.addr;
       domain_q[guard] <= req_i.domain;
     end

@@ -151,6 +151,7 @@ class Bench:
         self.in_reset = False
         self.release_reset = False
         self.release_reset_done = True
+        self.timeouts = []  # (first cycle, value) of every REMOTE_TIMEOUT setting
         if clock:
             cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
 
@@ -183,7 +184,7 @@ class Bench:
         dut = self.dut
         dut.rst_ni.value = 0
         dut.tile_id_i.value = TILE
-        dut.remote_timeout_i.value = 0
+        self.set_timeout(0)
         dut.incarnation_i.value = self.model.incarnation
         self.idle_inputs()
         self.set_removed(None)
@@ -204,6 +205,21 @@ class Bench:
         dut.inc_we.value = 0
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+
+    def set_timeout(self, value):
+        """REMOTE_TIMEOUT from the current cycle on; called between steps, so the unit judges this cycle by it."""
+        self.timeouts.append((self.cycle, value))
+        self.dut.remote_timeout_i.value = value
+
+    def expiry(self, accepted):
+        """First cycle after an op taken in cycle accepted in which it has waited at least the REMOTE_TIMEOUT of
+        that cycle, a nonzero one, or None while no setting so far gives one."""
+        bounds = [start for start, _ in self.timeouts[1:]] + [None]
+        for (start, value), end in zip(self.timeouts, bounds):
+            cycle = max(start, accepted + 1, accepted + value)
+            if value and (end is None or cycle < end):
+                return cycle
+        return None
 
     async def set_incarnation(self, tile, value):
         """Incarnation table entry, or the own incarnation for the own tile; only while the unit is idle."""
@@ -617,13 +633,14 @@ class Bench:
         entry = self.guards.get(guard)
         assert entry is not None and entry["op"]["tag"] == tag, f"{where}: completion of no waiting op"
         assert error == 1, f"{where}: timeout completion without error"
-        # The op completes in the cycle after REMOTE_TIMEOUT cycles without a reply, or later when a reply, another
-        # timeout or a stale report takes that cycle.
-        timeout = int(self.dut.remote_timeout_i.value)
-        due = entry["accepted"] + timeout + 1
+        # The op completes in the cycle after it has waited REMOTE_TIMEOUT cycles without a reply, however the
+        # register changed meanwhile, or later when a reply, another timeout or a stale report takes that cycle.
+        expiry = self.expiry(entry["accepted"])
+        assert expiry is not None, f"{where}: timed out with REMOTE_TIMEOUT 0 since it was taken"
+        due = expiry + 1
         while due in self.blocked:
             due += 1
-        assert timeout and self.cycle == due, (
+        assert self.cycle == due, (
             f"{where}: timed out {self.cycle - entry['accepted']} cycles after it was taken, expected "
             f"{due - entry['accepted']}")
         self.blocked.add(self.cycle)
@@ -838,7 +855,7 @@ def random_core_op(bench, number, late=0.15):
 async def mixed_traffic(dut, seed, commands, drains, core_ops, clock=True):
     bench = await start_bench(dut, seed, out_ready=0.75, bank_ready=0.7, clock=clock)
     rng = bench.rng
-    dut.remote_timeout_i.value = 80
+    bench.set_timeout(80)
     for _ in range(16):
         bench.memory.bad_rows.add(own(rng.randrange(0, 0x10000)) & ~31)
     lines = counter_lines(bench, drains)
@@ -934,7 +951,7 @@ async def test_core_ops(dut):
     """Core remote stores and loads, strobe cases, timeouts with late replies dropped."""
     bench = await start_bench(dut, 14)
     rng = bench.rng
-    dut.remote_timeout_i.value = 60
+    bench.set_timeout(60)
     for number in range(60):
         random_core_op(bench, number)
     await bench.run()
@@ -949,7 +966,7 @@ async def test_core_replies_far_late(dut):
     waits for a reply, and every reply is dropped and logged as stale, however late it comes."""
     bench = await start_bench(dut, 34)
     rng = bench.rng
-    dut.remote_timeout_i.value = 40
+    bench.set_timeout(40)
     addr = remote(REMOTE, 0x4A0)
     everything = (1 << 32) - 1
     for number in range(100):
@@ -969,6 +986,92 @@ async def test_core_replies_far_late(dut):
     assert any(first == "done" and second == "packet" for first, second in zip(outcomes, outcomes[1:])), (
         "no op was sent again after one was refused")
     dut._log.info(f"{sent} ops sent, {refused} refused with every generation of the guard waiting")
+
+
+async def unanswered_op(bench, write, guard, addr):
+    """An op on the given guard whose reply never comes; returns the cycle it was taken."""
+    bench.core(write, addr, (1 << 32) - 1, bench.rng.getrandbits(256), slot=guard, reply_after=None, guard=guard)
+    while guard not in bench.guards:
+        await bench.step()
+    return bench.guards[guard]["accepted"]
+
+
+async def step_until(bench, cycle):
+    while bench.cycle < cycle:
+        await bench.step()
+
+
+async def answered_by(bench, guards, cycle, what):
+    while bench.cycle < cycle and any(guard in bench.guards for guard in guards):
+        await bench.step()
+    waiting = [guard for guard in guards if guard in bench.guards]
+    assert not waiting, f"{what}: guards {waiting} still wait at cycle {bench.cycle}"
+
+
+@cocotb.test()
+async def test_core_timeout_changed(dut):
+    """Ops without reply while REMOTE_TIMEOUT changes. Lowered below the cycles already waited (1,976 to 53
+    after 1,100 cycles for a store, 1,419 to 77 after 1,273 for a load), the op answers SLVERR in the next
+    cycle. Lowered to a value still ahead, raised, or held at 0 and then set, the op times out by the value it
+    reaches. Four ops of different ages expire together, one a cycle, when the register falls below all but
+    one of them. Every timeout is logged, and a store in time then completes on the same guard."""
+    bench = await start_bench(dut, 35)
+    addr = remote(REMOTE, 0x600)
+    cases = [  # write, guard, first value, then (cycles after the op is taken, value)
+        (1, 0, 1976, (1100, 53)),
+        (0, 0, 1419, (1273, 77)),
+        (1, 1, 1000, (200, 600)),
+        (0, 2, 100, (50, 400)),
+        (1, 3, 0, (3000, 20)),
+    ]
+    for write, guard, first, (after, value) in cases:
+        what = f"{'store' if write else 'load'} with REMOTE_TIMEOUT {first}, then {value} after {after} cycles"
+        bench.set_timeout(first)
+        accepted = await unanswered_op(bench, write, guard, addr)
+        await step_until(bench, accepted + after)
+        assert guard in bench.guards, f"{what}: answered before the change"
+        bench.set_timeout(value)
+        await answered_by(bench, [guard], bench.expiry(accepted) + 4, what)
+
+    bench.set_timeout(0)
+    for guard in range(4):
+        accepted = await unanswered_op(bench, guard % 2, guard, addr + 64 * guard)
+        await step_until(bench, accepted + 200)
+    bench.set_timeout(300)
+    await answered_by(bench, range(4), bench.cycle + 120, "four ops after REMOTE_TIMEOUT fell from 0 to 300")
+
+    bench.set_timeout(2000)
+    bench.core(1, addr, (1 << 32) - 1, bench.rng.getrandbits(256), reply_after=(5, 30), guard=0)
+    await bench.run()
+    bench.check_errors()
+    timeouts = sum(1 for cls, _, _ in bench.errors_seen if cls == ERR_TIMEOUT)
+    assert timeouts == len(cases) + 4, f"{timeouts} timeouts logged"
+
+
+@cocotb.test()
+async def test_core_timer_stops(dut):
+    """The guard timers stop at 2^32 - 1. Two waiting ops have their timers, and the checker's counts of their
+    cycles, set 5 and 60 cycles short of that while REMOTE_TIMEOUT is 0. When 0xffffffff is written 20 cycles
+    later, the first op, whose timer has stopped, times out at once, and the second only once its timer gets
+    there."""
+    bench = await start_bench(dut, 36)
+    timers = dut.u_ni_out.u_core.timer_q
+    counts = dut.u_ni_out.u_ni_out_checker.waited_q
+    for guard in range(2):
+        await unanswered_op(bench, guard, guard, remote(REMOTE, 0x800 + 64 * guard))
+    for _ in range(20):
+        await bench.step()
+    for guard, short in ((0, 5), (1, 60)):
+        timers[guard].value = (1 << 32) - short
+        counts[guard].value = (1 << 32) - short - 1
+        bench.guards[guard]["accepted"] = bench.cycle - ((1 << 32) - short)
+    for _ in range(20):
+        await bench.step()
+    bench.set_timeout((1 << 32) - 1)
+    await answered_by(bench, [0], bench.cycle + 4, "timer stopped at its maximum")
+    await answered_by(bench, [1], bench.cycle + 44, "timer short of its maximum")
+    await bench.run()
+    bench.check_errors()
 
 
 @cocotb.test()
@@ -992,7 +1095,7 @@ async def test_reset_mid_transfer(dut):
     """Reset cuts a packet, a drain and core ops; every port takes an access in the first cycle after it."""
     bench = await start_bench(dut, 16)
     rng = bench.rng
-    dut.remote_timeout_i.value = 200
+    bench.set_timeout(200)
     lines = counter_lines(bench, 4)
     for _ in range(6):
         bench.command(*random_command(rng, "local_to_remote"))
