@@ -16,10 +16,7 @@ CACHE_TESTS = [
 SPM_TESTS = ["SpmDramMixedLateness", "SpmDramMemoryTileResetAndTimeouts", "SpmDramReplyMeetsTimeout"]
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "CacheTimeoutLoweredWhileWaiting": "a remote op that has already waited longer than a newly lowered "
-    "REMOTE_TIMEOUT never times out and answers only if its reply comes",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))
