@@ -636,7 +636,7 @@ class Bench:
         # The op completes in the cycle after it has waited REMOTE_TIMEOUT cycles without a reply, however the
         # register changed meanwhile, or later when a reply, another timeout or a stale report takes that cycle.
         expiry = self.expiry(entry["accepted"])
-        assert expiry is not None, f"{where}: timed out with REMOTE_TIMEOUT 0 since it was taken"
+        assert expiry is not None, f"{where}: timed out before any REMOTE_TIMEOUT since it was taken had passed"
         due = expiry + 1
         while due in self.blocked:
             due += 1
