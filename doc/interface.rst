@@ -687,8 +687,9 @@ Ordering
   remote store, at its destination (ACK received). A later read therefore sees it.
 
 The core port keeps one remote op per line in flight. A remote op that has had no reply for
-``REMOTE_TIMEOUT`` cycles (never, if the register is 0) completes with SLVERR and is logged. Its reply, if it
-comes, is dropped and logged as a stale reply. From then on, the order of that line's remote ops is no longer
+``REMOTE_TIMEOUT`` cycles (never, if the register is 0) completes with SLVERR and is logged. The register's
+current value counts, also for an op already waiting, so an op that has waited at least a newly written value
+completes at once. Its reply, if it comes, is dropped and logged as a stale reply. From then on, the order of that line's remote ops is no longer
 guaranteed: a later remote op to the line may take effect before the timed-out one.
 
 Remote ops in flight are tracked by four line guards, the lowest free one taken first, each with 32

@@ -410,11 +410,13 @@ Network interface
        op waits
      - directed
      - exists, ``dv/unit/ni_in/tb_ni_in.py`` ``stale_poison_and_malformed``; ``dv/unit/ni_out/tb_ni_out.py``
-       ``test_core_ops``, ``test_core_replies_far_late``; ``dv/top/tb_remote_timeouts.py``
+       ``test_core_ops``, ``test_core_replies_far_late``, ``test_core_timeout_changed``,
+       ``test_core_timer_stops``; ``dv/top/tb_remote_timeouts.py``
        ``CacheLateReadsAfterTimeout``, ``CacheLateAcksAfterTimeout``, ``CacheRepliesAfterAllOps`` and their
        spm forms; ``dv/top/tb_late_replies.py`` ``CacheGuardsRunOutAndFreed``,
-       ``CacheLateRepliesAcrossOwnReset``, ``CacheTimeoutLoweredWhileWaiting`` (expected failure, known
-       issues), ``SpmDramMixedLateness``, ``SpmDramMemoryTileResetAndTimeouts``, ``SpmDramReplyMeetsTimeout``
+       ``CacheLateRepliesAcrossOwnReset``, ``CacheTimeoutLoweredWhileWaiting``,
+       ``SpmDramMixedLateness``, ``SpmDramMemoryTileResetAndTimeouts``, ``SpmDramReplyMeetsTimeout``;
+       ``dv/top/tb_timeout_writes.py``, register lowered, raised and zeroed while ops wait, both builds
    * - NI-4
      - reply landing rules: replies to COMMAND or QUEUE lines, to no region and to a denied region are
        dropped and credit nothing

@@ -25,21 +25,7 @@ SPM_TESTS = [
     "SpmDramTimeoutWritesAheadRandom",
 ]
 
-LOWERED = ("a remote op that has already waited longer than a newly lowered REMOTE_TIMEOUT never times out, so "
-           "without its reply it never answers")
-
-# Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    name: LOWERED
-    for name in (
-        "CacheTimeoutLoweredBelowWaited",
-        "CacheTimeoutWritesSeveralGuards",
-        "CacheTimeoutWritesRandom",
-        "SpmTimeoutLoweredBelowWaited",
-        "SpmTimeoutWritesSeveralGuards",
-        "SpmDramTimeoutWritesRandom",
-    )
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))
