@@ -1,6 +1,7 @@
 """Core remote op replies that come late, out of order, twice or never, in either build."""
 
 import random
+from collections import defaultdict
 
 import cocotb
 import pyuvm
@@ -23,6 +24,9 @@ REGION_INDEX = 30
 REMOTE_TIMEOUT = 100
 # A reply in time waits this long at the peer, so that stale replies released meanwhile overtake it
 PROMPT_DELAY = 30
+# Cycles from a remote op's expiry to its SLVERR at the pins, as plain timeouts answer REMOTE_TIMEOUT plus this
+# many cycles after their address handshake
+EXPIRY_LATENCY = 4
 INCARNATION = 0x21
 DRAM_BASE = 0x1000_0000
 LINE_BYTES = 64
@@ -71,6 +75,71 @@ class ScriptedPeer(MemoryTile):
     def drop(self, entries):
         for entry in entries:
             self.held.remove(entry)
+
+
+class Pins:
+    """Cycles of the core port's address handshakes and the first cycle that each response is shown, per
+    channel and ID, the cycles each channel spent showing a response and the first and last cycle of each APB
+    write, counted on the tile clock."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.addresses = defaultdict(list)
+        self.responses = defaultdict(list)
+        self.showing = {"aw": False, "ar": False}
+        self.shows = {"aw": [], "ar": []}  # (first cycle, last cycle) of each response
+        self.register_writes = []  # (first cycle, last cycle)
+        self.setup = None
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            if not int(dut.rst_ni.value):
+                self.showing = {"aw": False, "ar": False}
+                self.setup = None
+                continue
+            if int(dut.apb_psel.value) and int(dut.apb_pwrite.value):
+                self.setup = self.cycle if self.setup is None else self.setup
+                if int(dut.apb_penable.value) and int(dut.apb_pready.value):
+                    self.register_writes.append((self.setup, self.cycle))
+                    self.setup = None
+            if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
+                self.addresses["aw", int(dut.s_axi_awid.value)].append(self.cycle)
+            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+                self.addresses["ar", int(dut.s_axi_arid.value)].append(self.cycle)
+            self._response("aw", dut.s_axi_bvalid, dut.s_axi_bready, dut.s_axi_bid, None)
+            self._response("ar", dut.s_axi_rvalid, dut.s_axi_rready, dut.s_axi_rid, dut.s_axi_rlast)
+
+    def _response(self, channel, valid, ready, ident, last):
+        if not int(valid.value):
+            return
+        if not self.showing[channel]:
+            self.responses[channel, int(ident.value)].append(self.cycle)
+            self.shows[channel].append((self.cycle, None))
+            self.showing[channel] = True
+        if int(ready.value) and (last is None or int(last.value)):
+            self.shows[channel][-1] = (self.shows[channel][-1][0], self.cycle)
+            self.showing[channel] = False
+
+    async def timed(self, write):
+        """First and last cycle of the APB access that the write coroutine makes."""
+        count = len(self.register_writes)
+        await write
+        while len(self.register_writes) == count:
+            await RisingEdge(self.dut.clk_i)
+        return self.register_writes[-1]
+
+    def busy(self, channel, start, end):
+        """Cycles from start up to end in which the channel showed a response that was first shown before end."""
+        cycles = 0
+        for first, last in self.shows[channel]:
+            if first < end:
+                last = end - 1 if last is None else min(last, end - 1)
+                cycles += max(0, last - max(first, start) + 1)
+        return cycles
 
 
 class LateReplies(CoreTest):
@@ -448,10 +517,12 @@ class ReplyMeetsTimeout(LateReplies):
 
 
 class TimeoutLoweredWhileWaiting(LateReplies):
-    """A load and then a store to a late line wait with REMOTE_TIMEOUT at 1,000 until, 200 cycles after issue,
-    it is set to 100, below the cycles they have already waited. Whether the old or the new value then counts,
-    each must answer SLVERR by 1,000 cycles after issue and be logged as a timeout. Ops in time then complete
-    with their data."""
+    """A load and then a store to a late line wait with REMOTE_TIMEOUT at 1,000 until, 200 cycles after the
+    address handshake, it is set to 100, below the cycles they have already waited. The interface specification
+    (Core port, Ordering) says "The register's current value counts, also for an op already waiting, so an op
+    that has waited at least a newly written value completes at once." Each must therefore answer SLVERR no
+    earlier than the start of the write's APB access and at most EXPIRY_LATENCY cycles after its end, and be
+    logged as a timeout. Ops in time then complete with their data."""
 
     old_timeout = 1000
     new_timeout = 100
@@ -460,20 +531,32 @@ class TimeoutLoweredWhileWaiting(LateReplies):
     async def body(self):
         await self.start_run()
         env = self.env
+        pins = Pins(env.dut)
+        cocotb.start_soon(pins.run())
         await self.set_timeout(self.old_timeout)
         self.set_late([0])
         for store in (False, True):
-            start = env.monitor.cycle
+            what = (f"a {'store' if store else 'load'} that had waited {self.lowered_after} cycles when "
+                    f"REMOTE_TIMEOUT fell from {self.old_timeout} to {self.new_timeout}")
+            key = ("aw" if store else "ar", 0)
+            index = len(pins.addresses[key])
             task = cocotb.start_soon(self.op(0, store))
-            await ClockCycles(env.dut.clk_i, self.lowered_after)
-            await env.regs.write(reg.REMOTE_TIMEOUT, self.new_timeout)
-            while not task.done() and env.monitor.cycle < start + self.old_timeout + 20:
+            while len(pins.addresses[key]) <= index:
                 await RisingEdge(env.dut.clk_i)
-            assert task.done(), (
-                f"a {'store' if store else 'load'} that had waited {self.lowered_after} cycles when REMOTE_TIMEOUT "
-                f"fell from {self.old_timeout} to {self.new_timeout} had no answer {self.old_timeout + 20} cycles "
-                f"after issue")
-            await task
+            issue = pins.addresses[key][index]
+            await ClockCycles(env.dut.clk_i, self.lowered_after)
+            start, end = await pins.timed(self.set_timeout(self.new_timeout))
+            while len(pins.responses[key]) <= index and pins.cycle < issue + self.old_timeout + 2000:
+                await RisingEdge(env.dut.clk_i)
+            assert len(pins.responses[key]) > index, f"{what} had no answer {pins.cycle - issue} cycles after issue"
+            shown = pins.responses[key][index]
+            resp, _ = await task
+            if resp != SLVERR:
+                self.problems.append(f"{what} answered {resp}, not SLVERR")
+            if not start <= shown <= end + EXPIRY_LATENCY:
+                self.problems.append(
+                    f"{what} answered {shown - issue} cycles after issue, {shown - end} after the write ended "
+                    f"({end - start} cycles after it began), not within {EXPIRY_LATENCY} of it")
             await self.set_timeout(self.old_timeout)
         await self.set_timeout(REMOTE_TIMEOUT)
         await self.release_quietly(self.peer.held)

@@ -1,7 +1,8 @@
 """REMOTE_TIMEOUT written while core remote ops wait for their replies, in either build."""
 
-from collections import defaultdict
+import math
 from dataclasses import dataclass
+from itertools import product
 
 import cocotb
 import pyuvm
@@ -14,11 +15,9 @@ from dv.model.params import ERR_TIMEOUT, OKAY, REQ_NI_OUT, SLVERR
 from .env import TILE_ID, user
 from .link_env import LinkTest
 from .tb_cache_top import DOMAIN
-from .tb_late_replies import LINE_BYTES, LINES, PEER_TILE, REMOTE_TIMEOUT, LateReplies
+from .tb_late_replies import EXPIRY_LATENCY, LINE_BYTES, LINES, REMOTE_TIMEOUT, LateReplies, Pins
 from .tb_spm_top import SpmTest
 
-# Cycles from an op's expiry to its response at the pins, the request's way out included
-SLACK = 40
 OTHER_DOMAIN = 9  # of privileged accesses to the peer's region, which domain 3 owns
 MAX_LOST = 12  # replies dropped in a random run, well below a guard's generations
 LOWEST_RANDOM = 150  # far above what an op in time waits, so that no write can time it out
@@ -45,48 +44,15 @@ class Op:
         return f"{'store' if self.store else 'load'} id {self.ident} at {self.addr:#x}"
 
 
-class Pins:
-    """Cycles of the core port's address handshakes and the first cycle that each response is shown, per
-    channel and ID, counted on the tile clock."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.addresses = defaultdict(list)
-        self.responses = defaultdict(list)
-        self.showing = {"aw": False, "ar": False}
-
-    async def run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk_i)
-            self.cycle += 1
-            if not int(dut.rst_ni.value):
-                self.showing = {"aw": False, "ar": False}
-                continue
-            if int(dut.s_axi_awvalid.value) and int(dut.s_axi_awready.value):
-                self.addresses["aw", int(dut.s_axi_awid.value)].append(self.cycle)
-            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
-                self.addresses["ar", int(dut.s_axi_arid.value)].append(self.cycle)
-            self._response("aw", dut.s_axi_bvalid, dut.s_axi_bready, dut.s_axi_bid, None)
-            self._response("ar", dut.s_axi_rvalid, dut.s_axi_rready, dut.s_axi_rid, dut.s_axi_rlast)
-
-    def _response(self, channel, valid, ready, ident, last):
-        if not int(valid.value):
-            return
-        if not self.showing[channel]:
-            self.responses[channel, int(ident.value)].append(self.cycle)
-            self.showing[channel] = True
-        if int(ready.value) and (last is None or int(last.value)):
-            self.showing[channel] = False
-
-
 class TimeoutWrites(LateReplies):
     """Late ops checked for the cycle of their answer against the writes of REMOTE_TIMEOUT made while they
-    wait. The interface specification (Core port, Ordering) does not say whether the value at an op's issue or
-    the register as it stands counts for an op in flight, so an op must answer no earlier than the earlier and
-    no later than the later of its expiries under the two readings. Each write may take effect anywhere in its
-    APB access, and SLACK covers the op's way out and its answer's way back."""
+    wait. The interface specification (Core port, Ordering) says "The register's current value counts, also
+    for an op already waiting, so an op that has waited at least a newly written value completes at once."
+    An op therefore expires in the first cycle in which its wait since its address handshake reaches the
+    register's value as it stands, and never while the register holds 0. A write takes effect somewhere in its
+    APB access, which gives each op an earliest and a latest expiry. Its SLVERR must be shown no earlier than
+    the earliest and at most EXPIRY_LATENCY cycles after the latest, not counting cycles in which its channel
+    was showing other responses."""
 
     watchdog_cycles = 150000
     request_domains = (DOMAIN, OTHER_DOMAIN)
@@ -96,12 +62,9 @@ class TimeoutWrites(LateReplies):
         cocotb.start_soon(self.pins.run())
         await super().start_run()
         self.writes = [(self.pins.cycle, self.pins.cycle, self.timeout)]  # (start, end, value)
-        self.readings = defaultdict(int)
 
     async def write_timeout(self, value):
-        start = self.pins.cycle
-        await self.set_timeout(value)
-        self.writes.append((start, self.pins.cycle, value))
+        self.writes.append((*await self.pins.timed(self.set_timeout(value)), value))
 
     async def wait_until(self, cycle):
         while self.pins.cycle < cycle:
@@ -138,73 +101,63 @@ class TimeoutWrites(LateReplies):
             await RisingEdge(self.env.dut.clk_i)
         return responses[op.index] if len(responses) > op.index else None
 
-    # EXPIRY UNDER BOTH READINGS
+    # EXPIRY BY THE REGISTER AS IT STANDS
 
     def value_at(self, cycle):
         return [value for _, end, value in self.writes if end <= cycle][-1]
 
-    def expiry_by_register(self, issue, edge):
-        """Cycle at which an op issued at issue has waited the register's value as it stands, each write
-        taking effect at its start (edge 0) or end (edge 1); None for never."""
-        value = self.value_at(issue)
-        since = issue
-        for write in self.writes:
-            if write[1] <= issue:
-                continue
-            change = write[edge]
-            if value and max(since, issue + value) < change:
-                return max(since, issue + value)
-            since, value = change, write[2]
-        return max(since, issue + value) if value else None
+    def limits_at(self, cycle):
+        """Lowest and highest value the register can hold at cycle, 0 counted as never."""
+        values = {self.writes[0][2]}
+        for start, end, value in self.writes[1:]:
+            if end <= cycle:
+                values = {value}
+            elif start <= cycle:
+                values.add(value)
+        limits = [value or math.inf for value in values]
+        return min(limits), max(limits)
 
-    def expiries(self, issue):
-        """(by the value at issue, by the register at the start of each write, at its end)."""
-        at_issue = self.value_at(issue)
-        return (issue + at_issue if at_issue else None, self.expiry_by_register(issue, 0),
-                self.expiry_by_register(issue, 1))
-
-    def bounds(self, issue):
-        """Earliest and latest cycle of expiry over the readings, None for never."""
-        expiries = self.expiries(issue)
-        finite = [cycle for cycle in expiries if cycle is not None]
-        return (min(finite) if finite else None), (None if None in expiries else max(expiries))
-
-    def note_reading(self, issue, shown):
-        """Which reading the answer fits, logged for the record and never checked."""
-        by_issue, *by_register = self.expiries(issue)
-        fits = []
-        if by_issue is not None and by_issue <= shown <= by_issue + SLACK:
-            fits.append("value at issue")
-        if any(cycle is not None and cycle <= shown <= cycle + SLACK for cycle in by_register):
-            fits.append("register as it stands")
-        label = " and ".join(fits) or "neither"
-        self.readings[label] += 1
-        return label
+    def expiry(self, issue, latest=False):
+        """First cycle in which an op issued at issue has waited the register's value, each write taking effect
+        as early as its access allows (or, with latest, as late); None for never."""
+        cycle = issue
+        while cycle <= self.writes[-1][1]:
+            if cycle - issue >= self.limits_at(cycle)[latest]:
+                return cycle
+            cycle += 1
+        value = self.writes[-1][2]
+        return max(cycle, issue + value) if value else None
 
     async def expires(self, op, what=None):
-        """A late op's answer: SLVERR between its bounds. An answer that has not come by the later bound is a
-        hang, which stops the test. Returns the cycles from issue to answer."""
+        """A late op's answer: SLVERR, shown from its earliest expiry on and by EXPIRY_LATENCY cycles after its
+        latest, cycles in which its channel showed other responses not counted. An answer that has not come
+        2,000 cycles after that is a hang, which stops the test. Returns the cycles from issue to answer."""
         what = what or op.name
+        pins = self.pins
         issue = await self.issued(op)
-        lower, upper = self.bounds(issue)
-        assert upper is not None, f"{what}: the test gave it no bound"
-        shown = await self.shown(op, upper + SLACK)
+        earliest, latest = self.expiry(issue), self.expiry(issue, latest=True)
+        assert latest is not None, f"{what}: the test gave it no expiry"
         writes = [(start - issue, value) for start, _, value in self.writes if start >= issue]
-        if shown is None:
-            raise AssertionError(
-                f"{what}: no answer {upper + SLACK - issue} cycles after issue; REMOTE_TIMEOUT at issue "
-                f"{self.value_at(issue)}, then written (cycles after issue, value) {writes}, so it must expire by "
-                f"{upper - issue} cycles after issue under either reading")
+        history = (f"REMOTE_TIMEOUT {self.value_at(issue)} at issue, then written (cycles after issue, value) "
+                   f"{writes}, so it expires {earliest - issue} to {latest - issue} cycles after issue")
+        channel = op.key[0]
+        responses = pins.responses[op.key]
+        while len(responses) <= op.index:
+            if pins.cycle > latest + EXPIRY_LATENCY + pins.busy(channel, latest, pins.cycle + 1) + 2000:
+                raise AssertionError(f"{what}: no answer {pins.cycle - issue} cycles after issue; {history}")
+            await RisingEdge(self.env.dut.clk_i)
+        shown = responses[op.index]
         await self.env.wait_for(op.event, what)
         resp = int(op.event.data.resp)
-        reading = self.note_reading(issue, shown)
-        self.env.log.info("%s answered %d cycles after issue, bounds %d to %d, fits %s", what, shown - issue,
-                          lower - issue, upper - issue, reading)
+        delay = shown - latest - pins.busy(channel, latest, shown)
+        self.env.log.info("%s answered %d cycles after issue; %s", what, shown - issue, history)
         if resp != SLVERR:
             self.problems.append(f"{what} answered {resp}, not SLVERR")
-        if shown < lower:
-            self.problems.append(f"{what} answered {shown - issue} cycles after issue, before its earliest "
-                                 f"expiry {lower - issue}; writes (cycles after issue, value) {writes}")
+        if shown < earliest:
+            self.problems.append(f"{what} answered {shown - issue} cycles after issue, before its expiry; {history}")
+        if delay > EXPIRY_LATENCY:
+            self.problems.append(f"{what} answered {shown - issue} cycles after issue, {delay} cycles after its "
+                                 f"latest expiry with its channel free, more than {EXPIRY_LATENCY}; {history}")
         return shown - issue
 
     async def completes(self, op, what=None):
@@ -219,7 +172,7 @@ class TimeoutWrites(LateReplies):
     async def scripted(self, line, store, old, steps, ident=0, domain=DOMAIN, privileged=False):
         """A late op to line issued with REMOTE_TIMEOUT at old, which is written at each (cycles after the
         address handshake, value) of steps while the op waits. Its reply never comes. The op must time out
-        within its bounds and be logged at its address with requester 2, the own tile and its domain."""
+        at its expiry and be logged at its address with requester 2, the own tile and its domain."""
         await self.write_timeout(old)
         op = self.issue(line, store, ident, domain, privileged)
         issue = await self.issued(op)
@@ -263,10 +216,6 @@ class TimeoutWrites(LateReplies):
                 assert await self.checked_op(line, store, ident=index % 8) == "prompt", f"line {line}"
         assert await self.round([guard % 2 == 0 for guard in range(GUARDS)]) == "prompt"
 
-    async def end(self):
-        self.env.log.info("answers by reading: %s", dict(self.readings))
-        await self.finish()
-
 
 # LOWERED BELOW WHAT WAS WAITED
 
@@ -274,9 +223,10 @@ class TimeoutWrites(LateReplies):
 class LoweredBelowWaited(TimeoutWrites):
     """A 32-byte store, REMOTE_TIMEOUT lowered from 1,976 to 53 1,100 cycles after its handshake, and a
     privileged load of another domain, 1,419 lowered to 77 after 1,273 cycles, neither ever answered. Then a
-    store with 600, written to 0 after 100 cycles and to 200 after 1,500. Each must answer SLVERR by its old
-    timeout (or, for the last, by the write of 200) and be logged as a TIMEOUT of its own domain. The lines
-    then take new remote ops."""
+    store with 600, written to 0 after 100 cycles and to 200 after 1,500. Each has waited more than the new
+    value when it is written, so it must answer SLVERR at once, within EXPIRY_LATENCY of the write (the last
+    not at 600, while the register holds 0), and be logged as a TIMEOUT of its own domain. The lines then
+    take new remote ops."""
 
     async def body(self):
         await self.start_run()
@@ -285,7 +235,7 @@ class LoweredBelowWaited(TimeoutWrites):
         await self.scripted(1, False, 1419, [(1273, 77)], ident=1, domain=OTHER_DOMAIN, privileged=True)
         await self.scripted(2, True, 600, [(100, 0), (1500, 200)], ident=2)
         await self.takes_new_ops(range(3))
-        await self.end()
+        await self.finish()
 
 
 # LOWERED ABOVE WHAT WAS WAITED, AND RAISED
@@ -295,8 +245,8 @@ class ChangedAheadOfWait(TimeoutWrites):
     """Late loads and stores whose replies never come, with REMOTE_TIMEOUT written to values above what they have
     waited, one op each: lowered from 1,500 to 600 after 200 cycles (a load and a store), raised from 300 to 900
     after 150 and from 300 to 1,200 after 250, and raised from 400 to 1,000 after 100 and then lowered to 700 after
-    500 (a load and a store). Each must answer SLVERR within its bounds (for a single write, between the old and the
-    new value) and be logged. The lines then take new remote ops."""
+    500 (a load and a store). Each must answer SLVERR when it has waited the last value written, neither at the
+    old value nor at an intermediate one, and be logged. The lines then take new remote ops."""
 
     async def body(self):
         await self.start_run()
@@ -308,84 +258,43 @@ class ChangedAheadOfWait(TimeoutWrites):
         await self.scripted(4, True, 400, [(100, 1000), (500, 700)], ident=4)
         await self.scripted(5, False, 400, [(100, 1000), (500, 700)], ident=5)
         await self.takes_new_ops(range(6))
-        await self.end()
+        await self.finish()
 
 
 # WRITTEN TO ZERO
 
 
 class ZeroWhileWaiting(TimeoutWrites):
-    """A store and a load wait with REMOTE_TIMEOUT at 600 until it is written to 0 after 100 cycles. A reply
-    sent 350 cycles after issue, before either reading could time the op out, completes it with OKAY, not
-    earlier, and with its data. Then a store and a load whose replies are sent 1,600 cycles after issue: under
-    the register as it stands the op never times out and the reply completes it, under the value at issue it
-    answers SLVERR at 600 and the reply is stale. Either is accepted, each only with its own timing, and the
-    model is told the outcome. No TIMEOUT is logged for the first two."""
+    """Stores and loads wait with REMOTE_TIMEOUT at 600 until it is written to 0 after 100 cycles, and their
+    replies are sent 350 or 1,600 cycles after issue. The interface specification (Core port, Ordering) says
+    "The register's current value counts, also for an op already waiting", and at 0 an op never times out, so
+    none times out at 600. Each completes with OKAY and its data once its reply is sent, not earlier, and no
+    TIMEOUT is logged."""
 
     async def body(self):
         await self.start_run()
-        env = self.env
-        for index, store in enumerate((True, False)):
-            # the peer holds the reply, which the model expects in time
-            env.model.late_lines = set()
-            self.peer.late_lines = {self.line_addr(index) // LINE_BYTES}
-            op, issue = await self.zeroed(index, store, index)
-            release = issue + 350
+
+        # the peer holds each reply, which the model expects in time
+        self.env.model.late_lines = set()
+        for line, (after, store) in enumerate(product((350, 1600), (True, False))):
+            self.peer.late_lines = {self.line_addr(line) // LINE_BYTES}
+            await self.write_timeout(600)
+            op = self.issue(line, store, line)
+            issue = await self.issued(op)
+            await self.wait_until(issue + 100)
+            await self.write_timeout(0)
+            release = issue + after
             await self.wait_until(release)
             self.peer.release(list(self.peer.held))
             shown = await self.shown(op, release + 2000)
             if shown is None:
                 raise AssertionError(f"{op.name}: no answer 2,000 cycles after its reply was sent")
-            await self.completes(op)
             if shown < release:
-                self.problems.append(f"{op.name} answered {release - shown} cycles before its reply was sent")
-        for index, store in enumerate((True, False)):
-            await self.zeroed_late(2 + index, store, 2 + index)
+                self.problems.append(f"{op.name} answered {shown - issue} cycles after issue, before its reply was "
+                                     f"sent at {after}, with REMOTE_TIMEOUT 0 since 100")
+            await self.completes(op)
         await self.takes_new_ops(range(4))
-        await self.end()
-
-    async def zeroed(self, line, store, ident):
-        await self.write_timeout(600)
-        op = self.issue(line, store, ident)
-        issue = await self.issued(op)
-        await self.wait_until(issue + 100)
-        await self.write_timeout(0)
-        return op, issue
-
-    async def zeroed_late(self, line, store, ident):
-        """The op and its late reply unseen by the scoreboard, checked here and handed to the model."""
-        env = self.env
-        self.set_late([line])
-        expected = bytes(self.image.get(self.line_addr(line) + offset, 0) for offset in range(LINE_BYTES))
-        scoreboard, env.monitor.scoreboard = env.monitor.scoreboard, None
-        requests = len(self.peer.requests)
-        op, issue = await self.zeroed(line, store, ident)
-        while len(self.peer.requests) == requests:
-            await RisingEdge(env.dut.clk_i)
-        self.racing = self.peer.requests[-1].core_tag
-        release = issue + 1600
-        shown = await self.shown(op, release)
-        self.peer.release(list(self.peer.held))
-        shown = shown or await self.shown(op, release + 2000)
-        if shown is None:
-            raise AssertionError(f"{op.name}: no answer 2,000 cycles after its reply was sent")
-        await env.wait_for(op.event, op.name)
-        await self.quiet()
-        env.monitor.scoreboard = scoreboard
-        self.racing = None
-        resp = int(op.event.data.resp)
-        after = shown - issue
-        timed_out = shown < release
-        if timed_out and (resp != SLVERR or not 600 <= after <= 600 + SLACK):
-            self.problems.append(f"{op.name} answered {resp} {after} cycles after issue, before its reply")
-        if not timed_out and resp != OKAY:
-            self.problems.append(f"{op.name} answered {resp} after its reply")
-        offset = op.addr % LINE_BYTES
-        if not timed_out and not store and op.event.data.data != expected[offset : offset + 32]:
-            self.problems.append(f"{op.name} read {op.event.data.data.hex()}")
-        self.readings["value at issue" if timed_out else "register as it stands"] += 1
-        env.log.info("%s with REMOTE_TIMEOUT written to 0: %s after %d cycles", op.name, resp, after)
-        env.model.reply_met_timeout(op.addr, PEER_TILE, DOMAIN, timed_out, op.data)
+        await self.finish()
 
 
 # SEVERAL GUARDS
@@ -395,8 +304,8 @@ class SeveralGuards(TimeoutWrites):
     """Four late ops, loads and stores, on four lines issued 150 cycles apart, so that each holds a guard of
     its own, with REMOTE_TIMEOUT written to 1,200, 400, 2,000 and 700 before their issues. While all wait it
     is lowered to 300, below what the first three have waited and above the fourth, and 200 cycles later
-    raised to 2,500. No reply ever comes. Each op must answer SLVERR within its own bounds. The lines then take
-    new remote ops."""
+    raised to 2,500. No reply ever comes. The first three must answer SLVERR at once and the fourth when it
+    has waited 300, before the raise. The lines then take new remote ops."""
 
     async def body(self):
         await self.start_run()
@@ -415,7 +324,7 @@ class SeveralGuards(TimeoutWrites):
             await self.expires(op)
         self.peer.drop(list(self.peer.held))
         await self.takes_new_ops(range(GUARDS))
-        await self.end()
+        await self.finish()
 
 
 # RANDOM
@@ -425,8 +334,8 @@ class RandomWrites(TimeoutWrites):
     """Rounds of one to four ops at once on distinct lines, loads and stores, of which about two in three are
     late, with B and R backpressure. REMOTE_TIMEOUT is written before some issues and once or twice while the
     ops wait, at random: below what a waiting op has waited (unless below_waited is False), raised, or
-    anywhere from 150 to 1,500. Late ops must answer SLVERR within their bounds and ops in time OKAY with their
-    data. After each round the late replies are dropped or sent as stale replies. The lines then take new
+    anywhere from 150 to 1,500. Late ops must answer SLVERR at their expiry by the register as it stands and
+    ops in time OKAY with their data. After each round the late replies are dropped or sent as stale replies. The lines then take new
     remote ops."""
 
     rounds = 10
@@ -445,7 +354,7 @@ class RandomWrites(TimeoutWrites):
                 await self.release_quietly(self.peer.held)
         self.env.log.info("%d replies lost", lost)
         await self.takes_new_ops(range(LINES))
-        await self.end()
+        await self.finish()
 
     async def random_round(self):
         rng = self.rng

@@ -25,7 +25,12 @@ SPM_TESTS = [
     "SpmDramTimeoutWritesAheadRandom",
 ]
 
-KNOWN_ISSUES = {}
+# Known issues of the RTL under test, one reason each
+TOGETHER = (
+    "ops that one REMOTE_TIMEOUT write expires together answer one cycle apart in guard order, the second and "
+    "third a cycle later than a single expiry"
+)
+KNOWN_ISSUES = {"CacheTimeoutWritesSeveralGuards": TOGETHER, "SpmTimeoutWritesSeveralGuards": TOGETHER}
 
 
 @pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))
