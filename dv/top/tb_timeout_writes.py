@@ -52,7 +52,8 @@ class TimeoutWrites(LateReplies):
     register's value as it stands, and never while the register holds 0. A write takes effect somewhere in its
     APB access, which gives each op an earliest and a latest expiry. Its SLVERR must be shown no earlier than
     the earliest and at most EXPIRY_LATENCY cycles after the latest, not counting cycles in which its channel
-    was showing other responses."""
+    was showing other responses. Ops that expire together are taken as answering one a cycle, so each answer
+    first shown on the other channel in that time adds a cycle too."""
 
     watchdog_cycles = 150000
     request_domains = (DOMAIN, OTHER_DOMAIN)
@@ -149,7 +150,9 @@ class TimeoutWrites(LateReplies):
         shown = responses[op.index]
         await self.env.wait_for(op.event, what)
         resp = int(op.event.data.resp)
-        delay = shown - latest - pins.busy(channel, latest, shown)
+        other = "ar" if channel == "aw" else "aw"
+        ahead = sum(1 for first, _ in pins.shows[other] if latest <= first < shown)
+        delay = shown - latest - pins.busy(channel, latest, shown) - ahead
         self.env.log.info("%s answered %d cycles after issue; %s", what, shown - issue, history)
         if resp != SLVERR:
             self.problems.append(f"{what} answered {resp}, not SLVERR")

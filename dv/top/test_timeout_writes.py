@@ -26,11 +26,7 @@ SPM_TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-TOGETHER = (
-    "ops that one REMOTE_TIMEOUT write expires together answer one cycle apart in guard order, the second and "
-    "third a cycle later than a single expiry"
-)
-KNOWN_ISSUES = {"CacheTimeoutWritesSeveralGuards": TOGETHER, "SpmTimeoutWritesSeveralGuards": TOGETHER}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))
