@@ -524,11 +524,16 @@ class DataWordReports(RefusalChecks, CoreTest):
         for row in rows:
             await self.write(row, self.rng.randbytes(32))
         await env.settle()
+        # Each flip rewrites the whole row, so it must land before the next flip of that row reads it.
         for row, pair in zip(rows, pairs):
             for word in pair:
                 ram.flip_word(row, region.way, word, 2)
                 env.model.inject_data(row, region.way, word)
-        await ClockCycles(env.dut.clk_i, 1)
+                await ClockCycles(env.dut.clk_i, 1)
+        for row, pair in zip(rows, pairs):
+            found = [word for word, verdict in enumerate(ram.judge_row(ram.read_row(row, region.way)))
+                     if verdict == "uncorrectable"]
+            assert found == list(pair), f"row {row:#x} holds uncorrectable words {found}, planted {pair}"
         for row, pair in zip(rows, pairs):
             for word in range(4):
                 await self.read(row + 8 * word, 8, size=3)

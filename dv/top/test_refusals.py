@@ -26,12 +26,7 @@ SPM_TESTS = {
 }
 
 # Known issues of the RTL under test, one reason each
-TWO_BAD_WORDS = ("a row with two uncorrectable words is logged at the higher word's RAM location, and the "
-                 "interface specification (Error log) gives the lowest")
-KNOWN_ISSUES = {
-    "CacheRefusalDataWords": TWO_BAD_WORDS,
-    "SpmRefusalDataWords": TWO_BAD_WORDS,
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))

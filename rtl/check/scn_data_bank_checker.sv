@@ -1,25 +1,27 @@
-// Assertions on the data bank: no stall, no FIFO overflow, stable FIFO head, scrub write-back.
+// Assertions on the data bank: no stall, no FIFO overflow, stable FIFO head, scrub write-back, report word.
 module scn_data_bank_checker
   import scn_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        init_active,
-    input logic                        d1_valid,
-    input logic                        d1_scrub,
-    input logic                        d2_scrub,
-    input logic                        fifo_push,
-    input bank_rsp_t                   response,
-    input logic      [WordsPerRow-1:0] found_corrected,
-    input logic                        d3_valid,
-    input logic      [   RowCodeW-1:0] d3_code,
-    input logic      [WordsPerRow-1:0] d3_poison,
-    input logic      [RowsPerLine-1:0] ram_read,
-    input logic      [RowsPerLine-1:0] ram_write,
-    input logic                        fifo_full,
-    input logic                        rsp_valid_o,
-    input bank_rsp_t                   rsp_o,
-    input logic                        rsp_pop_i,
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                init_active,
+    input logic                                d1_valid,
+    input logic                                d1_scrub,
+    input logic                                d2_scrub,
+    input logic                                fifo_push,
+    input bank_rsp_t                           response,
+    input logic      [        WordsPerRow-1:0] found_corrected,
+    input logic      [        WordsPerRow-1:0] found_uncorrectable,
+    input logic      [$clog2(WordsPerRow)-1:0] err_word,
+    input logic                                d3_valid,
+    input logic      [           RowCodeW-1:0] d3_code,
+    input logic      [        WordsPerRow-1:0] d3_poison,
+    input logic      [        RowsPerLine-1:0] ram_read,
+    input logic      [        RowsPerLine-1:0] ram_write,
+    input logic                                fifo_full,
+    input logic                                rsp_valid_o,
+    input bank_rsp_t                           rsp_o,
+    input logic                                rsp_pop_i,
 
     // Cover points only
     input logic     d1_from_d2,
@@ -85,6 +87,19 @@ module scn_data_bank_checker
   a_scrub_scope :
   assert property (@(posedge clk_i) disable iff (!checks_on) d2_scrub |-> $past(d1_scrub))
   else $error("data bank: scrub flag out of step");
+
+  // ERROR REPORT WORD
+  // An op's report names the lowest word of the kind it reports.
+  logic [WordsPerRow-1:0] reported_kind;
+  logic [WordsPerRow-1:0] below_word;
+
+  assign reported_kind = (|found_uncorrectable) ? found_uncorrectable : found_corrected;
+  assign below_word = (WordsPerRow'(1) << err_word) - WordsPerRow'(1);
+
+  a_report_lowest_word :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      (|reported_kind) |-> reported_kind[err_word] && ((reported_kind & below_word) == '0))
+  else $error("data bank: error report names word %0d of flags %b", err_word, reported_kind);
 
   // Every row written is a clean codeword except its poisoned words, which must stay uncorrectable.
   logic [WordsPerRow-1:0] write_corrected;
@@ -230,28 +245,30 @@ module scn_data_bank_checker
 endmodule
 
 bind scn_data_bank scn_data_bank_checker u_data_bank_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_active    (init_active),
-    .d1_valid       (d1_valid),
-    .d1_scrub       (d1_scrub),
-    .d2_scrub       (d2_scrub),
-    .fifo_push      (fifo_push),
-    .response       (response),
-    .found_corrected(found_corrected),
-    .d3_valid       (d3_valid),
-    .d3_code        (d3_code),
-    .d3_poison      (d3_poison),
-    .ram_read       (ram_read),
-    .ram_write      (ram_write),
-    .fifo_full      (fifo_full),
-    .rsp_valid_o    (rsp_valid_o),
-    .rsp_o          (rsp_o),
-    .rsp_pop_i      (rsp_pop_i),
-    .d1_from_d2     (d1_from_d2),
-    .d1_from_d3     (d1_from_d3),
-    .d1_op          (d1_op),
-    .d2_fire        (d2_fire),
-    .d1_kind        (d1_op.op),
-    .d1_row         (d1_op.row)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_active        (init_active),
+    .d1_valid           (d1_valid),
+    .d1_scrub           (d1_scrub),
+    .d2_scrub           (d2_scrub),
+    .fifo_push          (fifo_push),
+    .response           (response),
+    .found_corrected    (found_corrected),
+    .found_uncorrectable(found_uncorrectable),
+    .err_word           (err_word),
+    .d3_valid           (d3_valid),
+    .d3_code            (d3_code),
+    .d3_poison          (d3_poison),
+    .ram_read           (ram_read),
+    .ram_write          (ram_write),
+    .fifo_full          (fifo_full),
+    .rsp_valid_o        (rsp_valid_o),
+    .rsp_o              (rsp_o),
+    .rsp_pop_i          (rsp_pop_i),
+    .d1_from_d2         (d1_from_d2),
+    .d1_from_d3         (d1_from_d3),
+    .d1_op              (d1_op),
+    .d2_fire            (d2_fire),
+    .d1_kind            (d1_op.op),
+    .d1_row             (d1_op.row)
 );

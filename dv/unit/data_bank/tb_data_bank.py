@@ -594,6 +594,47 @@ async def test_ecc_overwrite_rule(dut):
 
 
 @cocotb.test()
+async def test_ecc_two_words(dut):
+    """Two bad words in one row, met by a read, a one-byte merge into a good word and a scrub check: the
+    report names the lowest uncorrectable word, or the lowest corrected word when none is uncorrectable."""
+    harness = await start(dut, 22, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    uncorrectable = [(low, high) for low in range(4) for high in range(low + 1, 4)]
+    mixed = [((0,), (1,)), ((0,), (3,)), ((2,), (1,)), ((3,), (0,)), ((), (1, 2)), ((), (0, 3))]
+    cases = [(pair, ()) for pair in uncorrectable] + mixed
+    rows = []
+    for index, (double, single) in enumerate(cases):
+        addr, row = 800 + index, index % 2
+        harness.issue(Op(DOP_WRITE, addr, row, FULL_STRB, random_data(rng), rtag=index))
+        rows.append((addr, row, double, single))
+    await settle(harness)
+
+    # Two data bits of a word make it uncorrectable, one bit correctable. A row's bits are flipped in one
+    # call, because a second call in the same time step would read the cell from before the first.
+    for addr, row, double, single in rows:
+        bits = [64 * word + bit for word in double for bit in (13, 30)] + [64 * word + 7 for word in single]
+        flip(dut, row, addr, bits)
+        for word in double:
+            harness.model.inject((row, addr), word, double=True)
+        for word in single:
+            harness.model.inject((row, addr), word, double=False)
+    await RisingEdge(dut.clk_i)
+
+    # A read, a scrub check and a one-byte store of each row. A check that corrects a word writes the row
+    # back, so the store after it meets the uncorrectable words alone.
+    for tag, (addr, row, double, single) in enumerate(rows):
+        harness.issue(Op(DOP_READ, addr, row, rtag=tag, requester=tag % 3))
+        await settle(harness)
+        harness.issue(scrub_op(addr, row))
+        await settle(harness)
+        good = min(set(range(4)) - set(double))
+        harness.issue(Op(DOP_MERGE, addr, row, 1 << (8 * good + 3), random_data(rng), rtag=tag))
+        await settle(harness)
+    assert harness.checked == 3 * len(rows)
+    assert len(harness.scrub_found) == len(rows)
+
+
+@cocotb.test()
 async def test_backpressure(dut):
     """No pops for a while: the FIFO fills to its credit, then drains in order."""
     harness = await start(dut, 19, spm=bool(int(dut.spm.value)), pop_chance=0.0)
