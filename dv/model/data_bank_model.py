@@ -33,7 +33,7 @@ def merge_word(old, new, strb_byte_mask):
 
 class Op:
     def __init__(self, op, half_addr=0, row=0, strb=0, data=0, slot=0, owner=0,
-                 requester=0, rtag=0, resp=BRSP_OKAY, meta=0, scrub=False):
+                 requester=0, rtag=0, resp=BRSP_OKAY, meta=0, scrub=False, domain=None):
         self.op = op
         self.half_addr = half_addr
         self.row = row
@@ -41,6 +41,7 @@ class Op:
         self.data = data
         self.slot = slot
         self.owner = owner
+        self.domain = owner if domain is None else domain  # the access's domain, for the error log
         self.requester = requester
         self.rtag = rtag
         self.resp = resp
@@ -93,10 +94,11 @@ class DataBankModel:
         return (way << 15) | (set_index << 6) | (row << 5) | (word << 3)
 
     def error_source(self, op):
-        """Error log source of a data error: {requester, own tile, domain}, the SCRUB bit alone for the scrubber."""
+        """Error log source of a data error: {requester, own tile, the access's domain}, the SCRUB bit alone for
+        the scrubber."""
         if op.scrub:
             return SCRUB_SOURCE
-        return (op.requester << (TILE_BITS + DOMAIN_BITS)) | (self.tile << DOMAIN_BITS) | op.owner
+        return (op.requester << (TILE_BITS + DOMAIN_BITS)) | (self.tile << DOMAIN_BITS) | op.domain
 
     def forget(self, key):
         self.rows[key] = [None] * WORDS

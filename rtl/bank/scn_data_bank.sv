@@ -302,7 +302,8 @@ module scn_data_bank
     end
   end
 
-  // A packet's op names its source tile, every other op the own tile.
+  // A packet's op names its source tile, every other op the own tile. The domain is the access's, which
+  // differs from the region owner for a privileged core access.
   logic [TileW-1:0] err_tile;
 
   assign err_tile = (d1_op.requester == ReqNiIn) ? d1_op.tile : tile_id_i;
@@ -311,7 +312,7 @@ module scn_data_bank
     err_report_q.cls <= (|found_uncorrectable) ? ErrEccUncorrected : ErrEccCorrected;
     err_report_q.addr <= PaddrW'({err_way, err_set, d1_op.row, err_word, ByteSelW'(0)});
     err_report_q.source <= d1_scrub ? ScrubSource : report_source(
-        d1_op.requester, err_tile, d1_op.owner
+        d1_op.requester, err_tile, d1_op.domain
     );
   end
 

@@ -738,6 +738,7 @@ module scn_tag_decode
           data: data,
           slot: counter_meta.slot,
           owner: req_i.owner,
+          domain: '0,  // the tag pipe's error source domain
           tile: req_i.tile
       };
 

@@ -398,11 +398,12 @@ module scn_tag_pipe
   end
 
   // Entering D1 now, so the data bank can address its RAM this cycle.
-  logic t2_pass;
+  logic     t2_pass;
+  data_op_t t2_data_op;
 
   assign t2_pass = t2_valid && !nack;
   assign data_pipe.valid = t2_pass;
-  assign data_pipe.op = t2_scrub ? scrub_op : t2_op;
+  assign data_pipe.op = t2_scrub ? scrub_op : t2_data_op;
   assign data_pipe.meta = t2_meta;
   assign data_pipe.scrub = t2_scrub;
 
@@ -465,6 +466,12 @@ module scn_tag_pipe
 
   // A miss unit line op carries fill flags in its owner field and reports with domain 0
   assign t2_domain = (t2_requester == ReqCore) ? t2_req.domain : (t2_line_op ? '0 : t2_req.owner);
+
+  // Data errors are reported with the same domain
+  always_comb begin
+    t2_data_op        = t2_op;
+    t2_data_op.domain = t2_domain;
+  end
 
   logic                           d1_slot_free;
   logic        [CounterSlotW-1:0] d1_slot_freed;

@@ -362,6 +362,7 @@ package scn_pkg;
     logic [RowW-1:0]         data;
     logic [CounterSlotW-1:0] slot;
     logic [DomainW-1:0]      owner;
+    logic [DomainW-1:0]      domain;     // the access's domain, for the error log
     logic [TileW-1:0]        tile;
   } data_op_t;
 

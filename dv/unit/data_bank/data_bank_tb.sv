@@ -16,6 +16,7 @@ module data_bank_tb
     input  logic [        RowW-1:0] op_data,
     input  logic [CounterSlotW-1:0] op_slot,
     input  logic [     DomainW-1:0] op_owner,
+    input  logic [     DomainW-1:0] op_domain,
     input  logic [ TagPayloadW-1:0] op_meta,
     input  logic                    op_scrub,
     output logic                    rsp_valid,
@@ -91,6 +92,7 @@ module data_bank_tb
   assign pipe.op.data = op_data;
   assign pipe.op.slot = op_slot;
   assign pipe.op.owner = op_owner;
+  assign pipe.op.domain = op_domain;
   assign pipe.op.tile = tile_id_i;
   assign pipe.meta = tag_payload_t'(op_meta);
   assign pipe.scrub = op_scrub;

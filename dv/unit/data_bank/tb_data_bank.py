@@ -72,6 +72,7 @@ class Harness:
         dut.op_data.value = 0
         dut.op_slot.value = 0
         dut.op_owner.value = 0
+        dut.op_domain.value = 0
         dut.op_meta.value = 0
         dut.op_scrub.value = 0
         dut.rsp_pop.value = 0
@@ -115,6 +116,7 @@ class Harness:
         dut.op_data.value = op.data
         dut.op_slot.value = op.slot
         dut.op_owner.value = op.owner
+        dut.op_domain.value = op.domain
         dut.op_meta.value = op.meta
         dut.op_scrub.value = int(op.scrub)
 
@@ -335,7 +337,10 @@ def random_op(rng, keys, tag):
     if kind == DOP_COMMAND:
         row = 0
     resp = BRSP_OKAY if kind != DOP_NONE else rng.choice([BRSP_OKAY, BRSP_ERROR])
-    return Op(kind, half_addr, row, strb, data, slot=rng.randrange(64), owner=rng.randrange(16),
+    owner = rng.randrange(16)
+    # A privileged core access may come from another domain than the region owner's
+    domain = rng.choice([owner, rng.randrange(16)])
+    return Op(kind, half_addr, row, strb, data, slot=rng.randrange(64), owner=owner, domain=domain,
               requester=rng.randrange(4), rtag=tag & 0xFF, resp=resp, meta=rng.getrandbits(27))
 
 
@@ -632,6 +637,38 @@ async def test_ecc_two_words(dut):
         await settle(harness)
     assert harness.checked == 3 * len(rows)
     assert len(harness.scrub_found) == len(rows)
+
+
+@cocotb.test()
+async def test_ecc_access_domain(dut):
+    """Privileged core accesses of domain 11 to rows of a region owned by domain 6: their data errors are logged
+    with domain 11, and a command row they complete keeps owner 6."""
+    harness = await start(dut, 23, spm=bool(int(dut.spm.value)))
+    rng = harness.rng
+    owner, domain = 6, 11
+    addr = 900
+    for row in (0, 1):
+        harness.issue(Op(DOP_WRITE, addr, row, FULL_STRB, random_data(rng), rtag=row))
+    await settle(harness)
+    flip(dut, 0, addr, [64 * 2 + 5, 64 * 2 + 6])
+    harness.model.inject((0, addr), 2, double=True)
+    flip(dut, 1, addr, [64 * 3 + 9])
+    harness.model.inject((1, addr), 3, double=False)
+    await RisingEdge(dut.clk_i)
+
+    # A load of each row, an uncorrectable and a corrected word
+    harness.issue(Op(DOP_READ, addr, 0, rtag=2, owner=owner, domain=domain))
+    await settle(harness)
+    harness.issue(Op(DOP_READ, addr, 1, rtag=3, owner=owner, domain=domain))
+    await settle(harness)
+
+    # A store that completes a command over the poisoned word
+    harness.issue(Op(DOP_COMMAND, addr, 0, 0xFF, random_data(rng), rtag=4, owner=owner, domain=domain))
+    await settle(harness)
+    assert harness.commands and harness.commands[-1][0] == owner
+    source = harness.model.error_source(Op(DOP_READ, owner=owner, domain=domain))
+    assert harness.sources == [(False, source)] * 3, f"sources {harness.sources}"
+    assert source & 0xF == domain
 
 
 @cocotb.test()

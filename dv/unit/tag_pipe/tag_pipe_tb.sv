@@ -37,6 +37,7 @@ module tag_pipe_tb
     output logic [        RowW-1:0] dp_data_o,
     output logic [CounterSlotW-1:0] dp_slot_o,
     output logic [     DomainW-1:0] dp_owner_o,
+    output logic [     DomainW-1:0] dp_domain_o,
     output logic [      StateW-1:0] dp_meta_state_o,
     output logic [        TagW-1:0] dp_meta_tag_o,
     output logic                    dp_scrub_o,
@@ -186,6 +187,7 @@ module tag_pipe_tb
   assign dp_data_o = data_pipe.op.data;
   assign dp_slot_o = data_pipe.op.slot;
   assign dp_owner_o = data_pipe.op.owner;
+  assign dp_domain_o = data_pipe.op.domain;
   assign dp_meta_state_o = data_pipe.meta.state;
   assign dp_meta_tag_o = data_pipe.meta.tag;
   assign dp_scrub_o = data_pipe.scrub;

@@ -985,6 +985,7 @@ class Bench:
             "requester": int(dut.dp_requester_o.value),
             "rtag": int(dut.dp_rtag_o.value),
             "owner": int(dut.dp_owner_o.value),
+            "domain": int(dut.dp_domain_o.value),
             "row": int(dut.dp_row_o.value),
         }
         want = {
@@ -993,6 +994,7 @@ class Bench:
             "requester": op.requester,
             "rtag": op.rtag,
             "owner": op.owner,
+            "domain": exp.owner,
             "row": op.row,
         }
         assert got == want, f"data op {got}, expected {want}: {tag}"
