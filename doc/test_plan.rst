@@ -1026,7 +1026,9 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - a COUNTER line's tag entry made uncorrectable, the way unlocked and locked again: the walk rewrites the
        entry, the line has left COUNTER and its slot is free, so 64 other lines of the region each take a slot
      - directed
-     - exists, ``dv/top/tb_ecc_top.py`` ``EccCounterEntryRelocked``, an expected failure: the slot stays in use
+     - exists, ``dv/top/tb_ecc_top.py`` ``EccCounterEntryRelocked``; ``dv/top/tb_slot_drops.py``, bad COUNTER
+       lines dropped by unlock, lock over and shrink, several in one walk, with fires or an add pending, after
+       maintenance ops and across a reset, then every slot claimed
    * - TOP-ECC-LOCK
      - a store miss takes the last INVALID way of a set, and that way's tag entry is made uncorrectable while
        its refill is open (memory answering after 600 cycles). A lock walk over the way starts at once and a
@@ -1228,6 +1230,13 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        each logged once at the lower bad word's RAM location
      - directed
      - exists, ``dv/top/tb_refusals.py`` ``CacheRefusalDataWords``, ``SpmRefusalDataWords``
+   * - TOP-ERROR-SOURCES
+     - both builds: every pair of flipped words in a row, mixed kinds and single words, met by core loads and
+       stores of every size, by privileged accesses of another domain, by network-input READ and WRITE and by
+       transfer reads: one report a bank op, the lowest word of the kind reported, the access's domain
+     - directed and random
+     - exists, ``dv/top/tb_error_sources.py`` ``DataReportsCore``, ``DataReportsPrivileged``,
+       ``DataReportsNetwork``, ``DataReportsRandom``, each in both builds
    * - TOP-REFUSE-BURSTS
      - both builds: FIXED, 4 KiB crossings, WRAP of three beats, unaligned WRAP and AxSIZE 6 and 7, read and
        written, to a scratchpad region, its control alias, cacheable and non-cacheable DRAM, another tile's

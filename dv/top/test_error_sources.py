@@ -24,14 +24,7 @@ SPM_TESTS = [
 ]
 
 # Known issues of the RTL under test, one reason each
-ACCESS_DOMAIN = ("data errors found by a privileged core access of another domain are logged with the region "
-                 "owner's domain, and the interface specification (Error log) gives the access's domain")
-KNOWN_ISSUES = {
-    "CacheDataReportsPrivileged": ACCESS_DOMAIN,
-    "CacheDataReportsRandom": ACCESS_DOMAIN,
-    "SpmDataReportsPrivileged": ACCESS_DOMAIN,
-    "SpmDataReportsRandom": ACCESS_DOMAIN,
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", cases(CACHE_TESTS, KNOWN_ISSUES))

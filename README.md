@@ -385,13 +385,6 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   replies do come. `SpmDramMemoryTileResetAndTimeouts` loses six replies of one guard and
   `CacheGuardsRunOutAndFreed` two of each guard, and the refusal comes that many ops earlier. No test loses
   32 replies.
-- A core remote op that has already waited at least a newly written, lower `REMOTE_TIMEOUT` never times
-  out. It answers only when its reply comes, so a lost reply leaves the op, its line and its guard waiting
-  until a reset (cache top `CacheTimeoutLoweredWhileWaiting`, an expected failure). The interface
-  specification does not say which value counts for an op in flight.
-- A bank op whose row holds two uncorrectable data words logs the higher word's RAM location, where the
-  interface specification (Error log) gives the lowest (`CacheRefusalDataWords` and `SpmRefusalDataWords`,
-  expected failures). The data bank's unit bench never puts two poisoned words in one row.
 - A COUNTER line whose tag entry turns uncorrectable keeps its counter slot when a lock or unlock walk
   rewrites the entry, because the slot number is in the unreadable entry. The slot stays in use until
   reset, and the same line made COUNTER again takes a second slot, which the event checker reports (cache
@@ -400,7 +393,6 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   DRAM-source transfers behind it, though not the others. Own-tile DRAM transfers whose source and
   destination differ in address bits [4:0] need two bank writes a row and run at about half rate, and a
   burst's counter add is made one at a time.
-- Data errors found by a privileged core access of another domain are logged with the region owner's domain.
 - The scrubber makes one report per row and per tag set write, so the scrub counts can be low when two
   faults meet in one row or set, and it skips the stale rows of a way being refilled. Its bound of 67
   cycles counts only cycles with a free output credit.
