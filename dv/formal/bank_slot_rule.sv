@@ -53,6 +53,7 @@ module bank_slot_rule
   assign port.rsp_pop              = rsp_pop_i;
   assign event_port.slot_grant     = slot_grant_i;
   assign event_port.slot_none_free = slot_none_free_i;
+  assign event_port.slot_dropped   = 1'b1;
   assign event_port.slot_granted   = slot_granted_i;
   assign event_port.busy           = busy_i;
   assign event_port.xfer_grant     = xfer_grant_i;

@@ -27,16 +27,30 @@ module counter_slots_owned
   notify_t                    notify;
   logic                       overflow;
   logic    [      PaddrW-1:0] overflow_line;
+  logic    [    BankSetW-1:0] drop_set      [NumBanks];
+  logic    [        WayW-1:0] drop_way      [NumBanks];
+  logic    [    NumBanks-1:0] dropped;
+
+  // Lines are not modelled here, so no line is dropped.
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_drop
+    assign drop_set[bank] = '0;
+    assign drop_way[bank] = '0;
+  end
 
   scn_counter_slots u_slots (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .claim_i           (claim_i),
       .claim_line_i      ('0),
+      .claim_way_i       ('0),
       .free_slot_o       (free_slot),
       .none_free_o       (none_free),
       .release_i         (release_i),
       .release_slot_i    (release_slot_i),
+      .drop_i            ('0),
+      .drop_set_i        (drop_set),
+      .drop_way_i        (drop_way),
+      .dropped_o         (dropped),
       .fire_i            (fire_i),
       .fire_slot_i       (fire_slot_i),
       .busy_slot_i       (busy_slot_i),

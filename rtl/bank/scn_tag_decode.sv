@@ -27,6 +27,8 @@ module scn_tag_decode
     input logic                    xfer_grant_i,
     input logic                    follow_grant_i,
     input logic                    follow_pending_i,  // a follow-on record of this line waits
+    input logic                    drop_ready_i,      // the bank's last drop is done
+    input logic                    dropped_i,         // this line's slot, if any, is freed
 
     // Miss unit view and replacement state of the set
     input mshr_view_t [MshrsPerBank-1:0] mshr_i,
@@ -43,6 +45,7 @@ module scn_tag_decode
     output logic                             xfer_claim_o,
     output logic                             slot_free_o,
     output logic          [CounterSlotW-1:0] slot_freed_o,
+    output logic                             slot_drop_o,      // free by set and way
     output logic                             slot_denied_o,
     output logic                             follow_claim_o,   // core queue op
     output logic                             follow_push_o,
@@ -334,6 +337,7 @@ module scn_tag_decode
     slot_claim_o = 1'b0;
     xfer_claim_o = 1'b0;
     slot_free_o = 1'b0;
+    slot_drop_o = 1'b0;
     slot_denied_o = 1'b0;
     follow_claim_o = 1'b0;
     follow = 1'b0;
@@ -409,6 +413,13 @@ module scn_tag_decode
       // A walk must not rewrite an unreadable entry that a refill or copy-out will still write, or the
       // way would have two owners. The retry finds it once the miss unit lets the way go.
       resp = BrspError;
+
+    end else if ((req_i.op == BopMaint) && named_poison && !dropped_i
+                 && (maint_code inside {MaintLock, MaintUnlock})) begin
+      // The entry may have been a COUNTER line, so its slot is freed by set and way first. The
+      // walk's retry rewrites the entry once the event unit has done so.
+      resp = BrspError;
+      slot_drop_o = drop_ready_i;
 
     end else if (req_i.op == BopMaint) begin
       // Region walk by set and way: never nacked, a refused line is retried by the walk
@@ -669,6 +680,7 @@ module scn_tag_decode
       slot_claim_o = 1'b0;
       xfer_claim_o = 1'b0;
       slot_free_o = 1'b0;
+      slot_drop_o = 1'b0;
       slot_denied_o = 1'b0;
       follow_claim_o = 1'b0;
       follow = 1'b0;

@@ -297,6 +297,9 @@ module scn_tag_pipe
   logic                            t2_heal;
   logic                            t2_slot_free;
   logic         [CounterSlotW-1:0] t2_slot_freed;
+  logic                            t2_slot_drop;
+  logic                            t2_drop_ready;
+  logic                            t2_dropped;
   logic                            t2_slot_denied;
   logic                            t2_refused;
   logic         [      PaddrW-1:0] t2_refused_addr;
@@ -321,6 +324,8 @@ module scn_tag_pipe
       .xfer_grant_i       (event_port.xfer_grant),
       .follow_grant_i     (event_port.follow_grant),
       .follow_pending_i   (event_port.follow_pending),
+      .drop_ready_i       (t2_drop_ready),
+      .dropped_i          (t2_dropped),
       .mshr_i             (miss.view),
       .wb_free_i          (miss.wb_free),
       .wb_tag_i           (miss.wb_tag),
@@ -337,6 +342,7 @@ module scn_tag_pipe
       .xfer_claim_o       (event_port.xfer_claim),
       .slot_free_o        (t2_slot_free),
       .slot_freed_o       (t2_slot_freed),
+      .slot_drop_o        (t2_slot_drop),
       .slot_denied_o      (t2_slot_denied),
       .follow_claim_o     (event_port.follow_claim),
       .follow_push_o      (event_port.follow_push),
@@ -353,6 +359,36 @@ module scn_tag_pipe
   );
 
   assign port.nack = nack;
+
+  // DROPPED LINE
+  // The line whose slot this bank last asked the event unit to free by set and way. The walk's retry
+  // of that line finds it dropped and rewrites the entry.
+  logic                 drop_held_q;
+  bank_set_t            drop_set_q;
+  logic      [WayW-1:0] drop_way_q;
+
+  assign t2_drop_ready = !drop_held_q || event_port.slot_dropped;
+  assign t2_dropped = drop_held_q && event_port.slot_dropped && (drop_set_q == t2_req.bank_set)
+      && (drop_way_q == t2_req.way);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drop_held_q <= 1'b0;
+    end else if (t2_slot_drop) begin
+      drop_held_q <= 1'b1;
+    end else if (t2_heal && t2_dropped) begin
+      drop_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_slot_drop) begin
+      drop_set_q <= t2_req.bank_set;
+      drop_way_q <= t2_req.way;
+    end
+  end
+
+  assign event_port.slot_drop = t2_slot_drop;
 
   // Locked lines are named by the way in the op, so the query needs no tag compare.
   assign event_port.follow_query_way = t2_req.way;

@@ -13,6 +13,9 @@ module scn_event_checker
     input logic    [                PaddrW-1:0] granted_line,
     input logic    [              NumBanks-1:0] release_valid,
     input logic    [          CounterSlotW-1:0] release_slot     [       NumBanks],
+    input logic    [              NumBanks-1:0] drop,
+    input logic    [              NumBanks-1:0] dropped,
+    input logic    [       NumCounterSlots-1:0] drop_free,
     input logic    [              NumBanks-1:0] fire,
     input logic    [          CounterSlotW-1:0] fire_slot        [       NumBanks],
     input logic    [              NumBanks-1:0] command_valid,
@@ -82,7 +85,7 @@ module scn_event_checker
   end
 
   always_comb begin
-    freed_now = '0;
+    freed_now = drop_free;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (release_valid[bank]) begin
         freed_now[release_slot[bank]] = 1'b1;
@@ -115,9 +118,31 @@ module scn_event_checker
             && !draining[release_slot[bank]])
     else $error("event: slot %0d freed while not idle", release_slot[bank]);
 
+    a_drop_one_at_a_time :
+    assert property (@(posedge clk_i) disable iff (!checks_on) drop[bank] |-> dropped[bank])
+    else $error("event: bank %0d dropped a line before its last drop was done", bank);
+
     a_fire_owned :
     assert property (@(posedge clk_i) disable iff (!checks_on) fire[bank] |-> in_use[fire_slot[bank]])
     else $error("event: fire on free slot %0d", fire_slot[bank]);
+  end
+
+  // A slot found by a dropped line's set and way is freed only when idle, and no fire meets it.
+  always_ff @(posedge clk_i) begin
+    if (checks_on) begin
+      for (int slot = 0; slot < NumCounterSlots; slot++) begin
+        if (drop_free[slot]) begin
+          a_drop_free_idle :
+          assert (in_use[slot] && (pending[slot] == '0) && !draining[slot])
+          else $error("event: slot %0d of a dropped line freed while not idle", slot);
+          for (int bank = 0; bank < NumBanks; bank++) begin
+            a_drop_free_no_fire :
+            assert (!(fire[bank] && (fire_slot[bank] == CounterSlotW'(slot))))
+            else $error("event: slot %0d of a dropped line freed under a fire", slot);
+          end
+        end
+      end
+    end
   end
 
   // PENDING COUNTS
@@ -224,7 +249,7 @@ module scn_event_checker
     logic offered_q;
 
     always_comb begin
-      released = 1'b0;
+      released = drop_free[slot];
       for (int bank = 0; bank < NumBanks; bank++) begin
         released |= release_valid[bank] && (release_slot[bank] == CounterSlotW'(slot));
       end
@@ -281,6 +306,9 @@ bind scn_event scn_event_checker u_event_checker (
     .granted_line     (granted_line),
     .release_valid    (release_valid),
     .release_slot     (release_slot),
+    .drop             (drop),
+    .dropped          (dropped),
+    .drop_free        (u_slots.drop_free),
     .fire             (fire),
     .fire_slot        (fire_slot),
     .command_valid    (command_valid),

@@ -8,12 +8,19 @@ module scn_counter_slots
     // Claim granted this cycle takes the lowest free slot
     input  logic                    claim_i,
     input  logic [      PaddrW-1:0] claim_line_i,
+    input  logic [        WayW-1:0] claim_way_i,
     output logic [CounterSlotW-1:0] free_slot_o,
     output logic                    none_free_o,
 
     // Lines leaving COUNTER
     input logic [    NumBanks-1:0] release_i,
     input logic [CounterSlotW-1:0] release_slot_i[NumBanks],
+
+    // Lines of uncorrectable tag entries, named by set and way, one a bank at a time
+    input  logic [NumBanks-1:0] drop_i,
+    input  logic [BankSetW-1:0] drop_set_i[NumBanks],
+    input  logic [    WayW-1:0] drop_way_i[NumBanks],
+    output logic [NumBanks-1:0] dropped_o,
 
     // Zero crossings, several may name one slot
     input logic [    NumBanks-1:0] fire_i,
@@ -44,6 +51,7 @@ module scn_counter_slots
   logic [NumCounterSlots-1:0] draining;
   logic [       PendingW-1:0] pending     [NumCounterSlots];
   logic [         PaddrW-1:0] line        [NumCounterSlots];
+  logic [           WayW-1:0] way         [NumCounterSlots];
 
   // FREE SLOT
   logic [NumCounterSlots-1:0] free_onehot;
@@ -61,6 +69,7 @@ module scn_counter_slots
   end
 
   // PER-SLOT EVENTS
+  logic [NumCounterSlots-1:0] drop_free;
   logic [NumCounterSlots-1:0] claimed;
   logic [NumCounterSlots-1:0] released;
   logic [NumCounterSlots-1:0] done;
@@ -71,13 +80,10 @@ module scn_counter_slots
 
   always_comb begin
     for (int slot = 0; slot < NumCounterSlots; slot++) begin
-      claimed[slot]  = claim_i && free_onehot[slot];
-      released[slot] = 1'b0;
-      fires[slot]    = '0;
+      claimed[slot]   = claim_i && free_onehot[slot];
+      slot_busy[slot] = (pending[slot] != '0) || draining[slot];
+      fires[slot]     = '0;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        if (release_i[bank] && (release_slot_i[bank] == CounterSlotW'(slot))) begin
-          released[slot] = 1'b1;
-        end
         if (fire_i[bank] && (fire_slot_i[bank] == CounterSlotW'(slot))) begin
           fires[slot] = fires[slot] + 1'b1;
         end
@@ -85,7 +91,17 @@ module scn_counter_slots
       done[slot] = notify_done_i && (notify_done_slot_i == CounterSlotW'(slot));
       total[slot] = TotalW'(pending[slot]) + TotalW'(fires[slot]) - TotalW'(done[slot]);
       overflow[slot] = (total[slot] > TotalW'(PendingMax));
-      slot_busy[slot] = (pending[slot] != '0) || draining[slot];
+    end
+  end
+
+  always_comb begin
+    released = drop_free;
+    for (int slot = 0; slot < NumCounterSlots; slot++) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (release_i[bank] && (release_slot_i[bank] == CounterSlotW'(slot))) begin
+          released[slot] = 1'b1;
+        end
+      end
     end
   end
 
@@ -159,6 +175,7 @@ module scn_counter_slots
   // fires on a slot in its first cycle, so it is neither drained nor reported before its line is in.
   logic [NumCounterSlots-1:0] claimed_q;
   logic [         PaddrW-1:0] claim_line_q;
+  logic [           WayW-1:0] claim_way_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -170,10 +187,125 @@ module scn_counter_slots
 
   always_ff @(posedge clk_i) begin
     claim_line_q <= claim_line_i;
+    claim_way_q  <= claim_way_i;
     for (int slot = 0; slot < NumCounterSlots; slot++) begin
       if (claimed_q[slot]) begin
         line[slot] <= claim_line_q;
+        way[slot]  <= claim_way_q;
       end
+    end
+  end
+
+  // DROPPED LINES
+  // A walk that meets an uncorrectable entry cannot read the slot number in it, so the slot is found
+  // by the set and way of its line and freed once idle. The walk's op is refused until then. Drops are
+  // rare, so one is served at a time and a single compare port looks at every slot.
+  typedef enum logic [1:0] {
+    DropIdle,
+    DropMatch,
+    DropWait
+  } drop_step_e;
+
+  logic       [       NumBanks-1:0] drop_busy;
+  logic       [       BankSetW-1:0] drop_set    [NumBanks];
+  logic       [           WayW-1:0] drop_way    [NumBanks];
+  logic       [       NumBanks-1:0] drop_pick;
+  drop_step_e                       drop_step_q;
+  logic       [          BankW-1:0] drop_bank_q;
+  logic       [           SetW-1:0] match_set_q;
+  logic       [           WayW-1:0] match_way_q;
+  logic       [NumCounterSlots-1:0] drop_match;
+  logic       [   CounterSlotW-1:0] drop_slot;
+  logic       [   CounterSlotW-1:0] drop_slot_q;
+  logic                             drop_finish;
+
+  assign dropped_o = ~drop_busy;
+
+  scn_event_arbiter #(
+      .Width(NumBanks)
+  ) u_drop_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(drop_busy),
+      .enable_i (drop_step_q == DropIdle),
+      .grant_o  (drop_pick)
+  );
+
+  // A slot claimed last cycle has its line written only now, so it cannot match.
+  always_comb begin
+    drop_slot = '0;
+    for (int slot = 0; slot < NumCounterSlots; slot++) begin
+      drop_match[slot] = in_use[slot] && !claimed_q[slot]
+          && (line[slot][SetLsb+:SetW] == match_set_q) && (way[slot] == match_way_q);
+      if (drop_match[slot]) begin
+        drop_slot |= CounterSlotW'(slot);
+      end
+    end
+  end
+
+  // Fires of adds decided before the entry turned bad reach the table by the wait step.
+  always_comb begin
+    drop_free = '0;
+    drop_free[drop_slot_q] = (drop_step_q == DropWait) && !slot_busy[drop_slot_q]
+        && (fires[drop_slot_q] == '0);
+  end
+
+  assign drop_finish = ((drop_step_q == DropMatch) && (drop_match == '0)) || (drop_free != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drop_busy   <= '0;
+      drop_step_q <= DropIdle;
+      drop_bank_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (drop_i[bank]) begin
+          drop_busy[bank] <= 1'b1;
+        end else if (drop_finish && (drop_bank_q == BankW'(bank))) begin
+          drop_busy[bank] <= 1'b0;
+        end
+      end
+
+      unique case (drop_step_q)
+        DropIdle: begin
+          if (drop_pick != '0) begin
+            drop_step_q <= DropMatch;
+          end
+        end
+        DropMatch: begin
+          drop_step_q <= (drop_match == '0) ? DropIdle : DropWait;
+        end
+        DropWait: begin
+          if (drop_finish) begin
+            drop_step_q <= DropIdle;
+          end
+        end
+        default: begin
+          drop_step_q <= DropIdle;
+        end
+      endcase
+
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (drop_pick[bank]) begin
+          drop_bank_q <= BankW'(bank);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (drop_i[bank]) begin
+        drop_set[bank] <= drop_set_i[bank];
+        drop_way[bank] <= drop_way_i[bank];
+      end
+      if (drop_pick[bank]) begin
+        match_set_q <= {drop_set[bank], BankW'(bank)};
+        match_way_q <= drop_way[bank];
+      end
+    end
+    if (drop_step_q == DropMatch) begin
+      drop_slot_q <= drop_slot;
     end
   end
 

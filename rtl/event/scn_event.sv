@@ -14,9 +14,12 @@ module scn_event
   // BANK SIGNALS
   logic          [    NumBanks-1:0] claim;
   logic          [      PaddrW-1:0] claim_line      [NumBanks];
+  logic          [        WayW-1:0] claim_way       [NumBanks];
   logic          [    NumBanks-1:0] claim_grant;
   logic          [    NumBanks-1:0] release_valid;
   logic          [CounterSlotW-1:0] release_slot    [NumBanks];
+  logic          [    NumBanks-1:0] drop;
+  logic          [    NumBanks-1:0] dropped;
   logic          [CounterSlotW-1:0] busy_slot       [NumBanks];
   logic          [    NumBanks-1:0] table_busy;
   logic          [    NumBanks-1:0] busy;
@@ -47,6 +50,8 @@ module scn_event
     assign claim_line[bank] = pipes[bank].slot_line;
     assign release_valid[bank] = pipes[bank].slot_free;
     assign release_slot[bank] = pipes[bank].slot_freed;
+    assign drop[bank] = pipes[bank].slot_drop;
+    assign pipes[bank].slot_dropped = dropped[bank];
     assign busy_slot[bank] = pipes[bank].busy_slot;
     assign xfer_request[bank] = pipes[bank].xfer_claim;
     assign pipes[bank].slot_none_free = none_free;
@@ -75,19 +80,25 @@ module scn_event
     assign pipes[bank].follow_pending = follow_pending[bank];
   end
 
+  // A claim, a drop and a follow-on query in T2 all name the op's own way.
+  assign claim_way = follow_query_way;
+
   // SLOT CLAIMS AND COMMANDS
   logic              claim_any;
   logic [PaddrW-1:0] granted_line;
+  logic [  WayW-1:0] granted_way;
 
   scn_event_claims u_claims (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .claim_i         (claim),
       .claim_line_i    (claim_line),
+      .claim_way_i     (claim_way),
       .none_free_i     (none_free),
       .claim_grant_o   (claim_grant),
       .claim_any_o     (claim_any),
       .granted_line_o  (granted_line),
+      .granted_way_o   (granted_way),
       .busy_slot_i     (busy_slot),
       .table_busy_i    (table_busy),
       .add_d1_i        (add_d1),
@@ -119,10 +130,15 @@ module scn_event
       .rst_ni            (rst_ni),
       .claim_i           (claim_any),
       .claim_line_i      (granted_line),
+      .claim_way_i       (granted_way),
       .free_slot_o       (free_slot),
       .none_free_o       (none_free),
       .release_i         (release_valid),
       .release_slot_i    (release_slot),
+      .drop_i            (drop),
+      .drop_set_i        (follow_query_set),
+      .drop_way_i        (follow_query_way),
+      .dropped_o         (dropped),
       .fire_i            (fire),
       .fire_slot_i       (fire_slot),
       .busy_slot_i       (busy_slot),

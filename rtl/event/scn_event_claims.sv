@@ -8,10 +8,12 @@ module scn_event_claims
     // COUNTER SLOT CLAIMS
     input  logic [NumBanks-1:0] claim_i,
     input  logic [  PaddrW-1:0] claim_line_i  [NumBanks],
+    input  logic [    WayW-1:0] claim_way_i   [NumBanks],
     input  logic                none_free_i,
     output logic [NumBanks-1:0] claim_grant_o,
     output logic                claim_any_o,
     output logic [  PaddrW-1:0] granted_line_o,
+    output logic [    WayW-1:0] granted_way_o,
 
     // BUSY SLOTS
     input  logic [CounterSlotW-1:0] busy_slot_i  [NumBanks],
@@ -55,9 +57,11 @@ module scn_event_claims
 
   always_comb begin
     granted_line_o = '0;
+    granted_way_o  = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (claim_grant_o[bank]) begin
         granted_line_o |= claim_line_i[bank];
+        granted_way_o |= claim_way_i[bank];
       end
     end
   end

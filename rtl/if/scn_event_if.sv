@@ -13,6 +13,10 @@ interface scn_event_if;
   logic slot_free;
   logic [CounterSlotW-1:0] slot_freed;
 
+  // T2: free the slot of the line at the op's set and way, whose tag entry is uncorrectable
+  logic slot_drop;
+  logic slot_dropped;  // the bank's last drop is done, flopped
+
   // T1: may this slot leave COUNTER, answered for T2
   logic [CounterSlotW-1:0] busy_slot;
   logic busy;  // fires pending, drain active or add in D1/D2
@@ -41,6 +45,8 @@ interface scn_event_if;
       input slot_none_free,
       output slot_free,
       output slot_freed,
+      output slot_drop,
+      input slot_dropped,
       output busy_slot,
       input busy,
       output xfer_claim,
@@ -62,6 +68,8 @@ interface scn_event_if;
       output slot_none_free,
       input slot_free,
       input slot_freed,
+      input slot_drop,
+      output slot_dropped,
       input busy_slot,
       output busy,
       input xfer_claim,

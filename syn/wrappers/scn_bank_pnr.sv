@@ -29,6 +29,8 @@ module scn_bank_pnr
     input  logic                             slot_none_free_i,
     output logic                             slot_free_o,
     output logic          [CounterSlotW-1:0] slot_freed_o,
+    output logic                             slot_drop_o,
+    input  logic                             slot_dropped_i,
     output logic          [CounterSlotW-1:0] busy_slot_o,
     input  logic                             busy_i,
     output logic                             xfer_claim_o,
@@ -125,6 +127,8 @@ module scn_bank_pnr
   assign event_port.slot_none_free = slot_none_free_i;
   assign slot_free_o               = event_port.slot_free;
   assign slot_freed_o              = event_port.slot_freed;
+  assign slot_drop_o               = event_port.slot_drop;
+  assign event_port.slot_dropped   = slot_dropped_i;
   assign busy_slot_o               = event_port.busy_slot;
   assign event_port.busy           = busy_i;
   assign xfer_claim_o              = event_port.xfer_claim;

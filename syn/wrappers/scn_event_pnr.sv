@@ -13,6 +13,8 @@ module scn_event_pnr
     output logic [NumBanks-1:0] pipes_slot_none_free_o,
     input logic [NumBanks-1:0] pipes_slot_free_i,
     input logic [NumBanks-1:0][CounterSlotW-1:0] pipes_slot_freed_i,
+    input logic [NumBanks-1:0] pipes_slot_drop_i,
+    output logic [NumBanks-1:0] pipes_slot_dropped_o,
     input logic [NumBanks-1:0][CounterSlotW-1:0] pipes_busy_slot_i,
     output logic [NumBanks-1:0] pipes_busy_o,
     input logic [NumBanks-1:0] pipes_xfer_claim_i,
@@ -79,6 +81,8 @@ module scn_event_pnr
     assign pipes_slot_none_free_o[i] = pipes[i].slot_none_free;
     assign pipes[i].slot_free = pipes_slot_free_i[i];
     assign pipes[i].slot_freed = pipes_slot_freed_i[i];
+    assign pipes[i].slot_drop = pipes_slot_drop_i[i];
+    assign pipes_slot_dropped_o[i] = pipes[i].slot_dropped;
     assign pipes[i].busy_slot = pipes_busy_slot_i[i];
     assign pipes_busy_o[i] = pipes[i].busy;
     assign pipes[i].xfer_claim = pipes_xfer_claim_i[i];

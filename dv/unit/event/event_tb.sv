@@ -11,6 +11,8 @@ module event_tb
     output logic                                      slot_none_free,
     input  logic [                      NumBanks-1:0] slot_free,
     input  logic [         NumBanks*CounterSlotW-1:0] slot_freed,
+    input  logic [                      NumBanks-1:0] slot_drop,
+    output logic [                      NumBanks-1:0] slot_dropped,
     input  logic [         NumBanks*CounterSlotW-1:0] busy_slot,
     output logic [                      NumBanks-1:0] busy,
     input  logic [                      NumBanks-1:0] xfer_claim,
@@ -84,6 +86,8 @@ module event_tb
     assign pipes[bank].slot_line = slot_line[bank*PaddrW+:PaddrW];
     assign pipes[bank].slot_free = slot_free[bank];
     assign pipes[bank].slot_freed = slot_freed[bank*CounterSlotW+:CounterSlotW];
+    assign pipes[bank].slot_drop = slot_drop[bank];
+    assign slot_dropped[bank] = pipes[bank].slot_dropped;
     assign pipes[bank].busy_slot = busy_slot[bank*CounterSlotW+:CounterSlotW];
     assign pipes[bank].xfer_claim = xfer_claim[bank];
     assign slot_grant[bank] = pipes[bank].slot_grant;

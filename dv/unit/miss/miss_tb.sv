@@ -206,6 +206,7 @@ module miss_tb
     assign event_port[bank].slot_grant = 1'b0;
     assign event_port[bank].slot_granted = '0;
     assign event_port[bank].slot_none_free = 1'b1;
+    assign event_port[bank].slot_dropped = 1'b1;
     assign event_port[bank].busy = 1'b0;
     assign event_port[bank].xfer_grant = 1'b0;
     assign event_port[bank].follow_grant = 1'b0;
