@@ -25,10 +25,7 @@ TESTS = {
 }
 
 # Known issues of the RTL under test, one reason each
-KNOWN_ISSUES = {
-    "EccCounterEntryRelocked": "a COUNTER line whose tag entry is uncorrectable keeps its counter slot in use "
-    "when the walk rewrites the entry, so one slot is lost until reset",
-}
+KNOWN_ISSUES = {}
 
 
 # One simulation per test, so that an assertion stopping one run leaves the others standing

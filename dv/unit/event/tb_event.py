@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from dv.model.event_model import NUM_BANKS, NUM_SLOTS, NUM_XFER, PENDING_MAX, EventInputs, EventModel, rotate_pick
 
 SLOT_W = 6
+WAY_W = 4
 PADDR_W = 40
 COMMAND_W = 4 + 4 * 64
 ERR_FIRE_OVERFLOW = 10
@@ -58,6 +59,10 @@ class Bench:
         dut.slot_line.value = pack(inputs.line, PADDR_W)
         dut.slot_free.value = pack(inputs.free, 1)
         dut.slot_freed.value = pack(inputs.freed, SLOT_W)
+        # The way and set that a T2 op names, and its drop; the model has no drops
+        dut.slot_drop.value = pack(getattr(inputs, "drop", [0] * NUM_BANKS), 1)
+        dut.follow_query_way.value = pack(getattr(inputs, "way", [0] * NUM_BANKS), WAY_W)
+        dut.follow_query_set.value = pack(getattr(inputs, "bank_set", [0] * NUM_BANKS), SET_W - 3)
         dut.busy_slot.value = pack(inputs.busy_slot, SLOT_W)
         dut.xfer_claim.value = pack(inputs.xfer_claim, 1)
         dut.add_d1.value = pack(inputs.add_d1, 1)
@@ -154,6 +159,16 @@ async def claim_slots(bench, count, first_line=0):
             winner = expect["slot_grant"].bit_length() - 1
             held[expect["slot_granted"]] = inputs.line[winner]
     raise AssertionError("watchdog: claims did not finish")
+
+
+def drain_inputs(outstanding):
+    """NI-out takes every notification and finishes the oldest one it holds each cycle."""
+    inputs = EventInputs()
+    inputs.notify_ready = 1
+    if outstanding:
+        inputs.notify_done = 1
+        inputs.notify_done_slot = outstanding.pop(0)
+    return inputs
 
 
 async def idle(bench, cycles, **fields):
@@ -264,11 +279,7 @@ async def test_drain_order(dut):
     await bench.step(inputs)
     outstanding = []
     for _ in range(80):
-        inputs = EventInputs()
-        inputs.notify_ready = 1
-        if outstanding:
-            inputs.notify_done = 1
-            inputs.notify_done_slot = outstanding.pop(0)
+        inputs = drain_inputs(outstanding)
         offered = bench.model.offer
         await bench.step(inputs)
         if offered is not None:
@@ -402,6 +413,117 @@ async def test_random_with_reset(dut):
     assert bench.grants[-1] == 0
     await random_traffic(bench, 600, 0.0)
     assert bench.notified, "no notifications"
+
+
+# LINES DROPPED BY SET AND WAY
+def place(line):
+    """(bank, set in the bank) of a line address."""
+    line_set = (line >> 6) & ((1 << SET_W) - 1)
+    return line_set & 7, line_set >> 3
+
+
+async def loose_step(bench, inputs):
+    """One cycle whose slot ownership the model cannot predict, because it has no drops. The model keeps
+    its pending counts and drain order; the table's own outputs are returned."""
+    dut = bench.dut
+    await RisingEdge(dut.clk_i)
+    bench.cycle += 1
+    bench.drive(inputs)
+    await FallingEdge(dut.clk_i)
+    bench.model.step(inputs)
+    return int(dut.slot_dropped.value), int(dut.slot_none_free.value), int(dut.slot_granted.value)
+
+
+async def drop_line(bench, line, way, limit, **fields):
+    """Drop a line by set and way from its own bank, then wait up to limit cycles for the bank's drop to be
+    done. Returns the cycles waited, or None."""
+    bank, bank_set = place(line)
+    inputs = EventInputs()
+    inputs.drop = [int(other == bank) for other in range(NUM_BANKS)]
+    inputs.way = [way] * NUM_BANKS
+    inputs.bank_set = [bank_set] * NUM_BANKS
+    dropped, _, _ = await loose_step(bench, inputs)
+    assert dropped & (1 << bank), "the bank's earlier drop was not done"
+    for cycle in range(limit):
+        inputs = EventInputs()
+        for name, value in fields.items():
+            setattr(inputs, name, value)
+        dropped, _, _ = await loose_step(bench, inputs)
+        if dropped & (1 << bank):
+            return cycle
+    return None
+
+
+@cocotb.test()
+async def test_free_by_line(dut):
+    """Interface specification, Where requests meet: a walk drops a line whose tag entry is uncorrectable. The
+    slot of that line, named by set and way, is freed once idle, and no other slot is. Every slot is held by
+    lines that share their set in pairs of ways 3 and 9."""
+    bench = await start(dut, 21)
+    owner = {}
+    for index in range(NUM_SLOTS):
+        line = line_address(index % 32 + (index // 32) * 4096)
+        way = 3 if index < 32 else 9
+        bank, _ = place(line)
+        inputs = EventInputs()
+        inputs.claim[bank] = 1
+        inputs.line[bank] = line
+        inputs.way = [way] * NUM_BANKS
+        expect = await bench.step(inputs)
+        assert expect["slot_grant"]
+        owner[(line & 0x7FC0, way)] = expect["slot_granted"]
+    await idle(bench, 1)
+    assert int(dut.slot_none_free.value) == 1
+
+    # An idle line: its slot alone is freed, and a claim takes it
+    line = line_address(13)
+    waited = await drop_line(bench, line, 9, 20)
+    assert waited is not None, "drop of an idle line never done"
+    free = owner[(line & 0x7FC0, 9)]
+    _, none_free, granted = await loose_step(bench, EventInputs())
+    assert none_free == 0 and granted == free, f"slot {free} expected free, table gives {granted} (none {none_free})"
+    bench.model.in_use[free] = False
+    inputs = EventInputs()
+    bank, _ = place(line)
+    inputs.claim[bank] = 1
+    inputs.line[bank] = line
+    inputs.way = [9] * NUM_BANKS
+    expect = await bench.step(inputs)
+    assert expect["slot_granted"] == free
+    await idle(bench, 2)
+    assert int(dut.slot_none_free.value) == 1
+
+    # A line holding no slot: the drop is done and every slot stays in use
+    waited = await drop_line(bench, line_address(40), 3, 20)
+    assert waited is not None, "drop of a line without a slot never done"
+    await idle(bench, 3)
+    assert int(dut.slot_none_free.value) == 1
+
+    # A line with pending fires: the drop waits for the drain, then frees the slot
+    line = line_address(20 + 4096)
+    busy = owner[(line & 0x7FC0, 9)]
+    inputs = EventInputs()
+    inputs.fire = [1, 1, 1, 0, 0, 0, 0, 0]
+    inputs.fire_slot = [busy] * NUM_BANKS
+    await bench.step(inputs)
+    waited = await drop_line(bench, line, 9, 40)
+    assert waited is None, "slot freed with fires pending"
+    assert int(dut.slot_none_free.value) == 1
+    outstanding = []
+    done = None
+    for _ in range(60):
+        inputs = drain_inputs(outstanding)
+        offered = bench.model.offer
+        dropped, none_free, granted = await loose_step(bench, inputs)
+        if offered is not None:
+            outstanding.append(offered[0])
+        if dropped & (1 << place(line)[0]):
+            done = (none_free, granted)
+            break
+    assert bench.model.drained == 3, f"{bench.model.drained} of 3 fires drained"
+    assert done == (0, busy), f"after the drain the table gives {done}, slot {busy} expected free"
+    bench.model.in_use[busy] = False
+    await idle(bench, 2)
 
 
 # QUEUE FOLLOW-ON ENTRIES

@@ -180,6 +180,7 @@ class Expect:
     slot_claim: bool = False
     xfer_claim: bool = False
     slot_free: int = None
+    slot_drop: bool = False
     slot_denied: bool = False
     full: bool = False
     write: bool = False
@@ -200,6 +201,7 @@ class EventAnswer:
     xfer_grant: bool = False
     follow_grant: bool = False
     follow_pending: bool = False
+    slot_dropped: bool = True
 
 
 @dataclass
@@ -230,6 +232,7 @@ class TagModel:
         self.poison = [[False] * NUM_WAYS for _ in range(SETS_PER_BANK)]
         self.flip = [False] * SETS_PER_BANK
         self.flip_ways = [set() for _ in range(SETS_PER_BANK)]  # ways with one flipped bit, for scrub reports
+        self.drop_held = None  # (set, way) whose slot the bank last asked the event unit to free
 
     def line_addr(self, op):
         low = op.tag & ((1 << WINDOW_LOW_W) - 1)
@@ -305,7 +308,15 @@ class TagModel:
                 # The refill or copy-out still writes the way, so its entry waits for the walk's retry
                 exp.resp = ERROR
                 unreadable = True
+            elif poison[way] and not (self.drop_held == (op.bank_set, way) and answer.slot_dropped):
+                # The slot the entry may hold is freed by set and way first, one line of the bank at a time
+                exp.resp = ERROR
+                unreadable = True
+                exp.slot_drop = self.drop_held is None or answer.slot_dropped
+                if exp.slot_drop:
+                    self.drop_held = (op.bank_set, way)
             elif poison[way]:
+                self.drop_held = None
                 heal = True
                 new = (SCRATCHPAD, 0) if code == 0 else (INVALID, 0)
                 exp.dop = D_ZERO if code == 0 else D_NONE
@@ -604,6 +615,9 @@ class Bench:
         self.p_follow = 0.7
         self.p_pending = 0.0
         self.p_idle = 0.0
+        self.drop_delay = (1, 6)  # cycles the event unit takes for a drop
+        self.drop_done = 0  # cycle from which the bank's last drop is done
+        self.drops = []
         self.scrub_on = False
         self.scrub_grants = []
         self.clear()
@@ -702,6 +716,7 @@ class Bench:
         dut.busy_i.value = 0
         dut.xfer_grant_i.value = 0
         dut.follow_grant_i.value = 0
+        dut.slot_dropped_i.value = 1
         dut.scrub_enable_i.value = 0
         dut.scrub_interval_i.value = 0
         dut.scrub_grant_i.value = 0
@@ -715,6 +730,7 @@ class Bench:
         self.dut.rst_ni.value = 1
         self.clear()
         self.model.reset()
+        self.drop_done = 0
         await self.wait_ready()
 
     async def wait_ready(self):
@@ -781,7 +797,9 @@ class Bench:
         answer.xfer_grant = self.rng.random() < self.p_xfer
         answer.follow_grant = self.rng.random() < self.p_follow
         answer.follow_pending = self.rng.random() < self.p_pending
+        answer.slot_dropped = self.cycle_count >= self.drop_done
         dut = self.dut
+        dut.slot_dropped_i.value = int(answer.slot_dropped)
         dut.follow_pending_i.value = int(answer.follow_pending)
         dut.slot_grant_i.value = int(answer.slot_grant)
         dut.slot_none_free_i.value = int(answer.slot_none_free)
@@ -888,6 +906,7 @@ class Bench:
         follow_claim = int(dut.follow_claim_o.value)
         follow_push = int(dut.follow_push_o.value)
         follow_release = int(dut.follow_release_o.value)
+        slot_drop = int(dut.slot_drop_o.value)
         op = self.t2
         self.d1_expect = None
         written_set = self.written_set
@@ -899,11 +918,13 @@ class Bench:
             assert not nack and not valid, "nack or data op without an op in T2"
             assert not slot_claim and not xfer_claim, "claim without an op in T2"
             assert not (follow_claim or follow_push or follow_release), "follow-on without an op in T2"
+            assert not slot_drop, "drop without an op in T2"
         elif isinstance(op, ScrubOp):
             exp = self.model.scrub(op, self.from_ram(op))
             tag = f"scrub {op}"
             assert not nack and valid, f"scrub check nacked or missing: {tag}"
             assert not slot_claim and not xfer_claim, f"scrub check claimed a slot: {tag}"
+            assert not slot_drop, f"scrub check dropped a line: {tag}"
             assert int(dut.dp_scrub_o.value) == 1, f"scrub flag missing: {tag}"
             got = (int(dut.dp_op_o.value), int(dut.dp_half_addr_o.value), int(dut.dp_row_o.value),
                    int(dut.dp_strb_o.value))
@@ -929,6 +950,11 @@ class Bench:
             want_push = exp.follow is not None and not exp.nack
             assert follow_push == int(want_push), f"follow push {follow_push}: {tag}"
             assert follow_release == int(exp.follow_release), f"follow release {follow_release}: {tag}"
+            assert slot_drop == int(exp.slot_drop), f"slot drop {slot_drop}, expected {exp.slot_drop}: {tag}"
+            if slot_drop:
+                # The event unit answers not done from the next cycle until it has freed the slot
+                self.drop_done = self.cycle_count + 2 + self.rng.randint(*self.drop_delay)
+                self.drops.append((op.bank_set, op.way))
             if want_push:
                 record = int(dut.follow_record_o.value)
                 assert record == exp.follow.pack(), f"follow record {record:#x}, expected {exp.follow}: {tag}"
@@ -1459,14 +1485,65 @@ async def walk_meets_held_way(dut):
     for bank_set, way in held + free:
         bench.inject(bank_set, way, [1, 6])
         await bench.cycle()
+    # A way the walk may rewrite is refused until the event unit has freed its line's slot, then rewritten by
+    # a retry. The spm build has no refills, so every way is such a way there.
+    rewritten = held + free if SPM else free
     for code in (1, 0):
         for bank_set, way in held + free:
             bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=code))
         await bench.drain()
+        for _ in range(len(rewritten)):
+            for bank_set, way in rewritten:
+                if entry_of(bench, bank_set, way)[2]:
+                    bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=code))
+            await bench.drain(extra=12)
     for bank_set, way in held + free:
         refused = not SPM and (bank_set, way) in held
         assert entry_of(bench, bank_set, way)[2] == refused, f"entry ({bank_set}, {way}) poisoned {not refused}"
-    assert bench.stats.resps.get(ERROR, 0) == (0 if SPM else 2 * len(held))
+    # A line whose drop is done but not yet used asks again once another line of the bank has asked
+    assert set(bench.drops) == set(rewritten), f"drops {bench.drops}"
+    assert bench.stats.resps.get(ERROR, 0) >= (0 if SPM else 2 * len(held)) + len(rewritten)
+
+
+@cocotb.test()
+async def walk_drops_counter_line(dut):
+    """Interface specification, Where requests meet: an unlock op meets the uncorrectable entry of a COUNTER line.
+    It is refused and asks the event unit to free the line's slot by set and way, and only the retry after that
+    is done rewrites the entry INVALID. The line is locked, made COUNTER and turns uncorrectable again, and its
+    next unlock asks again rather than reuse the earlier answer."""
+    bench = await setup(dut, 31)
+    bank_set = 12
+    way = 6
+    bench.lock_set(bank_set)
+    bench.p_slot = 1.0
+    bench.p_busy = 0.0
+    bench.drop_delay = (30, 30)
+    unlock = Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=1)
+    for round_index in range(2):
+        bench.push(ctrl_write(bank_set, way, COUNTER))
+        await bench.drain()
+        assert bench.model.lines[bank_set][way][0] == COUNTER
+        bench.inject(bank_set, way, [2, 9])
+        await bench.cycle()
+        errors = bench.stats.resps.get(ERROR, 0)
+        bench.push(replace(unlock))
+        await bench.drain()
+        assert bench.drops == [(bank_set, way)] * (round_index + 1), f"drops {bench.drops}"
+        assert entry_of(bench, bank_set, way)[2], "entry rewritten before its slot was freed"
+        # A retry while the event unit works asks nothing more and is refused
+        bench.push(replace(unlock))
+        await bench.drain()
+        assert entry_of(bench, bank_set, way)[2], "entry rewritten while the drop was not done"
+        assert bench.stats.resps.get(ERROR, 0) == errors + 2
+        for _ in range(40):
+            await bench.cycle()
+        bench.push(replace(unlock))
+        await bench.drain()
+        assert entry_of(bench, bank_set, way) == (INVALID << TAG_W, False, False)
+        assert len(bench.drops) == round_index + 1
+        bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
+        await bench.drain()
+        assert bench.model.lines[bank_set][way][0] == SCRATCHPAD
 
 
 @cocotb.test()
