@@ -165,6 +165,7 @@ module counter_slots_owned
       assert (none_free == (owned_q == '1));
       assert (!claim_i || !owned_q[free_slot]);
       assert (u_slots.in_use == owned_q);
+      assert ((u_slots.drop_busy == '0) && (u_slots.drop_step_q == 2'd0));
 
       // Every fire pending or drained, each drain offered once
       assert (u_slots.pending[watch_q] == expected_q);
