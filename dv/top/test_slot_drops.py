@@ -23,18 +23,7 @@ CACHE_TESTS = {
 SPM_TESTS = ["SpmBadCounterUntilReset"]
 
 # Known issues of the RTL under test, one reason each
-SLOT_KEPT = "a COUNTER line whose tag entry is uncorrectable keeps its counter slot when a walk drops it, so one " \
-    "claim of the 64 is refused until reset"
 KNOWN_ISSUES = {
-    "DropByUnlock": SLOT_KEPT,
-    "DropByLockOver": SLOT_KEPT,
-    "DropByShrink": SLOT_KEPT,
-    "ManyBadCountersOneWalk": SLOT_KEPT,
-    "ResetAfterDrop": SLOT_KEPT,
-    "MaintenanceLeavesBadCounter": SLOT_KEPT,
-    "DropWithPendingAdd": SLOT_KEPT,
-    "DropWithPendingFires": "the unlock rewrites a bad COUNTER line's entry without waiting for its busy slot, whose "
-    "fires then partly go unsent, and the slot stays in use",
     "WalkReportAtLine": "the walk logs an uncorrectable entry at the own window with the line's set, without the "
     "region's higher address bits, so not at the line's address",
 }

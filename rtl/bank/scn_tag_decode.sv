@@ -46,6 +46,7 @@ module scn_tag_decode
     output logic                             slot_free_o,
     output logic          [CounterSlotW-1:0] slot_freed_o,
     output logic                             slot_drop_o,      // free by set and way
+    output logic                             drop_waits_o,     // last drop not yet used
     output logic                             slot_denied_o,
     output logic                             follow_claim_o,   // core queue op
     output logic                             follow_push_o,
@@ -338,6 +339,7 @@ module scn_tag_decode
     xfer_claim_o = 1'b0;
     slot_free_o = 1'b0;
     slot_drop_o = 1'b0;
+    drop_waits_o = 1'b0;
     slot_denied_o = 1'b0;
     follow_claim_o = 1'b0;
     follow = 1'b0;
@@ -420,6 +422,7 @@ module scn_tag_decode
       // walk's retry rewrites the entry once the event unit has done so.
       resp = BrspError;
       slot_drop_o = drop_ready_i;
+      drop_waits_o = !drop_ready_i;
 
     end else if (req_i.op == BopMaint) begin
       // Region walk by set and way: never nacked, a refused line is retried by the walk
@@ -681,6 +684,7 @@ module scn_tag_decode
       xfer_claim_o = 1'b0;
       slot_free_o = 1'b0;
       slot_drop_o = 1'b0;
+      drop_waits_o = 1'b0;
       slot_denied_o = 1'b0;
       follow_claim_o = 1'b0;
       follow = 1'b0;

@@ -300,6 +300,7 @@ module scn_tag_pipe
   logic                            t2_slot_drop;
   logic                            t2_drop_ready;
   logic                            t2_dropped;
+  logic                            t2_drop_waits;
   logic                            t2_slot_denied;
   logic                            t2_refused;
   logic         [      PaddrW-1:0] t2_refused_addr;
@@ -343,6 +344,7 @@ module scn_tag_pipe
       .slot_free_o        (t2_slot_free),
       .slot_freed_o       (t2_slot_freed),
       .slot_drop_o        (t2_slot_drop),
+      .drop_waits_o       (t2_drop_waits),
       .slot_denied_o      (t2_slot_denied),
       .follow_claim_o     (event_port.follow_claim),
       .follow_push_o      (event_port.follow_push),
@@ -362,22 +364,40 @@ module scn_tag_pipe
 
   // DROPPED LINE
   // The line whose slot this bank last asked the event unit to free by set and way. The walk's retry
-  // of that line finds it dropped and rewrites the entry.
-  logic                 drop_held_q;
-  bank_set_t            drop_set_q;
-  logic      [WayW-1:0] drop_way_q;
+  // of that line finds it dropped and rewrites the entry. Another bad line of the bank waits until
+  // then, because taking the record over would send that retry to ask again, and two lines could
+  // take turns for ever. The walk retries its lines in turn, so SetsPerBank refusals with no op of the
+  // held line show that no walk will come back to it (an aborted walk), and the record is taken over.
+  localparam int unsigned PassedW = $clog2(SetsPerBank + 1);
 
-  assign t2_drop_ready = !drop_held_q || event_port.slot_dropped;
-  assign t2_dropped = drop_held_q && event_port.slot_dropped && (drop_set_q == t2_req.bank_set)
-      && (drop_way_q == t2_req.way);
+  logic                    drop_held_q;
+  bank_set_t               drop_set_q;
+  logic      [   WayW-1:0] drop_way_q;
+  logic      [PassedW-1:0] drop_passed_q;
+  logic                    drop_stale;
+  logic                    t2_drop_line;
+
+  assign t2_drop_line = drop_held_q && (drop_set_q == t2_req.bank_set) && (drop_way_q == t2_req.way);
+  assign drop_stale = drop_passed_q == PassedW'(SetsPerBank);
+  assign t2_drop_ready = !drop_held_q || (event_port.slot_dropped && drop_stale);
+  assign t2_dropped = t2_drop_line && event_port.slot_dropped;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      drop_held_q <= 1'b0;
-    end else if (t2_slot_drop) begin
-      drop_held_q <= 1'b1;
-    end else if (t2_heal && t2_dropped) begin
-      drop_held_q <= 1'b0;
+      drop_held_q   <= 1'b0;
+      drop_passed_q <= '0;
+    end else begin
+      if (t2_slot_drop) begin
+        drop_held_q <= 1'b1;
+      end else if (t2_heal && t2_dropped) begin
+        drop_held_q <= 1'b0;
+      end
+
+      if (t2_slot_drop || (t2_valid && (t2_req.op == BopMaint) && t2_drop_line)) begin
+        drop_passed_q <= '0;
+      end else if (t2_drop_waits && !drop_stale) begin
+        drop_passed_q <= drop_passed_q + PassedW'(1);
+      end
     end
   end
 

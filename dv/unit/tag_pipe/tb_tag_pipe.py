@@ -233,6 +233,7 @@ class TagModel:
         self.flip = [False] * SETS_PER_BANK
         self.flip_ways = [set() for _ in range(SETS_PER_BANK)]  # ways with one flipped bit, for scrub reports
         self.drop_held = None  # (set, way) whose slot the bank last asked the event unit to free
+        self.drop_passed = 0  # refusals of other lines since the last op of the held line
 
     def line_addr(self, op):
         low = op.tag & ((1 << WINDOW_LOW_W) - 1)
@@ -275,6 +276,9 @@ class TagModel:
         full = op.strb == FULL_ROW
         heal = False
         unreadable = False  # the data op carries the entry as the uncorrectable word decodes
+        names_held = op.op == B_MAINT and self.drop_held == (op.bank_set, op.way)
+        if names_held:
+            self.drop_passed = 0
 
         if op.op == B_MAINT and requester == MISS and (op.data & 7) in (2, 3, 4):
             # Clean (2), invalidate (3) or both (4) by set and way; this bench's write-back line is busy
@@ -312,9 +316,15 @@ class TagModel:
                 # The slot the entry may hold is freed by set and way first, one line of the bank at a time
                 exp.resp = ERROR
                 unreadable = True
-                exp.slot_drop = self.drop_held is None or answer.slot_dropped
+                # A held line that no walk comes back to is given up once every other line of the bank could
+                # have been refused in between
+                stale = self.drop_passed == SETS_PER_BANK
+                exp.slot_drop = self.drop_held is None or (answer.slot_dropped and stale)
                 if exp.slot_drop:
                     self.drop_held = (op.bank_set, way)
+                    self.drop_passed = 0
+                elif not names_held and not stale:
+                    self.drop_passed += 1
             elif poison[way]:
                 self.drop_held = None
                 heal = True
@@ -1500,8 +1510,8 @@ async def walk_meets_held_way(dut):
     for bank_set, way in held + free:
         refused = not SPM and (bank_set, way) in held
         assert entry_of(bench, bank_set, way)[2] == refused, f"entry ({bank_set}, {way}) poisoned {not refused}"
-    # A line whose drop is done but not yet used asks again once another line of the bank has asked
-    assert set(bench.drops) == set(rewritten), f"drops {bench.drops}"
+    # Each line asks once, after the line before it in the bank is rewritten
+    assert sorted(bench.drops) == sorted(rewritten), f"drops {bench.drops}"
     assert bench.stats.resps.get(ERROR, 0) >= (0 if SPM else 2 * len(held)) + len(rewritten)
 
 
@@ -1544,6 +1554,63 @@ async def walk_drops_counter_line(dut):
         bench.push(Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=0))
         await bench.drain()
         assert bench.model.lines[bank_set][way][0] == SCRATCHPAD
+
+
+@cocotb.test()
+async def walk_drops_lines_in_turn(dut):
+    """Interface specification, Where requests meet: an unlock walk meets three uncorrectable entries of the
+    bank and retries them in turn, each retry long after the event unit has finished the last drop. Every
+    line asks for its drop once, waits while another line's drop is not yet used, and is rewritten within
+    four turns. A line whose walk never comes back holds the bank's drop until as many refusals of other lines
+    as the bank has sets have passed, and then the waiting line takes it over."""
+    bench = await setup(dut, 33)
+    bench.p_busy = 0.0
+    bench.drop_delay = (1, 1)
+
+    def unlock(bank_set, way):
+        return Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=1)
+
+    async def make_bad(lines):
+        for bank_set, way in lines:
+            bench.lock_set(bank_set)
+            await bench.cycle()
+            bench.inject(bank_set, way, [2, 9])
+            await bench.cycle()
+
+    # One walk, three bad lines
+    bad = [(5, 4), (9, 4), (13, 4)]
+    await make_bad(bad)
+    for _ in range(len(bad) + 1):
+        for bank_set, way in bad:
+            if entry_of(bench, bank_set, way)[2]:
+                bench.push(unlock(bank_set, way))
+                await bench.drain(extra=12)
+    left = [line for line in bad if entry_of(bench, *line)[2]]
+    assert not left, f"entries {left} still uncorrectable, drops {bench.drops}"
+    assert bench.drops == bad, f"drops {bench.drops}"
+
+    # A drop left by an aborted walk
+    abandoned, waiting = (20, 7), (24, 7)
+    await make_bad([abandoned, waiting])
+    bench.drops = []
+    bench.push(unlock(*abandoned))
+    await bench.drain(extra=12)
+    for _ in range(SETS_PER_BANK):
+        bench.push(unlock(*waiting))
+        await bench.drain(extra=0)
+    assert bench.drops == [abandoned], f"drops {bench.drops}"
+    for _ in range(2):
+        bench.push(unlock(*waiting))
+        await bench.drain(extra=12)
+    assert bench.drops == [abandoned, waiting], f"drops {bench.drops}"
+    assert entry_of(bench, *waiting) == (INVALID << TAG_W, False, False)
+
+    # The aborted line's next walk asks again and rewrites it
+    for _ in range(2):
+        bench.push(unlock(*abandoned))
+        await bench.drain(extra=12)
+    assert bench.drops == [abandoned, waiting, abandoned], f"drops {bench.drops}"
+    assert entry_of(bench, *abandoned) == (INVALID << TAG_W, False, False)
 
 
 @cocotb.test()
