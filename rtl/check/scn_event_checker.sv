@@ -145,6 +145,36 @@ module scn_event_checker
     end
   end
 
+  // A drop takes at most three steps of the slot table, one a cycle, and only a busy slot or a fire
+  // stalls a step. Cycles without either are counted, so the bound holds whatever the other banks ask.
+  localparam int unsigned DropBound = 4 * NumBanks;
+  localparam int unsigned QuietW = $clog2(DropBound + 1);
+
+  logic slots_quiet;
+
+  always_comb begin
+    slots_quiet = (draining == '0) && (fire == '0);
+    for (int slot = 0; slot < NumCounterSlots; slot++) begin
+      slots_quiet &= pending[slot] == '0;
+    end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_drop_bound
+    logic [QuietW-1:0] quiet_cycles_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!checks_on || dropped[bank]) begin
+        quiet_cycles_q <= '0;
+      end else if (slots_quiet && (quiet_cycles_q != QuietW'(DropBound))) begin
+        quiet_cycles_q <= quiet_cycles_q + 1'b1;
+      end
+    end
+
+    a_drop_bounded :
+    assert property (@(posedge clk_i) disable iff (!checks_on) quiet_cycles_q < QuietW'(DropBound))
+    else $error("event: drop of bank %0d open for %0d quiet cycles", bank, DropBound);
+  end
+
   // PENDING COUNTS
   a_done_pending :
   assert property (@(posedge clk_i) disable iff (!checks_on)

@@ -454,6 +454,16 @@ async def drop_line(bench, line, way, limit, **fields):
     return None
 
 
+async def claim_line(bench, line, way):
+    """One claim of a line of the given way from its own bank, checked against the model."""
+    bank, _ = place(line)
+    inputs = EventInputs()
+    inputs.claim[bank] = 1
+    inputs.line[bank] = line
+    inputs.way = [way] * NUM_BANKS
+    return await bench.step(inputs)
+
+
 @cocotb.test()
 async def test_free_by_line(dut):
     """Interface specification, Where requests meet: a walk drops a line whose tag entry is uncorrectable. The
@@ -464,12 +474,7 @@ async def test_free_by_line(dut):
     for index in range(NUM_SLOTS):
         line = line_address(index % 32 + (index // 32) * 4096)
         way = 3 if index < 32 else 9
-        bank, _ = place(line)
-        inputs = EventInputs()
-        inputs.claim[bank] = 1
-        inputs.line[bank] = line
-        inputs.way = [way] * NUM_BANKS
-        expect = await bench.step(inputs)
+        expect = await claim_line(bench, line, way)
         assert expect["slot_grant"]
         owner[(line & 0x7FC0, way)] = expect["slot_granted"]
     await idle(bench, 1)
@@ -483,12 +488,7 @@ async def test_free_by_line(dut):
     _, none_free, granted = await loose_step(bench, EventInputs())
     assert none_free == 0 and granted == free, f"slot {free} expected free, table gives {granted} (none {none_free})"
     bench.model.in_use[free] = False
-    inputs = EventInputs()
-    bank, _ = place(line)
-    inputs.claim[bank] = 1
-    inputs.line[bank] = line
-    inputs.way = [9] * NUM_BANKS
-    expect = await bench.step(inputs)
+    expect = await claim_line(bench, line, 9)
     assert expect["slot_granted"] == free
     await idle(bench, 2)
     assert int(dut.slot_none_free.value) == 1
@@ -523,6 +523,56 @@ async def test_free_by_line(dut):
     assert bench.model.drained == 3, f"{bench.model.drained} of 3 fires drained"
     assert done == (0, busy), f"after the drain the table gives {done}, slot {busy} expected free"
     bench.model.in_use[busy] = False
+    await idle(bench, 2)
+
+
+@cocotb.test()
+async def test_drops_of_all_banks(dut):
+    """Interface specification, Where requests meet: every bank drops a line in one cycle, while the slot of
+    bank 0's line has fires to drain. Lines of the even banks hold slots, and those of the odd banks name
+    another way and hold none. Every bank's drop is done once the drain ends, and exactly the slots of the
+    even banks' lines are freed."""
+    bench = await start(dut, 23)
+    owner = {}
+    for number in range(NUM_BANKS):
+        expect = await claim_line(bench, line_address(number), 5)
+        assert expect["slot_grant"]
+        owner[number] = expect["slot_granted"]
+    await idle(bench, 2)
+
+    inputs = EventInputs()
+    inputs.fire[0] = 1
+    inputs.fire_slot = [owner[0]] * NUM_BANKS
+    await bench.step(inputs)
+
+    inputs = EventInputs()
+    inputs.drop = [1] * NUM_BANKS
+    inputs.way = [5 if bank % 2 == 0 else 6 for bank in range(NUM_BANKS)]
+    inputs.bank_set = [place(line_address(bank))[1] for bank in range(NUM_BANKS)]
+    dropped, _, _ = await loose_step(bench, inputs)
+    assert dropped == (1 << NUM_BANKS) - 1, f"drops open before any was asked: {dropped:#x}"
+    outstanding = []
+    done = 0
+    for _ in range(100):
+        inputs = drain_inputs(outstanding)
+        offered = bench.model.offer
+        dropped, _, _ = await loose_step(bench, inputs)
+        if offered is not None:
+            outstanding.append(offered[0])
+        done = dropped
+        if done == (1 << NUM_BANKS) - 1:
+            break
+    assert done == (1 << NUM_BANKS) - 1, f"drops done {done:#x}"
+    assert bench.model.drained == 1, f"{bench.model.drained} of 1 fire drained"
+
+    # The freed slots are the lowest free ones, so claims take them again in order
+    freed = sorted(owner[bank] for bank in range(0, NUM_BANKS, 2))
+    for slot in freed:
+        bench.model.in_use[slot] = False
+    await idle(bench, 1)
+    for number, slot in enumerate(freed):
+        expect = await claim_line(bench, line_address(64 + number), 5)
+        assert expect["slot_grant"] and expect["slot_granted"] == slot, f"claim took {expect}, slot {slot} expected"
     await idle(bench, 2)
 
 
