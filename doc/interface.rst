@@ -1648,7 +1648,9 @@ it touches. A packet of several rows is not atomic against other ops: each of it
        due. The refill's fill of row 1 writes the entry good with the refilled line, merged stores included
        (see Memory beats), and the retried op treats that line by its state, so a lock writes a DIRTY line
        back first. An entry that is still uncorrectable when the way is free is rewritten (SCRATCHPAD for a
-       lock, INVALID for an unlock), and the line in the way is dropped with it
+       lock, INVALID for an unlock), and the line in the way is dropped with it. Before that rewrite the op is
+       refused and retried until the counter slot of the line in that set and way, if any, is idle and freed,
+       so a dropped COUNTER line frees its slot as any walk over a COUNTER line does
 
 
 Reconfiguration and maintenance

@@ -385,10 +385,11 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   replies do come. `SpmDramMemoryTileResetAndTimeouts` loses six replies of one guard and
   `CacheGuardsRunOutAndFreed` two of each guard, and the refusal comes that many ops earlier. No test loses
   32 replies.
-- A COUNTER line whose tag entry turns uncorrectable keeps its counter slot when a lock or unlock walk
-  rewrites the entry, because the slot number is in the unreadable entry. The slot stays in use until
-  reset, and the same line made COUNTER again takes a second slot, which the event checker reports (cache
-  top `EccCounterEntryRelocked`, an expected failure).
+- A lock or unlock walk that meets an uncorrectable tag entry logs ECC_UNCORRECTED at the own window's base
+  with the line's set bits, without the region's higher address bits, where the interface specification
+  (Error log) gives the line's address for tag errors. Only regions at window offset 0 are logged right
+  (cache top `WalkReportAtLine`, an expected failure). Each refusal of the walk's op over that entry logs
+  again, so a line whose counter slot is busy adds to ERR_COUNT until the slot is freed.
 - DRAM-source transfers to other tiles are read one after another, two at a time, so a long one delays the
   DRAM-source transfers behind it, though not the others. Own-tile DRAM transfers whose source and
   destination differ in address bits [4:0] need two bank writes a row and run at about half rate, and a
