@@ -93,13 +93,6 @@ export DONT_BUFFER_PORTS = 1
 export SETUP_SLACK_MARGIN = 30
 endif
 
-# The network interface's worst path runs from a request flit's header through the class and credit checks to
-# its ready, port to port. With port buffers it missed setup by 22 ps, 52 ps of its delay being the two
-# buffers, so these ports are unbuffered.
-ifeq ($(DESIGN_NAME),scn_noc_if_pnr)
-export DONT_BUFFER_PORTS = 1
-endif
-
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
 

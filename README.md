@@ -203,27 +203,28 @@ that its changed line touches.
 ## Long runs
 
 `make test-slow` was run whole with `JOBS=2` on this version's RTL and tests, on an eight-core machine
-shared with layout runs and helpers' test runs (a load of about 8 to 13), so the times are upper bounds.
-All 21 runs passed, in 3,347 s with their builds. The throughput figures below are from an earlier run of
-the same tile RTL, made alone with its output shown.
+shared with layout runs, two syntheses and a CI rehearsal (a load of about 8 to 24), so the times are upper
+bounds. All 21 runs passed, in 4,871 s with their builds. Each throughput run asserts its target of 85%. The
+throughput figures below were printed by an earlier run, made alone with its output shown, of the bank RTL
+before this version's mends of the data error reports and the walk's dropped lines.
 
 | Run | Seeds | Result | Run time per seed (s) |
 |---|---|---|---|
-| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 837, 433, 1,030, 314 |
-| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 480, 331 |
-| four-tile `QueueWrapLargeAcrossTiles` | | passed | 85 |
-| cache top `CachedRandomLong` | 21, 22 | passed | 653, 764 |
-| cache top `RandomLong` | 11, 12, 13, 14 | passed | 138, 139, 241, 262 |
-| spm top `SpmRandomLong` | 11, 12 | passed | 169, 119 |
-| memory tile `RandomLong` | 11, 12, 13, 14 | passed | 142, 126, 152, 154 |
-| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 85 |
-| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 27 |
+| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 946, 518, 959, 451 |
+| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 921, 556 |
+| four-tile `QueueWrapLargeAcrossTiles` | | passed | 133 |
+| cache top `CachedRandomLong` | 21, 22 | passed | 1,113, 1,175 |
+| cache top `RandomLong` | 11, 12, 13, 14 | passed | 267, 311, 312, 319 |
+| spm top `SpmRandomLong` | 11, 12 | passed | 273, 269 |
+| memory tile `RandomLong` | 11, 12, 13, 14 | passed | 216, 238, 265, 250 |
+| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 118 |
+| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 55 |
 
 ## Release status
 
-This version is not a release, because `make pnr` has not passed and misses its target: 26 of the 42
-layout runs have been made under the port budgets of this version, 21 passed and 5 miss setup or hold, and
-16 have not been laid out (known issues). Every feature of the requirements is in the RTL. The other
+This version is not a release, because `make pnr` has not passed and misses its target: 28 of the 42
+layout runs have been made from this version's RTL under its port budgets, 22 passed and 6 miss setup or
+hold, and 14 have not been laid out (known issues). Every feature of the requirements is in the RTL. The other
 sign-off checks were run on this RTL: `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and
 the planted faults), the whole of `make test-slow` and `make synth` of both builds at full size under the
 port budgets. `make gates` of both builds from unknown state was run on this version's tile RTL under the
@@ -253,11 +254,11 @@ them is a hang.
 | memory tile, non-coherent READ and WRITE at once | reported against the link's 25.6 B/cycle each way | READ 22.02 B/cycle, WRITE 23.55 B/cycle | `BypassBothWays`, `make test` |
 | memory tile, coherent READ and WRITE streams | reported, limited by the 32 entries | READ 10.70 B/cycle, WRITE 12.02 B/cycle | `CoherentStreams`, `make test` |
 | memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
-| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,036,540, spm build 767,573; the crossbar 123,326 in the cache build and 89,703 in the spm build | `make synth` |
-| worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +162 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +343 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports under the port budgets of `syn/constraint.sdc` | `make synth` |
-| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 26 of 42 runs laid out: 21 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 16 not laid out (known issues); all 42 meet their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`); both wiring runs pass with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
+| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,038,569, spm build 771,361; the crossbar 123,304 in the cache build and 89,703 in the spm build | `make synth` |
+| worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +176 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +425 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports under the port budgets of `syn/constraint.sdc` | `make synth` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 28 of 42 runs laid out from this version's RTL: 22 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `noc_if-cache` by 22.1 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 14 not laid out (known issues); before this version's mends all 42 met their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`) and both wiring runs passed with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (970,493 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (703,598 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 85 minutes for both with their synthesis, on a loaded machine | `make gates` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,839 of 6,861), 99.4% of branches (2,406 of 2,420), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,942 of 6,962), 99.5% of branches (2,444 of 2,456), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -268,7 +269,6 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
 
 | Run | Cells after synthesis | Cells placed | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|
-| event_claims-cache | 2,319 | 5,118 | +15.2 / +95.0 | +53.7 / +11.0 | 0 | 0 | passed |
 | mem_isolator-cache | 3,329 | 5,664 | +47.4 / +77.5 | +29.9 / +5.1 | 0 | 0 | passed |
 | miss_axi-cache | 2,200 | 3,668 | +0.7 / +69.1 | +23.0 / +6.6 | 0 | 0 | passed |
 | miss_maint-cache | 484 | 691 | +15.6 / +77.3 | +52.8 / +9.6 | 0 | 0 | passed |
@@ -280,11 +280,14 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
 | ni_in_reply-cache | 9,779 | 12,118 | -5.5 / +49.0 | -15.1 / -21.0 | 0 | 0 | setup and hold missed |
 | ni_out_arbiter-cache | 4,882 | 5,400 | +2.4 / +87.4 | +8.3 / +6.3 | 0 | 0 | passed |
 | ni_out_arbiter-spm | 4,874 | 5,449 | -6.1 / +74.6 | +18.0 / +6.7 | 0 | 0 | setup missed |
-| ni_out_core-cache | 5,769 | 7,782 | +89.2 / +145.2 | +43.1 / +5.3 | 0 | 0 | passed |
+| ni_out_core-cache | 5,430 | 7,640 | +59.0 / +130.0 | +44.2 / +6.7 | 0 | 0 | passed |
+| ni_out_dma_direct-cache | 35,628 | 39,094 | +9.6 / +224.0 | +43.3 / +3.6 | 0 | 0 | passed |
 | ni_out_dma_write-cache | 9,509 | 11,088 | +9.4 / +78.7 | +29.8 / +7.8 | 0 | 0 | passed |
 | ni_out_notifier-cache | 2,766 | 4,008 | +2.0 / +203.1 | +42.3 / +2.3 | 0 | 0 | passed |
 | ni_out_packetizer-cache | 8,554 | 10,525 | -65.0 / +117.0 | +41.6 / +5.4 | 0 | 0 | setup missed |
 | ni_out_source-cache | 12,572 | 18,616 | +6.6 / +135.8 | +48.5 / +4.8 | 0 | 0 | passed |
+| ni_out_table-spm | 22,696 | 24,338 | +11.6 / +230.9 | +67.4 / +9.4 | 0 | 0 | passed |
+| noc_if-cache | 27,762 | 34,718 | -22.1 / +136.5 | +55.2 / +9.6 | 0 | 0 | setup missed |
 | queue_follow-cache | 10,973 | 16,197 | +7.9 / +108.5 | +43.7 / +4.8 | 0 | 0 | passed |
 | reconfig-cache | 4,960 | 5,549 | +4.8 / +71.8 | +35.0 / +8.3 | 0 | 0 | passed |
 | xbar_arbiter-cache | 1,221 | 2,936 | +43.0 / +115.4 | +52.3 / +9.6 | 0 | 0 | passed |
@@ -298,8 +301,11 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
 ## Known issues
 
 - Layout misses its target at 360 MHz. Every run takes the port budgets of this version, under which the
-  delays of two neighbouring runs on any path between them fit in one cycle. 26 of the 42 runs have been
-  laid out under them (table above) and 21 passed; each figure is the best of at most two attempts.
+  delays of two neighbouring runs on any path between them fit in one cycle. 28 of the 42 runs have been
+  laid out under them from this version's RTL (table above) and 22 passed; each figure is the best of at
+  most two attempts. `noc_if-cache` misses setup by 22.1 ps on its first attempt, port to port from
+  `request_out_flit_i` through a compare to `request_out_ready_o`, of which the two port buffers take 52 ps.
+  A second attempt with unbuffered ports was not made.
   `ni_out_packetizer-cache` misses setup by 65.0 ps (head header to flit, NI-out's flit path below),
   `ni_out_arbiter-spm` by 6.1 ps (the unbuffered `table_err_valid_i`, 60 loads, to `read_err_ready_o`),
   `ni_in_reply-cache` by 5.5 ps (the region lookup's result into the reply's target) and misses hold by
@@ -309,11 +315,14 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   margins before placement are as small as +21 ps, and placement adds 20 to 250 ps on the runs' dies, most
   on dies sized for their pin counts, so the runs on paths through several units pass only by settings
   such as pins on M4 to M7 and smaller dies, which the runs of the notifier, the shared ports, the return
-  arbiter, NI-in's arbiter and the miss unit's bank ops take. 16 runs have not been laid out under these
-  budgets: `art-cache`, `bank-cache`, `bank-spm`, `core_port-cache`, `core_port-spm`, `counter_slots-cache`,
-  `csr-cache`, `csr-spm`, `miss_answers-cache`, `miss_memory-cache`, `ni_in_request-cache`,
-  `ni_out_dma_burst-cache`, `ni_out_dma_direct-cache`, `ni_out_table-cache`, `ni_out_table-spm` and
-  `noc_if-cache`. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over the runs
+  arbiter, NI-in's arbiter and the miss unit's bank ops take. 14 runs have not been laid out from this
+  version's RTL under these budgets: `art-cache`, `bank-cache`, `bank-spm`, `core_port-cache`,
+  `core_port-spm`, `counter_slots-cache`, `csr-cache`, `csr-spm`, `event_claims-cache`, `miss_answers-cache`,
+  `miss_memory-cache`, `ni_in_request-cache`, `ni_out_dma_burst-cache` and `ni_out_table-cache`. The RTL of
+  the bank, the counter slots and the event unit's claims changed with the mends of the error reports and
+  the walk's dropped lines. `bank-cache` was stopped in detailed routing with its router at 17 GB, and
+  `counter_slots-cache`, `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there when the
+  machine ran short of memory, so none of them has a figure. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over the runs
   made one by one. The per-unit runs are therefore not a sign-off at 360 MHz. The runs are not timed
   together: the budgets cover each unit's own logic and 25 ps for the flow's buffer on each port, but
   neither the wires between units nor the distribution of `rst_ni` from the tile's port, which must reach
@@ -421,11 +430,12 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   shows it: the store answers SLVERR 2,007 cycles after issue, with `REMOTE_TIMEOUT` at 2,000.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 81 planted faults in `dv/mutants.tsv`, 37 are in control logic and 44 in data paths, classed by
-  the draw script's keyword rule. M77 to M88 were chosen by hand, one on the line of each recent mend:
-  NI-out's generation sets, the WRITE slot rows' written flags, the rows that a WRITE's data flits wrote,
-  the home entries' covered and partial words and refused ACKs, and the QUEUE size code, non-cacheable DRAM
-  and SLOTS_EXHAUSTED refusals. Each names the test written for its mend or its unit bench, and all 12 are
+- Of the 86 planted faults in `dv/mutants.tsv`, 41 are in control logic and 45 in data paths, classed by
+  the draw script's keyword rule. M77 to M93 were chosen by hand, one on the line of each recent mend:
+  NI-out's generation sets and `REMOTE_TIMEOUT` compare, the WRITE slot rows' written flags, the rows that a
+  WRITE's data flits wrote, the home entries' covered and partial words and refused ACKs, the QUEUE size
+  code, non-cacheable DRAM and SLOTS_EXHAUSTED refusals, the data bank's reported word and domain, and the
+  tag pipe's dropped-line rules. Each names the test written for its mend or its unit bench, and all 17 are
   killed. M64 to M76 were drawn with the script over the memory tile's units, after their benches passed,
   and all 13 are killed. M54 to M63
   were drawn with the script over the miss unit, NI-out's DRAM reader, direct path and counter add, the
@@ -435,14 +445,14 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   the miss bench's cycle watchdog, which `make mutants-ci` sets to 30,000 cycles (the longest drain of the
   unmutated miss tests is 9,499 cycles; their own runs keep 150,000).
 - A rehearsal of `.ci/run` on a clean clone of this version's RTL and tests with an empty HOME, on eight
-  cores beside layout runs, passed in 1,105 s, with 80 of the 81 planted faults killed (M44 waived, 2,406 s
-  of CPU).
+  cores beside two layout runs and a synthesis, at a load of about 16 to 24, passed in 2,865 s (532 passed,
+  one expected failure), with 85 of the 86 planted faults killed (M44 waived, 4,104 s of CPU).
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
-  99.7% of the lines (6,839 of 6,861) and 99.4% of the branches (2,406 of 2,420) of the shipped RTL of both
+  99.7% of the lines (6,942 of 6,962) and 99.5% of the branches (2,444 of 2,456) of the shipped RTL of both
   builds and the memory tile from the unit, single-tile and memory tile tests, the memory tile's own 99.8%
-  (2,252 of 2,256) and 99.6% (723 of 726); the lines not hit are listed by `make coverage`.
+  (2,271 of 2,275) and 99.9% (731 of 732); the lines not hit are listed by `make coverage`.
 - Two of the test plan's 16 cover points are missed and stand in `dv/coverage_shortfalls.txt`. No test drives
   a crossbar head to the full starvation bound (CV-3): the directed worst-case test reaches 12 of the 47
   counted cycles. A nack with core ops in both T1 and X (CV-4) can no longer arise, because a bank's core
