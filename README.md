@@ -226,9 +226,8 @@ This version is not a release, because `make pnr` has not passed and misses its 
 layout runs have been made from this version's RTL under its port budgets, 22 passed and 6 miss setup or
 hold, and 14 have not been laid out (known issues). Every feature of the requirements is in the RTL. The other
 sign-off checks were run on this RTL: `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and
-the planted faults), the whole of `make test-slow` and `make synth` of both builds at full size under the
-port budgets. `make gates` of both builds from unknown state was run on this version's tile RTL under the
-constraints before the tile's rows of the budget table; the memory tile is not in it. `make model`
+the planted faults), the whole of `make test-slow`, `make synth` of both builds at full size under the
+port budgets, and `make gates` of both builds from unknown state; the memory tile is in neither synthesis. `make model`
 was not run again on this version, and its models do not depend on the RTL.
 We mapped each feature of the requirements and the specification to the top-level and four-tile tests by
 the test plan, the test names and their docstrings, reading about a dozen of those tests in full, and wrote
@@ -257,7 +256,7 @@ them is a hang.
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,038,569, spm build 771,361; the crossbar 123,304 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +176 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +425 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports under the port budgets of `syn/constraint.sdc` | `make synth` |
 | layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 28 of 42 runs laid out from this version's RTL: 22 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `noc_if-cache` by 22.1 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 14 not laid out (known issues); before this version's mends all 42 met their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`) and both wiring runs passed with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
-| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (970,493 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (703,598 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 85 minutes for both with their synthesis, on a loaded machine | `make gates` |
+| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (971,313 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (708,817 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 112 minutes for both with their synthesis, beside layout runs and a synthesis | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,942 of 6,962), 99.5% of branches (2,444 of 2,456), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
