@@ -222,9 +222,9 @@ before this version's mends of the data error reports and the walk's dropped lin
 
 ## Release status
 
-This version is not a release, because `make pnr` has not passed and misses its target: 28 of the 42
-layout runs have been made from this version's RTL under its port budgets, 22 passed and 6 miss setup or
-hold, and 14 have not been laid out (known issues). Every feature of the requirements is in the RTL. The other
+This version is not a release, because `make pnr` has not passed and misses its target: 29 of the 42
+layout runs have been made from this version's RTL under its port budgets, 23 passed and 6 miss setup or
+hold, and 13 have not been laid out (known issues). Every feature of the requirements is in the RTL. The other
 sign-off checks were run on this RTL: `.ci/run` (lint, elaboration, `make test`, the proofs, coverage and
 the planted faults), the whole of `make test-slow`, `make synth` of both builds at full size under the
 port budgets, and `make gates` of both builds from unknown state; the memory tile is in neither synthesis. `make model`
@@ -255,7 +255,7 @@ them is a hang.
 | memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
 | cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,038,569, spm build 771,361; the crossbar 123,304 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +176 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +425 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports under the port budgets of `syn/constraint.sdc` | `make synth` |
-| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 28 of 42 runs laid out from this version's RTL: 22 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `noc_if-cache` by 22.1 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 14 not laid out (known issues); before this version's mends all 42 met their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`) and both wiring runs passed with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
+| layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 29 of 42 runs laid out from this version's RTL: 23 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `noc_if-cache` by 22.1 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 13 not laid out (known issues); before this version's mends all 42 met their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`) and both wiring runs passed with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (971,313 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (708,817 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 112 minutes for both with their synthesis, beside layout runs and a synthesis | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,942 of 6,962), 99.5% of branches (2,444 of 2,456), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
@@ -268,6 +268,7 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
 
 | Run | Cells after synthesis | Cells placed | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|
+| event_claims-cache | 2,242 | 5,047 | +23.8 / +102.6 | +58.5 / +11.1 | 0 | 0 | passed |
 | mem_isolator-cache | 3,329 | 5,664 | +47.4 / +77.5 | +29.9 / +5.1 | 0 | 0 | passed |
 | miss_axi-cache | 2,200 | 3,668 | +0.7 / +69.1 | +23.0 / +6.6 | 0 | 0 | passed |
 | miss_maint-cache | 484 | 691 | +15.6 / +77.3 | +52.8 / +9.6 | 0 | 0 | passed |
@@ -300,8 +301,8 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
 ## Known issues
 
 - Layout misses its target at 360 MHz. Every run takes the port budgets of this version, under which the
-  delays of two neighbouring runs on any path between them fit in one cycle. 28 of the 42 runs have been
-  laid out under them from this version's RTL (table above) and 22 passed; each figure is the best of at
+  delays of two neighbouring runs on any path between them fit in one cycle. 29 of the 42 runs have been
+  laid out under them from this version's RTL (table above) and 23 passed; each figure is the best of at
   most two attempts. `noc_if-cache` misses setup by 22.1 ps on its first attempt, port to port from
   `request_out_flit_i` through a compare to `request_out_ready_o`, of which the two port buffers take 52 ps.
   A second attempt with unbuffered ports was not made.
@@ -314,15 +315,15 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   margins before placement are as small as +21 ps, and placement adds 20 to 250 ps on the runs' dies, most
   on dies sized for their pin counts, so the runs on paths through several units pass only by settings
   such as pins on M4 to M7 and smaller dies, which the runs of the notifier, the shared ports, the return
-  arbiter, NI-in's arbiter and the miss unit's bank ops take. 14 runs have not been laid out from this
+  arbiter, NI-in's arbiter and the miss unit's bank ops take. 13 runs have not been laid out from this
   version's RTL under these budgets: `art-cache`, `bank-cache`, `bank-spm`, `core_port-cache`,
-  `core_port-spm`, `counter_slots-cache`, `csr-cache`, `csr-spm`, `event_claims-cache`, `miss_answers-cache`,
+  `core_port-spm`, `counter_slots-cache`, `csr-cache`, `csr-spm`, `miss_answers-cache`,
   `miss_memory-cache`, `ni_in_request-cache`, `ni_out_dma_burst-cache` and `ni_out_table-cache`. The RTL of
-  the bank, the counter slots and the event unit's claims changed with the mends of the error reports and
-  the walk's dropped lines. `bank-cache` was stopped in detailed routing with its router at 17 GB, and
-  `counter_slots-cache`, `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there when the
-  machine ran short of memory, so none of them has a figure. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over the runs
-  made one by one. The per-unit runs are therefore not a sign-off at 360 MHz. The runs are not timed
+  the bank and the counter slots changed with the mends of the error reports and the walk's dropped
+  lines. `bank-cache` was stopped in detailed routing with its router at 17 GB, and `counter_slots-cache`,
+  `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there for lack of memory or of time, so
+  none of them has a figure. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over
+  the runs made one by one. The per-unit runs are therefore not a sign-off at 360 MHz. The runs are not timed
   together: the budgets cover each unit's own logic and 25 ps for the flow's buffer on each port, but
   neither the wires between units nor the distribution of `rst_ni` from the tile's port, which must reach
   every unit by 30% of the cycle, and the tile is not timed whole from the units' layouts.
