@@ -428,6 +428,9 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   counterexample, a reset of the queue's tile while a remote core dequeue waits in its input, leaves the
   core's store to complete only through `REMOTE_TIMEOUT`. The four-tile test `QueueDequeueLostToReset`
   shows it: the store answers SLVERR 2,007 cycles after issue, with `REMOTE_TIMEOUT` at 2,000.
+- The testbench's RAM injector (`dv/common/ram_inject.py`) rewrites a whole RAM cell from the value it
+  reads, and its writes land at the end of the time step, so a second flip of one row or tag set in the
+  same time step undoes the first. Every current test flips separate cells or waits a clock between flips.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
 - Of the 86 planted faults in `dv/mutants.tsv`, 41 are in control logic and 45 in data paths, classed by
