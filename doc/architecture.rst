@@ -562,7 +562,8 @@ a block one cycle after it is raised, still before the walk's first op, which pa
 An allocation made in that cycle is one the walk finds like any made before the block.
 
 The walk issues one maintenance op by set and way per line through the miss unit's requester, one per cycle
-when the bank keeps up. A lock op makes the line a zeroed SCRATCHPAD line. An unlock op makes a locked line
+when the bank keeps up. Each op carries the region's address bits above the set as its tag, so the line it
+names has its address in the op, and the tag pipe reports a tag error of the line at that address. A lock op makes the line a zeroed SCRATCHPAD line. An unlock op makes a locked line
 INVALID and leaves other lines alone. A COUNTER line's slot is freed by either op once the slot is idle. The
 tag pipe answers error for a lock op on a DIRTY or EVICTING line and for either op on a busy counter, and the
 walk keeps the line and retries it after 16 cycles. An abort stops new ops and retries, waits for the ops in

@@ -251,8 +251,9 @@ class DropByUnlock(SlotDropTest):
 @pyuvm.test()
 class WalkReportAtLine(SlotDropTest):
     """Interface specification, Error log: a tag error is logged at the address of its line. An unlock walk over
-    a SCRATCHPAD line whose entry is uncorrectable rewrites it INVALID; if its op reports the entry, the report
-    names that line, here in a region placed five way spans into the window."""
+    a SCRATCHPAD line whose entry is uncorrectable rewrites it INVALID, and its op reports the entry at that
+    line's address, here in a region placed five way spans into the window. How often a refused and retried op
+    reports is not checked, only that the entry is reported and where."""
 
     async def body(self):
         env = self.env
@@ -264,10 +265,39 @@ class WalkReportAtLine(SlotDropTest):
 
         await self.start_walk(0, unlock=True)
         count, first, _ = await self.log_of(ERR_ECC_UNCORRECTED)
-        assert count <= 1, f"the walk reported one bad entry {count} times"
-        assert count == 0 or first == line, f"the walk logged the bad entry at {first:#x}, not at its line {line:#x}"
+        assert count >= 1, "the unlock walk's op over the bad entry made no ECC_UNCORRECTED report"
+        assert first == line, f"the walk logged the bad entry at {first:#x}, not at its line {line:#x}"
         await self.walk_reports()
         self.entry_rewritten([line], 5, ST_INVALID)
+        await env.settle()
+
+
+@pyuvm.test()
+class LockWalkReportAtLine(SlotDropTest):
+    """Interface specification, Error log: a lock walk of a half-way region placed nine and a half way spans
+    into the window, whose sets start mid-way, meets an uncorrectable entry of a line of its way and reports it
+    at the address of the line it locks there. The line is then a zeroed SCRATCHPAD line."""
+
+    async def body(self):
+        env = self.env
+        first_region = await self.setup()
+        await self.start_walk(0, unlock=True)
+        await self.clear_log()
+        half = WAY_BYTES // 2
+        region = region_for(window() + 9 * WAY_BYTES + half, WAY_LOG2 - 1, 5, DOMAIN, 1, 1, 0, 0)
+        line = region.base + 0x1C0
+        await self.bad_entry(line, 5)
+
+        await self.lock(1, region)
+        count, first, _ = await self.log_of(ERR_ECC_UNCORRECTED)
+        assert count >= 1, "the lock walk's op over the bad entry made no ECC_UNCORRECTED report"
+        assert first == line, f"the walk logged the bad entry at {first:#x}, not at its line {line:#x}"
+        await self.walk_reports()
+        self.entry_rewritten([line], 5, ST_SCRATCHPAD)
+        answer = await self.read(line, 64)
+        assert answer.resp == OKAY, f"load of the locked line answered {answer.resp}"
+        answer = await self.read(first_region.base + 0x1C0, 32)
+        assert answer.resp == SLVERR, "a line of the unlocked region still answered"
         await env.settle()
 
 
@@ -461,6 +491,35 @@ class MaintenanceLeavesBadCounter(SlotDrops, CacheTest):
         claimed.append(others[len(claimed)])
         await self.lock(0, region)
         await self.one_slot(line, claimed)
+        await env.settle()
+
+
+@pyuvm.test()
+class MaintSetWayReportAtLine(SlotDrops, CacheTest):
+    """Interface specification, Error log and Reconfiguration and maintenance: a clean and invalidate by set and
+    way, with only the set bits in MAINT_ADDR as the form asks, names a SCRATCHPAD line of a region five way
+    spans into the window whose entry is uncorrectable. It leaves the line alone, and a report of the entry
+    names the line's address."""
+
+    async def body(self):
+        env = self.env
+        await env.reset()
+        self.ram = RamInjector(env.dut, SETS)
+        region = way_region(5)
+        await self.lock(0, region)
+        line = region.base + 0x340
+        await self.write(line, bytes(range(64)))
+        await self.bad_entry(line, 5)
+        await self.probe([line])
+        await self.clear_log()
+
+        status = await self.maintain(line & (WAY_BYTES - 1), True, True, set_way=True, way=5)
+        assert status == reg.COMMAND_DONE, f"maintenance by set and way ended {status:#x}"
+        count, first, _ = await self.log_of(ERR_ECC_UNCORRECTED)
+        env.log.info("ECC_UNCORRECTED after the maintenance: count %d, first %#x", count, first)
+        assert count == 0 or first == line, f"the maintenance logged the bad entry at {first:#x}, not at {line:#x}"
+        assert self.entry_of(line, 5)[0] == "uncorrectable", "maintenance rewrote the bad entry"
+        await self.clear_log()
         await env.settle()
 
 

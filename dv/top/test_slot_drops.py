@@ -12,11 +12,13 @@ MODULE = "dv.top.tb_slot_drops"
 CACHE_TESTS = {
     "DropByUnlock": CACHE_RELEASE,
     "WalkReportAtLine": CACHE_RELEASE,
+    "LockWalkReportAtLine": CACHE_RELEASE,
     "DropByLockOver": CACHE_RELEASE,
     "DropByShrink": CACHE_RELEASE,
     "ManyBadCountersOneWalk": CACHE_RELEASE,
     "ResetAfterDrop": CACHE_RELEASE,
     "MaintenanceLeavesBadCounter": "reconfig,network,miss",
+    "MaintSetWayReportAtLine": "reconfig,network,miss",
     "DropWithPendingFires": CACHE_RELEASE,
     "DropWithPendingAdd": CACHE_RELEASE,
 }
@@ -24,8 +26,8 @@ SPM_TESTS = ["SpmBadCounterUntilReset"]
 
 # Known issues of the RTL under test, one reason each
 KNOWN_ISSUES = {
-    "WalkReportAtLine": "the walk logs an uncorrectable entry at the own window with the line's set, without the "
-    "region's higher address bits, so not at the line's address",
+    "MaintSetWayReportAtLine": "a maintenance op by set and way logs an uncorrectable entry of a locked way at the "
+    "own window with MAINT_ADDR's bits above the set, not at the region's line",
 }
 
 

@@ -2,37 +2,44 @@
 module scn_reconfig_checker
   import scn_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     start_i,
-    input logic                     accept,
-    input logic                     busy_o,
-    input logic                     done_o,
-    input logic                     refused_o,
-    input logic                     block_valid_o,
-    input logic                     walk_run,
-    input logic                     walk_finished,
-    input logic                     own_write,
-    input logic                     own_commit,
-    input logic                     held_commit_q,
-    input logic    [RegionIdxW-1:0] held_index_q,
-    input logic                     csr_shadow_write,
-    input logic    [RegionIdxW-1:0] csr_shadow_index,
-    input region_t                  csr_shadow_entry,
-    input logic                     csr_commit,
-    input logic    [RegionIdxW-1:0] csr_commit_index,
-    input logic                     art_shadow_write,
-    input logic    [RegionIdxW-1:0] art_shadow_index,
-    input region_t                  art_shadow_entry,
-    input logic                     art_commit,
-    input logic    [RegionIdxW-1:0] art_commit_index,
-    input logic                     unlock_q,
-    input logic                     fence,
-    input logic                     fence_busy,
-    input logic                     line_op,
-    input logic                     removed_valid,
-    input logic    [RegionIdxW-1:0] removed_index,
-    input region_t                  removed_entry
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      start_i,
+    input logic                      accept,
+    input logic                      busy_o,
+    input logic                      done_o,
+    input logic                      refused_o,
+    input logic                      block_valid_o,
+    input logic                      walk_run,
+    input logic                      walk_finished,
+    input logic                      own_write,
+    input logic                      own_commit,
+    input logic                      held_commit_q,
+    input logic    [ RegionIdxW-1:0] held_index_q,
+    input logic                      csr_shadow_write,
+    input logic    [ RegionIdxW-1:0] csr_shadow_index,
+    input region_t                   csr_shadow_entry,
+    input logic                      csr_commit,
+    input logic    [ RegionIdxW-1:0] csr_commit_index,
+    input logic                      art_shadow_write,
+    input logic    [ RegionIdxW-1:0] art_shadow_index,
+    input region_t                   art_shadow_entry,
+    input logic                      art_commit,
+    input logic    [ RegionIdxW-1:0] art_commit_index,
+    input logic                      unlock_q,
+    input logic                      fence,
+    input logic                      fence_busy,
+    input logic                      line_op,
+    input logic    [      BankW-1:0] line_op_bank,
+    input logic    [   BankSetW-1:0] line_op_bank_set,
+    input logic    [       TagW-1:0] line_op_tag,
+    input logic    [       WayW-1:0] line_op_way,
+    input logic    [RegionBaseW-1:0] walk_base,
+    input logic    [  SizeLog2W-1:0] walk_size_log2,
+    input logic    [       WayW-1:0] walk_way,
+    input logic                      removed_valid,
+    input logic    [ RegionIdxW-1:0] removed_index,
+    input region_t                   removed_entry
 );
 
   // The initial value only holds the checks off until the first reset; it is not design state.
@@ -135,6 +142,21 @@ module scn_reconfig_checker
   a_no_op_over_pending_access :
   assert property (line_op |-> drained_q);
 
+  // LINE OPS
+  // Each op names a line of the walked region in its way, by set and way and with the line's address
+  // bits above the set, so a tag error it meets is reported at the line's address.
+  logic [PaddrW-1:0] walk_addr;
+  logic [PaddrW-1:0] line_op_addr;
+
+  assign walk_addr = {walk_base, RegionMinLog2'(0)};
+  assign line_op_addr = {
+    walk_addr[PaddrW-1], line_op_tag, line_op_bank_set, line_op_bank, LineOffsetW'(0)
+  };
+
+  a_line_op_in_region :
+  assert property (line_op |-> ((line_op_addr ^ walk_addr) >> walk_size_log2) == '0
+      && line_op_way == walk_way);
+
   // REMOVED ENTRY
   // Valid from the removal of an unlock until the next walk starts, through an abort, and the
   // entry stays as the walk checked it meanwhile.
@@ -180,6 +202,13 @@ bind scn_reconfig scn_reconfig_checker u_reconfig_checker (
     .fence           (art_config.fence),
     .fence_busy      (art_config.fence_busy),
     .line_op         (bank_req.valid),
+    .line_op_bank    (bank_req.bank),
+    .line_op_bank_set(bank_req.req.bank_set),
+    .line_op_tag     (bank_req.req.tag),
+    .line_op_way     (bank_req.req.way),
+    .walk_base       (entry_q.base),
+    .walk_size_log2  (entry_q.size_log2),
+    .walk_way        (entry_q.way),
     .removed_valid   (art_config.removed_valid),
     .removed_index   (art_config.removed_index),
     .removed_entry   (art_config.removed_entry)

@@ -50,6 +50,7 @@ module scn_reconfig
   logic    [RegionIdxW-1:0] index_q;
   region_t                  entry_q;
   logic    [      SetW-1:0] set_base_q;
+  logic    [      TagW-1:0] tag_q;  // the region's address bits above the set
   logic    [      SetW-1:0] set_mask_q;
   logic    [        SetW:0] line_count_q;
 
@@ -174,6 +175,7 @@ module scn_reconfig
       index_q      <= '0;
       entry_q      <= '0;
       set_base_q   <= '0;
+      tag_q        <= '0;
       set_mask_q   <= '0;
       line_count_q <= '0;
     end else begin
@@ -183,6 +185,7 @@ module scn_reconfig
         index_q      <= index_i;
         entry_q      <= entry_read;
         set_base_q   <= entry_addr[SetLsb+:SetW];
+        tag_q        <= entry_addr[TagLsb+:TagW];
         set_mask_q   <= ~SetW'(line_count - (SetW + 1)'(1));
         line_count_q <= line_count;
       end
@@ -289,6 +292,7 @@ module scn_reconfig
       .way_i       (entry_q.way),
       .owner_i     (entry_q.owner),
       .set_base_i  (set_base_q),
+      .tag_i       (tag_q),
       .line_count_i(line_count_q),
       .finished_o  (walk_finished),
       .bank_req    (bank_req),

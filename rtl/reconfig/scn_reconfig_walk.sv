@@ -13,6 +13,7 @@ module scn_reconfig_walk
     input  logic      [   WayW-1:0] way_i,
     input  logic      [DomainW-1:0] owner_i,
     input  logic      [   SetW-1:0] set_base_i,
+    input  logic      [   TagW-1:0] tag_i,         // the region's address bits above the set
     input  logic      [     SetW:0] line_count_i,
     output logic                    finished_o,    // every line answered OK
     output logic                    drained_o,     // no op waiting to issue or in flight
@@ -121,6 +122,8 @@ module scn_reconfig_walk
   end
 
   // REQUEST
+  // The op names its line by set and way and carries the line's address bits above the set, so the
+  // bank reports a tag error of the line at the line's address.
   always_comb begin
     bank_req.valid        = request_valid_q;
     bank_req.bank         = request_set_q[BankW-1:0];
@@ -128,6 +131,7 @@ module scn_reconfig_walk
     bank_req.req.op       = BopMaint;
     bank_req.req.cached   = 1'b0;
     bank_req.req.way      = way_i;
+    bank_req.req.tag      = tag_i;
     bank_req.req.bank_set = request_set_q[SetW-1:BankW];
     bank_req.req.owner    = owner_i;
     bank_req.req.data     = RowW'(code_i);

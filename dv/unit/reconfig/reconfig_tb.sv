@@ -53,6 +53,7 @@ module reconfig_tb
     output logic                req_rest_zero,
     output logic [ DomainW-1:0] req_owner,
     output logic [ ReqTagW-1:0] req_rtag,
+    output logic [    TagW-1:0] req_tag,
     input  logic                rsp_valid,
     output logic                rsp_ready,
     input  logic [ ReqTagW-1:0] rsp_rtag,
@@ -132,7 +133,8 @@ module reconfig_tb
   assign req_data_high_zero = bank_req.req.data[RowW-1:3] == '0;
   assign req_rtag = bank_req.req.rtag;
   assign req_owner = bank_req.req.owner;
-  assign req_rest_zero = (bank_req.req.tag == '0) && (bank_req.req.strb == '0) && !bank_req.req.row;
+  assign req_tag = bank_req.req.tag;
+  assign req_rest_zero = (bank_req.req.strb == '0) && !bank_req.req.row;
 
   assign bank_rsp.valid = rsp_valid;
   assign rsp_ready = bank_rsp.ready;

@@ -481,6 +481,12 @@ class Bench:
             assert int(dut.req_rest_zero.value) == 1
             set_index = int(dut.req_bank_set.value) * NUM_BANKS + int(dut.req_bank.value)
             assert set_index in walk.sets, f"set {set_index} outside the region"
+            # The op carries its line's address bits above the set, those of the region's base
+            tag_lsb = (LINE_BYTES * self.sets).bit_length() - 1
+            want_tag = ((walk.entry.base << REGION_MIN_LOG2) >> tag_lsb) & ((1 << (39 - tag_lsb)) - 1)
+            assert int(dut.req_tag.value) == want_tag, (
+                f"op of set {set_index} carries tag {int(dut.req_tag.value):#x}, the line's is {want_tag:#x}"
+            )
             assert set_index not in walk.ok, f"set {set_index} issued after its OK"
             if ready:
                 self.bank.accept(now, set_index, walk.entry.way, int(dut.req_code.value),

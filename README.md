@@ -394,11 +394,13 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   replies do come. `SpmDramMemoryTileResetAndTimeouts` loses six replies of one guard and
   `CacheGuardsRunOutAndFreed` two of each guard, and the refusal comes that many ops earlier. No test loses
   32 replies.
-- A lock or unlock walk that meets an uncorrectable tag entry logs ECC_UNCORRECTED at the own window's base
-  with the line's set bits, without the region's higher address bits, where the interface specification
-  (Error log) gives the line's address for tag errors. Only regions at window offset 0 are logged right
-  (cache top `WalkReportAtLine`, an expected failure). Each refusal of the walk's op over that entry logs
-  again, so a line whose counter slot is busy adds to ERR_COUNT until the slot is freed.
+- A clean or invalidate by set and way that meets an uncorrectable tag entry logs ECC_UNCORRECTED at the own
+  window with the set from `MAINT_ADDR` and `MAINT_ADDR`'s bits above the set, where the interface
+  specification (Error log) gives the line's address for tag errors and (Reconfiguration and maintenance
+  fields) says only the set bits of `MAINT_ADDR` count in this form. The op names its line by set and way
+  alone: for a way locked to a region, its line's address is the region's, which no unit looks up by way and
+  set; for a cache way, it is lost with the entry. The specification does not say which address such a report
+  takes (cache top `MaintSetWayReportAtLine`, an expected failure, with the region's line as the address).
 - DRAM-source transfers to other tiles are read one after another, two at a time, so a long one delays the
   DRAM-source transfers behind it, though not the others. Own-tile DRAM transfers whose source and
   destination differ in address bits [4:0] need two bank writes a row and run at about half rate, and a
