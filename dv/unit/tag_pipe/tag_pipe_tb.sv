@@ -77,6 +77,17 @@ module tag_pipe_tb
     output logic [             BankSetW-1:0] follow_query_set_o,
     input  logic                             follow_pending_i,
 
+    // MISS UNIT
+    input  logic                wb_free_i,
+    output logic                claim_o,
+    output logic                claim_maint_o,
+    output logic                claim_drop_o,
+    output logic                claim_alloc_o,
+    output logic [    WayW-1:0] claim_victim_way_o,
+    output logic [  StateW-1:0] claim_victim_state_o,
+    output logic [    TagW-1:0] claim_victim_tag_o,
+    output logic [BankSetW-1:0] claim_bank_set_o,
+
     // ERRORS
     output logic                  err_valid_o,
     output logic [           3:0] err_cls_o,
@@ -99,7 +110,7 @@ module tag_pipe_tb
   scn_miss_bank_if miss ();
 
   // Every MSHR busy, open to no line: a cached core op that misses is nacked. MSHR m holds way
-  // HeldWay + m of the last set, and the write-back line way WriteBackWay of set 0.
+  // HeldWay + m of the last set, and the write-back line way WriteBackWay of set 0 unless wb_free_i.
   localparam int unsigned HeldWay = 4;
   localparam int unsigned WriteBackWay = 9;
 
@@ -117,7 +128,7 @@ module tag_pipe_tb
       };
     end
   end
-  assign miss.wb_free = 1'b0;
+  assign miss.wb_free = wb_free_i;
   assign miss.wb_tag = '0;
   assign miss.wb_set = '0;
   assign miss.wb_way = WayW'(WriteBackWay);
@@ -217,6 +228,16 @@ module tag_pipe_tb
   assign follow_query_set_o = event_port.follow_query_set;
   assign event_port.follow_pending = follow_pending_i;
 
+
+  // MISS UNIT CLAIM
+  assign claim_o = miss.claim;
+  assign claim_maint_o = miss.claim_info.maint;
+  assign claim_drop_o = miss.claim_info.drop;
+  assign claim_alloc_o = miss.claim_info.alloc;
+  assign claim_victim_way_o = miss.claim_info.victim_way;
+  assign claim_victim_state_o = miss.claim_info.victim.state;
+  assign claim_victim_tag_o = miss.claim_info.victim.tag;
+  assign claim_bank_set_o = miss.claim_info.bank_set;
 
   // ERRORS
   assign err_valid_o = err.valid;

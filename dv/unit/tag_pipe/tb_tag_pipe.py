@@ -12,12 +12,14 @@ from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge, Timer
 
 from dv.common.ram_inject import code_positions, secded_encode
 
-# GEOMETRY
+# GEOMETRY, sets per tile as the build's SCN_SETS gives them
+SETS = int(os.environ.get("SCN_SETS", "512"))
 NUM_WAYS = 16
-SETS_PER_BANK = 64
+SETS_PER_BANK = SETS // 8
 BANK = 5
 BANK_W = 3
-TAG_W = 24
+TAG_LSB = 6 + SETS.bit_length() - 1
+TAG_W = 40 - 1 - TAG_LSB
 TILE_W = 7
 STATE_W = 3
 PAYLOAD_W = STATE_W + TAG_W
@@ -30,6 +32,8 @@ WORD_BYTES = 8
 SLOTS = 64
 TILE = 0x2B
 WINDOW_LOW_W = TAG_W - TILE_W - 1
+OWN_TAG = TILE << (WINDOW_LOW_W + 1)  # tag bits of the own tile window
+ALIAS_TAG = 1 << WINDOW_LOW_W  # address bit 31 among the tag bits
 
 # STATES
 INVALID, CLEAN, DIRTY, EVICTING, SCRATCHPAD, COMMAND, COUNTER, QUEUE = range(8)
@@ -190,6 +194,7 @@ class Expect:
     follow: Follow = None
     follow_release: bool = False
     scrub: bool = False
+    claim: tuple = None  # write-back claim: victim way, state and tag, and whether it ends INVALID
 
 
 @dataclass
@@ -219,6 +224,16 @@ class Stats:
     scrub_reports: list = field(default_factory=list)
 
 
+def window_line(tag, bank_set):
+    """Line of the own window that a locked op names: the tile, the tag's window bits, set and bank."""
+    low = tag & ((1 << WINDOW_LOW_W) - 1)
+    return 1 << 39 | TILE << 32 | low << TAG_LSB | (bank_set << BANK_W | BANK) << 6
+
+
+def dram_line(tag, bank_set):
+    return tag << TAG_LSB | (bank_set << BANK_W | BANK) << 6
+
+
 class TagModel:
     """Line states of one bank, applied in grant order."""
 
@@ -234,12 +249,10 @@ class TagModel:
         self.flip_ways = [set() for _ in range(SETS_PER_BANK)]  # ways with one flipped bit, for scrub reports
         self.drop_held = None  # (set, way) whose slot the bank last asked the event unit to free
         self.drop_passed = 0  # refusals of other lines since the last op of the held line
+        self.wb_free = False  # the bank's write-back line, busy unless a test frees it
 
     def line_addr(self, op):
-        low = op.tag & ((1 << WINDOW_LOW_W) - 1)
-        set_bits = op.bank_set << BANK_W | BANK
-        window = 1 << 39 | TILE << 32 | low << (15) | set_bits << 6
-        return window
+        return window_line(op.tag, op.bank_set)
 
     def scrub(self, op, from_ram):
         """A patrol check: judges the entry of its way on row 0 and checks the row of a valid line."""
@@ -250,7 +263,7 @@ class TagModel:
         exp.dop = D_MERGE if state != INVALID and not poison[op.way] else D_NONE
         exp.requester = None
         exp.owner = 0
-        exp.addr = op.way << 15 | (op.bank_set << BANK_W | BANK) << 6
+        exp.addr = op.way << TAG_LSB | (op.bank_set << BANK_W | BANK) << 6
         if op.row == 0:
             if poison[op.way]:
                 exp.report = ERR_UNCORRECTED
@@ -265,7 +278,8 @@ class TagModel:
     def access_addr(self, op):
         """Address of a core access: window bit, the tag bits it carries, set, bank, row and the beat address
         in the row."""
-        return (not op.cached) << 39 | op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6 | op.row << 5 | beat_offset(op)
+        set_bits = op.bank_set << BANK_W | BANK
+        return (not op.cached) << 39 | op.tag << TAG_LSB | set_bits << 6 | op.row << 5 | beat_offset(op)
 
     def decide(self, requester, op, answer, pending_adds, from_ram):
         exp = Expect(strb=op.strb, data=op.data)
@@ -304,7 +318,7 @@ class TagModel:
             busy = busy or (state == QUEUE and (queue_fields(meta)[1] < 0 or answer.follow_pending))
             code = op.data & 7
             held = (op.bank_set == SETS_PER_BANK - 1 and way - HELD_WAY in range(MSHRS)) or (
-                op.bank_set == 0 and way == WRITE_BACK_WAY
+                op.bank_set == 0 and way == WRITE_BACK_WAY and not self.wb_free
             )
             if code not in (0, 1):
                 exp.resp = ERROR
@@ -331,7 +345,11 @@ class TagModel:
                 new = (SCRATCHPAD, 0) if code == 0 else (INVALID, 0)
                 exp.dop = D_ZERO if code == 0 else D_NONE
             elif code == 0 and state in (DIRTY, EVICTING):
+                # A DIRTY line is written back and dropped, so the walk's retry finds it INVALID
                 exp.resp = ERROR
+                if state == DIRTY and not SPM and self.wb_free:
+                    exp.claim = (way, DIRTY, meta, 1)
+                    new = (EVICTING, meta)
             elif busy:
                 exp.resp = ERROR
             elif code == 0:
@@ -527,7 +545,7 @@ class TagModel:
                 # Both are logged at the access's address, the alias address for a control alias store
                 exp.addr = self.access_addr(op)
             elif op.cached or line_op(requester, op):
-                exp.addr = op.tag << 15 | (op.bank_set << BANK_W | BANK) << 6
+                exp.addr = dram_line(op.tag, op.bank_set)
             else:
                 exp.addr = self.line_addr(op)
                 if op.op in (B_CTRL_READ, B_CTRL_WRITE):
@@ -644,6 +662,9 @@ class Bench:
         self.writes = deque()
         self.pool = set(range(SLOTS))
         self.follows = []
+        self.trace = []  # what each op did at T2, as the design answered
+        self.freed = []
+        self.claims = []  # write-back lines claimed, as the miss unit takes them from the claim
 
     # RAM BACKDOOR
     def _macro(self, column):
@@ -730,6 +751,7 @@ class Bench:
         dut.scrub_enable_i.value = 0
         dut.scrub_interval_i.value = 0
         dut.scrub_grant_i.value = 0
+        dut.wb_free_i.value = 0
 
     async def reset(self, cycles=4):
         self.dut.rst_ni.value = 0
@@ -817,6 +839,7 @@ class Bench:
         dut.busy_i.value = int(answer.busy)
         dut.xfer_grant_i.value = int(answer.xfer_grant)
         dut.follow_grant_i.value = int(answer.follow_grant)
+        dut.wb_free_i.value = int(self.model.wb_free)
         return answer
 
     async def cycle(self):
@@ -860,6 +883,7 @@ class Bench:
             assert freed == exp.slot_free, f"slot freed {freed}, expected {exp.slot_free}"
             assert freed not in self.pool, f"slot {freed} freed twice"
             self.pool.add(freed)
+            self.freed.append(freed)
         want_report = exp is not None and exp.report is not None
         assert err_valid == int(want_report), f"err valid {err_valid}, expected {want_report}"
         if want_report:
@@ -917,6 +941,7 @@ class Bench:
         follow_push = int(dut.follow_push_o.value)
         follow_release = int(dut.follow_release_o.value)
         slot_drop = int(dut.slot_drop_o.value)
+        claim = int(dut.claim_o.value)
         op = self.t2
         self.d1_expect = None
         written_set = self.written_set
@@ -929,12 +954,14 @@ class Bench:
             assert not slot_claim and not xfer_claim, "claim without an op in T2"
             assert not (follow_claim or follow_push or follow_release), "follow-on without an op in T2"
             assert not slot_drop, "drop without an op in T2"
+            assert not claim, "claim without an op in T2"
         elif isinstance(op, ScrubOp):
             exp = self.model.scrub(op, self.from_ram(op))
             tag = f"scrub {op}"
             assert not nack and valid, f"scrub check nacked or missing: {tag}"
             assert not slot_claim and not xfer_claim, f"scrub check claimed a slot: {tag}"
             assert not slot_drop, f"scrub check dropped a line: {tag}"
+            assert not claim, f"scrub check claimed: {tag}"
             assert int(dut.dp_scrub_o.value) == 1, f"scrub flag missing: {tag}"
             got = (int(dut.dp_op_o.value), int(dut.dp_half_addr_o.value), int(dut.dp_row_o.value),
                    int(dut.dp_strb_o.value))
@@ -961,6 +988,16 @@ class Bench:
             assert follow_push == int(want_push), f"follow push {follow_push}: {tag}"
             assert follow_release == int(exp.follow_release), f"follow release {follow_release}: {tag}"
             assert slot_drop == int(exp.slot_drop), f"slot drop {slot_drop}, expected {exp.slot_drop}: {tag}"
+            want_claim = exp.claim is not None and not exp.nack
+            assert claim == int(want_claim), f"claim {claim}, expected {want_claim}: {tag}"
+            seen_claim = self.check_claim(op, exp) if claim else None
+            self.trace.append((
+                op.requester, op.op, op.bank_set, op.way, op.data & 7, nack, valid,
+                int(dut.dp_op_o.value) if valid else None,
+                int(dut.dp_resp_o.value) if valid else None,
+                (int(dut.dp_meta_state_o.value), int(dut.dp_meta_tag_o.value)) if valid else None,
+                slot_drop, seen_claim,
+            ))
             if slot_drop:
                 # The event unit answers not done from the next cycle until it has freed the slot
                 self.drop_done = self.cycle_count + 2 + self.rng.randint(*self.drop_delay)
@@ -1011,6 +1048,20 @@ class Bench:
         self.t2 = self.t1
         self.t1 = self.x
         self.x = None
+
+    def check_claim(self, op, exp):
+        """A set and way op's claim of the write-back line: a maintenance claim of its own way, whose
+        victim entry gives the line written back. The write-back line is busy from the next cycle."""
+        dut = self.dut
+        got = (int(dut.claim_victim_way_o.value), int(dut.claim_victim_state_o.value),
+               int(dut.claim_victim_tag_o.value), int(dut.claim_drop_o.value))
+        assert got == exp.claim, f"claim victim {got}, expected {exp.claim}: op seq {op.seq} {op}"
+        kind = (int(dut.claim_maint_o.value), int(dut.claim_alloc_o.value), int(dut.claim_bank_set_o.value))
+        assert kind == (1, 0, op.bank_set), f"claim maint, alloc, set {kind}: op seq {op.seq} {op}"
+        self.model.wb_free = False
+        line = dram_line(got[2], kind[2])
+        self.claims.append(line)
+        return got, line
 
     def compare(self, op, exp):
         dut = self.dut
@@ -1457,7 +1508,7 @@ async def tag_ecc_cached(dut):
     bench.preload(bank_set, lines)
     # Backdoor writes land at the end of the time step, so the flips below wait a cycle
     await bench.cycle()
-    want = tag << 15 | (bank_set << BANK_W | BANK) << 6
+    want = dram_line(tag, bank_set)
     # One flipped bit in the hit way, then one in another way of the set
     for way, bit in ((6, 3), (7, TAG_W + 2)):
         bench.flip_bits(bank_set, way, [bit])
@@ -1639,8 +1690,176 @@ async def fill_rewrites_bad_entry(dut):
     await bench.drain()
     assert entry_of(bench, last, HELD_WAY) == (DIRTY << TAG_W | tag, False, False)
     assert entry_of(bench, last, HELD_WAY + 1) == (INVALID << TAG_W, False, False)
-    line = tag << 15 | (last << BANK_W | BANK) << 6
+    line = dram_line(tag, last)
     assert bench.stats.reports == [(ERR_UNCORRECTED, line)] * 3, f"reports {bench.stats.reports}"
+
+
+REGION_OWNER = 5
+
+
+def walk_op(bank_set, way, code, tag):
+    """A line op of the reconfiguration walk: its line by set and way, the region's address bits above the set."""
+    return Op(requester=MISS, op=B_MAINT, bank_set=bank_set, way=way, data=code, tag=tag, owner=REGION_OWNER)
+
+
+def walk_tags(rng):
+    """Tags of regions in the own window, with low window bits at both ends of the field and between."""
+    top = (1 << WINDOW_LOW_W) - 1
+    lows = [1, top, 1 << (WINDOW_LOW_W - 1), top ^ 1, rng.randrange(2, top - 1)]
+    return [OWN_TAG | low for low in lows]
+
+
+@cocotb.test()
+async def walk_tag_error_at_line(dut):
+    """Interface specification, Error log: lock and unlock ops of the walk carry their region's tag and report
+    the tag errors they meet at the line's address. An uncorrectable entry is refused once while its slot is
+    dropped and rewritten by the retry, and both ops report it. A corrected entry is reported once."""
+    bench = await setup(dut, 35)
+    bench.p_busy = 0.0
+    rng = bench.rng
+    tags = walk_tags(rng)
+    sets = rng.sample(range(1, SETS_PER_BANK - 1), len(tags))
+    sent = []
+
+    # Uncorrectable entries, a lock and an unlock line in each set
+    lines = []
+    for tag, bank_set in zip(tags, sets):
+        bench.lock_set(bank_set)
+        await bench.cycle()
+        ways = rng.sample(range(1, NUM_WAYS), 2)
+        for code, way in enumerate(ways):
+            bench.inject(bank_set, way, [1, 6])
+            await bench.cycle()
+            lines.append((bank_set, way, code, tag))
+    for bank_set, way, code, tag in lines:
+        attempts = 0
+        while entry_of(bench, bank_set, way)[2] and attempts < 4:
+            op = walk_op(bank_set, way, code, tag)
+            bench.push(op)
+            sent.append((ERR_UNCORRECTED, op))
+            attempts += 1
+            await bench.drain(extra=12)
+        assert attempts == 2, f"line ({bank_set}, {way}) took {attempts} walk ops"
+        assert not entry_of(bench, bank_set, way)[2], f"line ({bank_set}, {way}) not rewritten"
+        assert bench.model.lines[bank_set][way] == ((SCRATCHPAD, 0) if code == 0 else (INVALID, 0))
+
+    # One flipped bit in the named entry
+    for index, (tag, bank_set) in enumerate(zip(tags, sets)):
+        bench.lock_set(bank_set)
+        await bench.cycle()
+        way = rng.randrange(1, NUM_WAYS)
+        bench.inject(bank_set, way, [rng.randrange(ENTRY_W)])
+        await bench.cycle()
+        op = walk_op(bank_set, way, index % 2, tag)
+        bench.push(op)
+        sent.append((ERR_CORRECTED, op))
+        await bench.drain()
+
+    want = [(cls, window_line(op.tag, op.bank_set)) for cls, op in sent]
+    assert bench.stats.reports == want, f"reports {[(c, hex(a)) for c, a in bench.stats.reports]}"
+
+
+async def walk_effects(bench, tag):
+    """Walk ops carrying `tag` over DIRTY, COUNTER and QUEUE lines from reset: the design's answers, freed
+    slots, write-back claims and reports, and the lines' final states."""
+    await bench.reset()
+    bench.rng = random.Random(37)
+    bench.p_busy = 0.0
+    bench.p_slot = 1.0
+    bench.p_follow = 1.0
+    bench.p_pending = 0.0
+    reports = len(bench.stats.reports)
+
+    # DIRTY: refused while the write-back line is busy, then written back from its own entry
+    dirty_set, dirty_way, dirty_tag = 5, 2, 0x05A5A5
+    lines = [(INVALID, 0)] * NUM_WAYS
+    lines[dirty_way] = (DIRTY, dirty_tag)
+    lines[dirty_way + 1] = (CLEAN, 0x0C3C3C)
+    bench.preload(dirty_set, lines)
+    await bench.cycle()
+    bench.push(walk_op(dirty_set, dirty_way, 0, tag))
+    await bench.drain()
+    bench.model.wb_free = True
+    bench.push(walk_op(dirty_set, dirty_way, 0, tag))
+    await bench.drain()
+    bench.model.wb_free = False
+    if not SPM:
+        # The miss unit ends the write-back INVALID
+        bench.push(Op(requester=MISS, op=B_FILL, bank_set=dirty_set, way=dirty_way, tag=dirty_tag, row=1, owner=6))
+    bench.push(walk_op(dirty_set, dirty_way, 0, tag))
+    bench.push(walk_op(dirty_set, dirty_way + 1, 0, tag))
+    await bench.drain()
+
+    # COUNTER: refused while its slot is busy or an add is ahead, then its slot freed by lock and by unlock
+    counter_set, counter_way = 9, 6
+    bench.lock_set(counter_set)
+    bench.push(ctrl_write(counter_set, counter_way, COUNTER))
+    await bench.drain()
+    bench.p_busy = 1.0
+    bench.push(walk_op(counter_set, counter_way, 0, tag))
+    await bench.drain()
+    bench.p_busy = 0.0
+    bench.push(Op(requester=NI_IN, op=B_ACK_ADD, bank_set=counter_set, way=counter_way, strb=0xFF, data=1))
+    bench.push(walk_op(counter_set, counter_way, 1, tag))
+    await bench.drain()
+    bench.push(walk_op(counter_set, counter_way, 0, tag))
+    bench.push(ctrl_write(counter_set, counter_way + 1, COUNTER))
+    await bench.drain()
+    bench.push(walk_op(counter_set, counter_way + 1, 1, tag))
+    await bench.drain()
+
+    # QUEUE: refused with a read parked or a record pending, then locked and unlocked
+    queue_set, queue_way = 11, 3
+    bench.lock_set(queue_set)
+    bench.push(ctrl_write(queue_set, queue_way, QUEUE, size_code=1))
+    bench.push(dequeue(queue_set, queue_way, own_address(0x80)))
+    bench.push(walk_op(queue_set, queue_way, 0, tag))
+    bench.push(walk_op(queue_set, queue_way, 1, tag))
+    await bench.drain()
+    bench.push(ctrl_write(queue_set, queue_way, QUEUE, size_code=2))
+    bench.push(enqueue(queue_set, queue_way, 0x77))
+    await bench.drain()
+    bench.p_pending = 1.0
+    bench.push(walk_op(queue_set, queue_way, 1, tag))
+    await bench.drain()
+    bench.p_pending = 0.0
+    bench.push(walk_op(queue_set, queue_way, 0, tag))
+    bench.push(ctrl_write(queue_set, queue_way + 1, QUEUE))
+    bench.push(enqueue(queue_set, queue_way + 1, 0x78))
+    bench.push(walk_op(queue_set, queue_way + 1, 1, tag))
+    await bench.drain()
+
+    states = [bench.model.lines[bank_set][way][0] for bank_set, way in (
+        (dirty_set, dirty_way), (dirty_set, dirty_way + 1), (counter_set, counter_way),
+        (counter_set, counter_way + 1), (queue_set, queue_way), (queue_set, queue_way + 1))]
+    return {
+        "trace": bench.trace,
+        "freed": bench.freed,
+        "claims": bench.claims,
+        "reports": bench.stats.reports[reports:],
+        "states": states,
+        "written_back": dram_line(dirty_tag, dirty_set),
+    }
+
+
+@cocotb.test()
+async def walk_tag_keeps_effects(dut):
+    """A region's tag in the walk's ops changes nothing but the address of a tag error: the same lock and
+    unlock ops over DIRTY, COUNTER and QUEUE lines answer alike with tag 0 and with the tag. In the cache
+    build a lock that takes the free write-back line claims it for the line its entry names."""
+    bench = await setup(dut, 36)
+    tag = walk_tags(bench.rng)[-1]
+    plain = await walk_effects(bench, 0)
+    tagged = await walk_effects(bench, tag)
+    for key in plain:
+        assert tagged[key] == plain[key], f"{key} with tag {tag:#x}: {tagged[key]}, with tag 0: {plain[key]}"
+
+    first = DIRTY if SPM else SCRATCHPAD
+    assert tagged["states"] == [first, SCRATCHPAD, SCRATCHPAD, INVALID, SCRATCHPAD, INVALID], tagged["states"]
+    assert tagged["claims"] == ([] if SPM else [tagged["written_back"]]), tagged["claims"]
+    assert len(tagged["freed"]) == 2 and not tagged["reports"]
+    refused = [entry for entry in tagged["trace"] if entry[:2] == (MISS, B_MAINT) and entry[8] == ERROR]
+    assert len(refused) == (8 if SPM else 7), f"{len(refused)} walk ops refused"
 
 
 @cocotb.test()
@@ -1689,7 +1908,7 @@ async def queue_setup(dut, seed, bank_set, way, code):
 
 
 def line_of(bank_set, way):
-    return 1 << 39 | TILE << 32 | (bank_set << BANK_W | BANK) << 6
+    return window_line(0, bank_set)
 
 
 @cocotb.test()
@@ -1926,11 +2145,11 @@ async def scrub_walk(dut):
     await bench.drain()
     reports = bench.stats.scrub_reports
     for bank_set, way, _ in singles:
-        at = way << 15 | (bank_set << BANK_W | BANK) << 6
+        at = way << TAG_LSB | (bank_set << BANK_W | BANK) << 6
         assert reports.count((ERR_CORRECTED, at)) == 1, f"entry ({bank_set}, {way}) not reported once"
         _, corrected, uncorrectable = entry_of(bench, bank_set, way)
         assert not corrected and not uncorrectable, f"entry ({bank_set}, {way}) not rewritten"
-    poisoned = 7 << 15 | (20 << BANK_W | BANK) << 6
+    poisoned = 7 << TAG_LSB | (20 << BANK_W | BANK) << 6
     assert reports.count((ERR_UNCORRECTED, poisoned)) == 2, "poisoned entry not reported once a pass"
     assert entry_of(bench, 20, 7)[2], "poisoned entry turned into a valid codeword"
     assert len(reports) == len(singles) + 2
@@ -2009,12 +2228,12 @@ async def refusals_logged(dut):
     bench = await queue_setup(dut, 26, bank_set, way, 0)
     line = line_of(bank_set, way)
     alias = line | 1 << 31
-    own = TILE << 17
+    own = OWN_TAG
     both_words = Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xFFFF)
     part_word = Op(requester=CORE, op=B_WRITE, bank_set=bank_set, way=way, strb=0xF0)
     dram_reply = dequeue(bank_set, way, 0x2000)
     no_state = ctrl_write(bank_set, way, INVALID, word=2)
-    no_state.tag = own | 1 << 16
+    no_state.tag = own | ALIAS_TAG
     for op in (both_words, part_word, dram_reply):
         op.tag = own
         op.owner = 6
@@ -2043,7 +2262,7 @@ async def refusals_logged(dut):
     # Leaving QUEUE with a read parked
     bench.push(dequeue(bank_set, way, own_address(0x40)))
     leave = ctrl_write(bank_set, way, SCRATCHPAD)
-    leave.tag = own | 1 << 16
+    leave.tag = own | ALIAS_TAG
     bench.push(leave)
     await bench.drain()
     assert bench.stats.reports[4:] == [(ERR_LOCAL, alias)]
@@ -2087,7 +2306,7 @@ async def queue_size_code_refused(dut):
         before = bench.model.lines[bank_set][way]
         errors = bench.stats.resps.get(ERROR, 0)
         store = ctrl_write(bank_set, way, QUEUE, word=word, size_code=7, row=row)
-        store.tag = TILE << 17 | 1 << 16
+        store.tag = OWN_TAG | ALIAS_TAG
         store.owner = 3
         bench.push(store)
         bench.push(ctrl_read(bank_set, way))
@@ -2112,7 +2331,7 @@ async def slots_exhausted_at_beat(dut):
     bench.pool.clear()
     alias = line_of(bank_set, way) | 1 << 31
     store = ctrl_write(bank_set, way, COUNTER, word=3, row=1)
-    store.tag = TILE << 17 | 1 << 16
+    store.tag = OWN_TAG | ALIAS_TAG
     store.owner = 4
     bench.push(store)
     await bench.drain()

@@ -35,3 +35,36 @@ def test_tag_pipe_spm():
         defines={"TAG_PIPE_SPM": 1},
         extra_env={"TAG_PIPE_SPM": "1"},
     )
+
+
+# Walk ops at the layout size, where the tag's window bits sit two bits higher
+LAYOUT_SETS = 128
+LAYOUT_TESTS = ["walk_tag_error_at_line", "walk_tag_keeps_effects"]
+
+
+def test_tag_pipe_layout_size():
+    check(
+        "tag_pipe_tb",
+        SOURCES,
+        "tb_tag_pipe",
+        TEST_DIR,
+        "tag_pipe_layout",
+        seed=1,
+        testcase=LAYOUT_TESTS,
+        defines={"SCN_SETS": LAYOUT_SETS},
+        extra_env={"SCN_SETS": str(LAYOUT_SETS)},
+    )
+
+
+def test_tag_pipe_spm_layout_size():
+    check(
+        "tag_pipe_tb",
+        SOURCES,
+        "tb_tag_pipe",
+        TEST_DIR,
+        "tag_pipe_spm_layout",
+        seed=1,
+        testcase=LAYOUT_TESTS,
+        defines={"SCN_SETS": LAYOUT_SETS, "TAG_PIPE_SPM": 1},
+        extra_env={"SCN_SETS": str(LAYOUT_SETS), "TAG_PIPE_SPM": "1"},
+    )
