@@ -1038,6 +1038,22 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
        first store back and memory holds its bytes; after a flush memory holds every other stored byte
      - directed
      - exists, ``dv/top/tb_ecc_top.py`` ``EccLockOverPoisonedRefill``
+   * - TOP-ECC-WALK-REPORT
+     - a lock or unlock walk of a region anywhere in the own window, of any size, meets an uncorrectable tag
+       entry of one of its lines (SCRATCHPAD, written, COUNTER or COMMAND before): the entry is rewritten
+       INVALID or SCRATCHPAD and the first ECC_UNCORRECTED report is at that line's address; a clean or
+       invalidate by set and way over such an entry of a locked way reports at the region's line
+     - directed and random
+     - exists, ``dv/top/tb_slot_drops.py`` ``WalkReportAtLine``, ``LockWalkReportAtLine`` and
+       ``MaintSetWayReportAtLine`` (known issue); ``dv/top/tb_walk_reports.py`` ``WalkReportsRandom`` on four
+       seeds; the tag pipe bench's ``walk_tag_error_at_line`` and ``walk_tag_keeps_effects``
+   * - TOP-WALK-FAR
+     - walks of 1 KiB, half-way and whole-way regions far up the own window: an unlock with notifications
+       pending and an RDATA add looked up before the removal, lock and unlock over a QUEUE line with parked
+       reads or deliveries held, a lock over DIRTY lines of the way, and lock, unlock and lock of two regions
+       on one way beside a third region's counters
+     - directed
+     - exists, ``dv/top/tb_walk_offsets.py``
    * - TOP-ECC-CACHED
      - single and double flips in the data rows and tag entries of clean and dirty cached lines: corrected
        hits without a refill, a clean writing back the corrected bytes, SLVERR for a row with an
