@@ -1047,6 +1047,14 @@ spm top is simulated at the full size, so that its bring-up test reads the whole
      - exists, ``dv/top/tb_slot_drops.py`` ``WalkReportAtLine``, ``LockWalkReportAtLine`` and
        ``MaintSetWayReportAtLine`` (known issue); ``dv/top/tb_walk_reports.py`` ``WalkReportsRandom`` on four
        seeds; the tag pipe bench's ``walk_tag_error_at_line`` and ``walk_tag_keeps_effects``
+   * - TOP-ECC-TAG-SOURCES
+     - an uncorrectable tag entry of a SCRATCHPAD or COUNTER line of a region far from window offset 0 met by
+       each requester: core loads and stores, control alias loads and stores, WRITE, READ, ACK and RDATA
+       packets, a local transfer's source and destination, a notification drain, a DRAM-source direct write
+       and a clean or invalidate by address; each report's address and source as the Error log gives them,
+       and a READ's failure reply
+     - directed
+     - exists, ``dv/top/tb_tag_report_addresses.py``, both builds; the READ's reply is a known issue
    * - TOP-WALK-FAR
      - walks of 1 KiB, half-way and whole-way regions far up the own window: an unlock with notifications
        pending and an RDATA add looked up before the removal, lock and unlock over a QUEUE line with parked

@@ -401,6 +401,11 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   alone: for a way locked to a region, its line's address is the region's, which no unit looks up by way and
   set; for a cache way, it is lost with the entry. The specification does not say which address such a report
   takes (cache top `MaintSetWayReportAtLine`, an expected failure, with the region's line as the address).
+- A READ packet whose source line has an uncorrectable tag entry is answered by a plain RDATA whose data
+  flits are poisoned, with neither flags.error nor flags.failure set, where the interface specification
+  (Outcomes, and Receiving errors) asks for a failure RDATA with both flags, carrying no data flit. The
+  report itself is right: ECC_UNCORRECTED at the line's address with the network input's source (cache top
+  `CacheReadFailureReply`, spm top `SpmReadFailureReply`, expected failures).
 - DRAM-source transfers to other tiles are read one after another, two at a time, so a long one delays the
   DRAM-source transfers behind it, though not the others. Own-tile DRAM transfers whose source and
   destination differ in address bits [4:0] need two bank writes a row and run at about half rate, and a
