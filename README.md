@@ -440,13 +440,13 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   same time step undoes the first. Every current test flips separate cells or waits a clock between flips.
 - The unit testbenches were not written independently of their units' RTL. The independent checks are the
   top-level and four-tile testbenches, written from the specification alone.
-- Of the 86 planted faults in `dv/mutants.tsv`, 41 are in control logic and 45 in data paths, classed by
-  the draw script's keyword rule. M77 to M93 were chosen by hand, one on the line of each recent mend:
+- Of the 87 planted faults in `dv/mutants.tsv`, 41 are in control logic and 46 in data paths, classed by
+  the draw script's keyword rule. M77 to M94 were chosen by hand, one on the line of each recent mend:
   NI-out's generation sets and `REMOTE_TIMEOUT` compare, the WRITE slot rows' written flags, the rows that a
   WRITE's data flits wrote, the home entries' covered and partial words and refused ACKs, the QUEUE size
-  code, non-cacheable DRAM and SLOTS_EXHAUSTED refusals, the data bank's reported word and domain, and the
-  tag pipe's dropped-line rules. Each names the test written for its mend or its unit bench, and all 17 are
-  killed. M64 to M76 were drawn with the script over the memory tile's units, after their benches passed,
+  code, non-cacheable DRAM and SLOTS_EXHAUSTED refusals, the data bank's reported word and domain, the
+  tag pipe's dropped-line rules and the walk op's tag. Each names the test written for its mend or its unit
+  bench, and all 18 are killed. M64 to M76 were drawn with the script over the memory tile's units, after their benches passed,
   and all 13 are killed. M54 to M63
   were drawn with the script over the miss unit, NI-out's DRAM reader, direct path and counter add, the
   queue follow-on logic and the core port; none fell in the core port's lookup stage or NI-out's DRAM
