@@ -93,6 +93,13 @@ export DONT_BUFFER_PORTS = 1
 export SETUP_SLACK_MARGIN = 30
 endif
 
+# The reconfiguration unit's register path from csr_config_read_index_i to art_config_read_index_o is one gate
+# between port buffers. After routing it missed setup by 0.7 ps, where the slack reached before routing had
+# been met, so setup is repaired to a margin of 20 ps.
+ifeq ($(DESIGN_NAME),scn_reconfig_pnr)
+export SETUP_SLACK_MARGIN = 20
+endif
+
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),35)
 export PLACE_DENSITY ?= 0.55
 

@@ -203,22 +203,22 @@ that its changed line touches.
 ## Long runs
 
 `make test-slow` was run whole with `JOBS=2` on this version's RTL and tests, on an eight-core machine
-shared with layout runs, two syntheses and a CI rehearsal (a load of about 8 to 24), so the times are upper
-bounds. All 21 runs passed, in 4,871 s with their builds. Each throughput run asserts its target of 85%. The
+shared with layout runs, two syntheses and a CI rehearsal (a load of about 2 to 32), so the times are upper
+bounds. All 21 runs passed, in 7,459 s with their builds. Each throughput run asserts its target of 85%. The
 throughput figures below were printed by an earlier run, made alone with its output shown, of the bank RTL
-before this version's mends of the data error reports and the walk's dropped lines.
+before the mends of the data error reports and the walk's dropped lines.
 
 | Run | Seeds | Result | Run time per seed (s) |
 |---|---|---|---|
-| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 946, 518, 959, 451 |
-| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 921, 556 |
-| four-tile `QueueWrapLargeAcrossTiles` | | passed | 133 |
-| cache top `CachedRandomLong` | 21, 22 | passed | 1,113, 1,175 |
-| cache top `RandomLong` | 11, 12, 13, 14 | passed | 267, 311, 312, 319 |
-| spm top `SpmRandomLong` | 11, 12 | passed | 273, 269 |
-| memory tile `RandomLong` | 11, 12, 13, 14 | passed | 216, 238, 265, 250 |
-| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 118 |
-| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 55 |
+| four-tile `RandomSystemLong`, four cache tiles | 11, 12, 13, 14 | passed | 1,149, 538, 1,222, 537 |
+| four-tile `RandomSystemLong`, two cache and two spm tiles | 11, 12 | passed | 702, 703 |
+| four-tile `QueueWrapLargeAcrossTiles` | | passed | 151 |
+| cache top `CachedRandomLong` | 21, 22 | passed | 1,359, 2,565 |
+| cache top `RandomLong` | 11, 12, 13, 14 | passed | 359, 1,055, 1,048, 1,170 |
+| spm top `SpmRandomLong` | 11, 12 | passed | 1,012, 293 |
+| memory tile `RandomLong` | 11, 12, 13, 14 | passed | 266, 202, 205, 192 |
+| cache top `BankThroughput` | | passed, 88.2% over 50,000 cycles | 116 |
+| crossbar `bank_throughput` | | passed, 87.4% over 50,000 cycles | 37 |
 
 ## Release status
 
@@ -257,7 +257,7 @@ them is a hang.
 | worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +176 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +425 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports under the port budgets of `syn/constraint.sdc` | `make synth` |
 | layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 29 of 42 runs laid out from this version's RTL: 23 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `noc_if-cache` by 22.1 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 13 not laid out (known issues); before this version's mends all 42 met their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`) and both wiring runs passed with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
 | gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (971,313 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (708,817 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 112 minutes for both with their synthesis, beside layout runs and a synthesis | `make gates` |
-| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,942 of 6,962), 99.5% of branches (2,444 of 2,456), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
+| line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,945 of 6,965), 99.6% of branches (2,445 of 2,456), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
 may be up to two cycles late.
@@ -289,7 +289,7 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
 | ni_out_table-spm | 22,696 | 24,338 | +11.6 / +230.9 | +67.4 / +9.4 | 0 | 0 | passed |
 | noc_if-cache | 27,762 | 34,718 | -22.1 / +136.5 | +55.2 / +9.6 | 0 | 0 | setup missed |
 | queue_follow-cache | 10,973 | 16,197 | +7.9 / +108.5 | +43.7 / +4.8 | 0 | 0 | passed |
-| reconfig-cache | 4,960 | 5,549 | +4.8 / +71.8 | +35.0 / +8.3 | 0 | 0 | passed |
+| reconfig-cache | 5,052 | 5,557 | +18.1 / +78.6 | +46.5 / +6.5 | 0 | 0 | passed |
 | xbar_arbiter-cache | 1,221 | 2,936 | +43.0 / +115.4 | +52.3 / +9.6 | 0 | 0 | passed |
 | xbar_arbiter-spm | 706 | 2,091 | +39.5 / +113.0 | +45.6 / +7.1 | 0 | 0 | passed |
 | xbar_queue-cache | 3,265 | 5,268 | +37.8 / +233.8 | +43.9 / +6.3 | 0 | 0 | passed |
@@ -315,14 +315,20 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   margins before placement are as small as +21 ps, and placement adds 20 to 250 ps on the runs' dies, most
   on dies sized for their pin counts, so the runs on paths through several units pass only by settings
   such as pins on M4 to M7 and smaller dies, which the runs of the notifier, the shared ports, the return
-  arbiter, NI-in's arbiter and the miss unit's bank ops take. 13 runs have not been laid out from this
+  arbiter, NI-in's arbiter and the miss unit's bank ops take. `reconfig-cache`, the one run whose RTL
+  changed with the walk's report address, missed setup by 0.7 ps on its first attempt, port to port from
+  `csr_config_read_index_i` through one gate to `art_config_read_index_o`, and passed on its second with
+  setup repaired to a margin of 20 ps. 13 runs have not been laid out from this
   version's RTL under these budgets: `art-cache`, `bank-cache`, `bank-spm`, `core_port-cache`,
   `core_port-spm`, `counter_slots-cache`, `csr-cache`, `csr-spm`, `miss_answers-cache`,
   `miss_memory-cache`, `ni_in_request-cache`, `ni_out_dma_burst-cache` and `ni_out_table-cache`. The RTL of
   the bank and the counter slots changed with the mends of the error reports and the walk's dropped
   lines. `bank-cache` was stopped in detailed routing with its router at 17 GB, and `counter_slots-cache`,
-  `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there for lack of memory or of time, so
-  none of them has a figure. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over
+  `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there for lack of memory or of time.
+  `art-cache` (35,293 cells after synthesis) was stopped in global routing while it removed overflow, with
+  setup at -306.5 ps after clock tree synthesis on the lookup result `ni_out_result_o`, and `csr-spm`
+  (22,576 cells) at 80% of the detailed router's first pass with 5,591 violations, after global routing
+  had met setup. None of them has a figure after routing. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over
   the runs made one by one. The per-unit runs are therefore not a sign-off at 360 MHz. The runs are not timed
   together: the budgets cover each unit's own logic and 25 ps for the flow's buffer on each port, but
   neither the wires between units nor the distribution of `rst_ni` from the tile's port, which must reach
@@ -455,12 +461,13 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   the miss bench's cycle watchdog, which `make mutants-ci` sets to 30,000 cycles (the longest drain of the
   unmutated miss tests is 9,499 cycles; their own runs keep 150,000).
 - A rehearsal of `.ci/run` on a clean clone of this version's RTL and tests with an empty HOME, on eight
-  cores beside two layout runs and a synthesis, at a load of about 16 to 24, passed in 2,865 s (532 passed,
-  one expected failure), with 85 of the 86 planted faults killed (M44 waived, 4,104 s of CPU).
+  cores beside two layout runs, `make synth`, `make gates` and `make test-slow`, at a load of about 9 to 32,
+  passed in 3,148 s (574 passed, three expected failures), with 86 of the 87 planted faults killed (M44
+  waived, 3,583 s of CPU).
 - Coverage counts only procedural code: Verilator places no point on continuous assignments, so they are
   outside the figures. The four-tile benches record no coverage: their tiles 1 to 3 are built as one
   hierarchical block, and such a build with coverage crashed at the end of the run. A whole `make test` hit
-  99.7% of the lines (6,942 of 6,962) and 99.5% of the branches (2,444 of 2,456) of the shipped RTL of both
+  99.7% of the lines (6,945 of 6,965) and 99.6% of the branches (2,445 of 2,456) of the shipped RTL of both
   builds and the memory tile from the unit, single-tile and memory tile tests, the memory tile's own 99.8%
   (2,271 of 2,275) and 99.9% (731 of 732); the lines not hit are listed by `make coverage`.
 - Two of the test plan's 16 cover points are missed and stand in `dv/coverage_shortfalls.txt`. No test drives
