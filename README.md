@@ -253,10 +253,10 @@ them is a hang.
 | memory tile, non-coherent READ and WRITE at once | reported against the link's 25.6 B/cycle each way | READ 22.02 B/cycle, WRITE 23.55 B/cycle | `BypassBothWays`, `make test` |
 | memory tile, coherent READ and WRITE streams | reported, limited by the 32 entries | READ 10.70 B/cycle, WRITE 12.02 B/cycle | `CoherentStreams`, `make test` |
 | memory tile, coherent and non-coherent READ streams mixed | reported | 16.77 B/cycle | `BypassMixed`, `make test` |
-| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,038,569, spm build 771,361; the crossbar 123,304 in the cache build and 89,703 in the spm build | `make synth` |
+| cells of the full-size builds before placement | at most 40,000 per run for layout | cache build 1,039,216, spm build 771,361; the crossbar 123,304 in the cache build and 89,703 in the spm build | `make synth` |
 | worst setup slack at 360 MHz, slow corner, before placement, tile timed whole | 0 ps or more | cache build +176 ps (from the memory port's read ID into NI-out's DRAM read bursts), spm build +425 ps (NI-in's reply path through the region lookup), no failing endpoint in either; the tile's own ports under the port budgets of `syn/constraint.sdc` | `make synth` |
 | layout at 128 KiB, both corners, every module of both builds | every net routed, no DRC violation, no negative setup or hold slack | under the port budgets of this version, 29 of 42 runs laid out from this version's RTL: 23 passed; `ni_out_packetizer-cache` misses setup by 65.0 ps, `noc_if-cache` by 22.1 ps, `ni_out_arbiter-spm` by 6.1 ps, `ni_in_reply-cache` by 5.5 ps with hold missed by 15.1 / 21.0 ps, `ni_in_arbiter-cache` by 4.9 ps, and `miss_slice-cache` misses hold by 0.8 ps at the fast corner (all with 0 DRC violations, 0 unrouted nets); 13 not laid out (known issues); before this version's mends all 42 met their budgets at the slow corner before placement (worst +21 ps, `ni_out_dma_burst-cache`) and both wiring runs passed with no cell of their own (table below) | `make pnr`; the screen before placement by `make budgets` |
-| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (971,313 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (708,817 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 112 minutes for both with their synthesis, beside layout runs and a synthesis | `make gates` |
+| gate-level netlist at 128 KiB from unknown state, Icarus, every flop and RAM word at X | control outputs known after reset, one top-level test passes | cache build (972,345 cells): passed, every control output known from the first cycle after reset, `HitLatency` passes; spm build (708,817 cells): passed, every control output known from the first cycle after reset, `SpmAbsentUnits` passes; 146 minutes for both with their synthesis, beside layout runs, a synthesis, `make test-slow` and a CI rehearsal | `make gates` |
 | line and branch coverage of the shipped RTL | at least 90% | 99.7% of lines (6,945 of 6,965), 99.6% of branches (2,445 of 2,456), both builds and the memory tile, four-tile benches not counted; 14 of 16 cover points hit | `make test`, then `make coverage` |
 
 The remote-write figure is taken at the ports as the interface specification's Figures section says, so it
