@@ -327,8 +327,9 @@ margin of 10 ps. The runs are listed in the architecture note with the modules e
   `ni_in_request-cache` and `ni_out_dma_burst-cache` were stopped there for lack of memory or of time.
   `art-cache` (35,293 cells after synthesis) was stopped in global routing while it removed overflow, with
   setup at -306.5 ps after clock tree synthesis on the lookup result `ni_out_result_o`, and `csr-spm`
-  (22,576 cells) at 80% of the detailed router's first pass with 5,591 violations, after global routing
-  had met setup. None of them has a figure after routing. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over
+  (22,576 cells) at 80% of the detailed router's first pass with 5,591 violations, `core_port-spm` (28,656
+  cells) at 70% with 3,391 and `core_port-cache` (28,132 cells) at 50% with 1,849, each router at about
+  8 GB, all three after global routing had met setup. None of them has a figure after routing. `make pnr` was not run whole; its summary (`syn/pnr_summary.py`) was run over
   the runs made one by one. The per-unit runs are therefore not a sign-off at 360 MHz. The runs are not timed
   together: the budgets cover each unit's own logic and 25 ps for the flow's buffer on each port, but
   neither the wires between units nor the distribution of `rst_ni` from the tile's port, which must reach
